@@ -1,0 +1,194 @@
+module dcb_fab_in
+  import dcb_pkg::*;
+#(
+    parameter int unsigned LINE_W = LINE_MAX_W
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // fabric side
+    input  logic                    i_req_valid,
+    output logic                    o_req_ready,
+    input  logic [FAB_REQ_OP_W-1:0] i_req_opcode,
+    input  logic [    FAB_ID_W-1:0] i_req_id,
+    input  logic [      LINE_W-1:0] i_req_addr,
+    input  logic                    i_snp_valid,
+    output logic                    o_snp_ready,
+    input  logic [FAB_SNP_OP_W-1:0] i_snp_opcode,
+    input  logic [    FAB_ID_W-1:0] i_snp_id,
+    input  logic [      LINE_W-1:0] i_snp_addr,
+    input  logic                    i_rsp_valid,
+    output logic                    o_rsp_ready,
+    input  logic [FAB_RSP_OP_W-1:0] i_rsp_opcode,
+    input  logic [    FAB_ID_W-1:0] i_rsp_id,
+    input  logic [    FAB_ID_W-1:0] i_rsp_idx,
+    input  logic                    i_dat_valid,
+    output logic                    o_dat_ready,
+    input  logic [    DAT_OP_W-1:0] i_dat_opcode,
+    input  logic [    FAB_ID_W-1:0] i_dat_id,
+    input  logic [    FAB_ID_W-1:0] i_dat_idx,
+    input  logic [    POISON_W-1:0] i_dat_poison,
+    input  logic [      DATA_W-1:0] i_dat_data,
+
+    // unit side
+    output logic     o_req_valid,
+    input  logic     i_req_ready,
+    output fab_req_t o_req,
+    output logic     o_snp_valid,
+    input  logic     i_snp_ready,
+    output fab_snp_t o_snp,
+    output logic     o_rsp_out_valid,
+    input  logic     i_rsp_out_ready,
+    output fab_rsp_t o_rsp_out,
+    output logic     o_rsp_in_valid,
+    input  logic     i_rsp_in_ready,
+    output fab_rsp_t o_rsp_in,
+    output logic     o_rsp_snp_valid,
+    input  logic     i_rsp_snp_ready,
+    output fab_rsp_t o_rsp_snp,
+    output logic     o_dat_out_valid,
+    input  logic     i_dat_out_ready,
+    output fab_dat_t o_dat_out,
+    output logic     o_dat_in_valid,
+    input  logic     i_dat_in_ready,
+    output fab_dat_t o_dat_in,
+    output logic     o_dat_snp_valid,
+    input  logic     i_dat_snp_ready,
+    output fab_dat_t o_dat_snp
+);
+
+  fab_req_t req_in;
+  fab_snp_t snp_in;
+  fab_rsp_t rsp_in;
+  fab_dat_t dat_in;
+
+  assign req_in = '{
+          opcode: fab_req_op_e'(i_req_opcode),
+          id: i_req_id,
+          addr: LINE_MAX_W'(i_req_addr)
+      };
+  assign snp_in = '{
+          opcode: fab_snp_op_e'(i_snp_opcode),
+          id: i_snp_id,
+          addr: LINE_MAX_W'(i_snp_addr)
+      };
+  assign rsp_in = '{opcode: fab_rsp_op_e'(i_rsp_opcode), id: i_rsp_id, idx: i_rsp_idx};
+  assign dat_in = '{
+          opcode: dat_op_e'(i_dat_opcode),
+          id: i_dat_id,
+          idx: i_dat_idx,
+          poison: i_dat_poison,
+          data: i_dat_data
+      };
+
+  // input registers
+  dcb_skid #(
+      .WIDTH($bits(fab_req_t))
+  ) u_req_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_req_valid),
+      .o_ready(o_req_ready),
+      .i_data (req_in),
+      .o_valid(o_req_valid),
+      .i_ready(i_req_ready),
+      .o_data (o_req)
+  );
+
+  dcb_skid #(
+      .WIDTH($bits(fab_snp_t))
+  ) u_snp_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_snp_valid),
+      .o_ready(o_snp_ready),
+      .i_data (snp_in),
+      .o_valid(o_snp_valid),
+      .i_ready(i_snp_ready),
+      .o_data (o_snp)
+  );
+
+  logic     rsp_valid;
+  logic     rsp_ready;
+  fab_rsp_t rsp;
+  logic     dat_valid;
+  logic     dat_ready;
+  fab_dat_t dat;
+
+  dcb_skid #(
+      .WIDTH($bits(fab_rsp_t))
+  ) u_rsp_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_rsp_valid),
+      .o_ready(o_rsp_ready),
+      .i_data (rsp_in),
+      .o_valid(rsp_valid),
+      .i_ready(rsp_ready),
+      .o_data (rsp)
+  );
+
+  dcb_skid #(
+      .WIDTH($bits(fab_dat_t))
+  ) u_dat_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_dat_valid),
+      .o_ready(o_dat_ready),
+      .i_data (dat_in),
+      .o_valid(dat_valid),
+      .i_ready(dat_ready),
+      .o_data (dat)
+  );
+
+  // route by the bridge id unit
+  bid_unit_e rsp_unit;
+  bid_unit_e dat_unit;
+
+  assign rsp_unit = bid_unit_e'(rsp.id[FAB_ID_W-1-:2]);
+  assign dat_unit = bid_unit_e'(dat.id[FAB_ID_W-1-:2]);
+
+  assign o_rsp_out_valid = rsp_valid && ((rsp_unit == BID_OUT) || (rsp_unit == BID_ACK));
+  assign o_rsp_in_valid = rsp_valid && (rsp_unit == BID_IN);
+  assign o_rsp_snp_valid = rsp_valid && (rsp_unit == BID_SNP);
+  assign o_rsp_out = rsp;
+  assign o_rsp_in = rsp;
+  assign o_rsp_snp = rsp;
+  assign rsp_ready = (o_rsp_out_valid && i_rsp_out_ready) || (o_rsp_in_valid && i_rsp_in_ready)
+                     || (o_rsp_snp_valid && i_rsp_snp_ready);
+
+  assign o_dat_out_valid = dat_valid && ((dat_unit == BID_OUT) || (dat_unit == BID_ACK));
+  assign o_dat_in_valid = dat_valid && (dat_unit == BID_IN);
+  assign o_dat_snp_valid = dat_valid && (dat_unit == BID_SNP);
+  assign o_dat_out = dat;
+  assign o_dat_in = dat;
+  assign o_dat_snp = dat;
+  assign dat_ready = (o_dat_out_valid && i_dat_out_ready) || (o_dat_in_valid && i_dat_in_ready)
+                     || (o_dat_snp_valid && i_dat_snp_ready);
+
+  // assertions
+  property p_rsp_onehot;
+    @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+        {o_rsp_out_valid, o_rsp_in_valid, o_rsp_snp_valid}
+    );
+  endproperty
+
+  property p_dat_onehot;
+    @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+        {o_dat_out_valid, o_dat_in_valid, o_dat_snp_valid}
+    );
+  endproperty
+
+  property p_rsp_routed;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      rsp_valid |-> (o_rsp_out_valid || o_rsp_in_valid || o_rsp_snp_valid);
+  endproperty
+
+  a_rsp_onehot :
+  assert property (p_rsp_onehot);
+  a_dat_onehot :
+  assert property (p_dat_onehot);
+  a_rsp_routed :
+  assert property (p_rsp_routed);
+
+endmodule

@@ -1,0 +1,106 @@
+module dcb_ram_1r1w #(
+    parameter  int unsigned DEPTH  = 128,
+    parameter  int unsigned WIDTH  = 64,
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic              i_clk,
+    input  logic              i_wr_en,
+    input  logic [ADDR_W-1:0] i_wr_addr,
+    input  logic [ WIDTH-1:0] i_wr_data,
+    input  logic              i_rd_en,
+    input  logic [ADDR_W-1:0] i_rd_addr,
+    output logic [ WIDTH-1:0] o_rd_data
+);
+
+`ifdef DCB_MACROS
+  localparam int unsigned BITS = DEPTH * WIDTH;
+  localparam int unsigned MACRO_LIMIT = 4096;
+  localparam bit USE_128X64 = (BITS > MACRO_LIMIT) && (DEPTH == 128);
+  localparam bit USE_64X64 = (BITS > MACRO_LIMIT) && (DEPTH == 64);
+  localparam bit USE_32X46 = (BITS > MACRO_LIMIT) && (DEPTH == 32);
+`else
+  localparam bit USE_128X64 = 1'b0;
+  localparam bit USE_64X64 = 1'b0;
+  localparam bit USE_32X46 = 1'b0;
+`endif
+
+  localparam int unsigned MACRO_W = USE_32X46 ? 46 : 64;
+  localparam int unsigned NUM_MACROS = (WIDTH + MACRO_W - 1) / MACRO_W;
+  localparam int unsigned PAD_W = NUM_MACROS * MACRO_W;
+
+  if (USE_128X64 || USE_64X64 || USE_32X46) begin : g_macro
+    logic [PAD_W-1:0] wr_data_pad;
+    logic [PAD_W-1:0] rd_data_pad;
+
+    assign wr_data_pad = PAD_W'(i_wr_data);
+    assign o_rd_data   = rd_data_pad[WIDTH-1:0];
+
+    for (genvar m = 0; m < NUM_MACROS; m++) begin : g_col
+      if (USE_128X64) begin : g_128x64
+        fakeregfile_128x64 u_macro (
+            .rclk     (i_clk),
+            .wclk     (i_clk),
+            .ren_in   (i_rd_en),
+            .raddr_in (i_rd_addr),
+            .rdata_out(rd_data_pad[m*MACRO_W+:MACRO_W]),
+            .wen_in   (i_wr_en),
+            .waddr_in (i_wr_addr),
+            .wdata_in (wr_data_pad[m*MACRO_W+:MACRO_W]),
+            .wmask_in ({MACRO_W{1'b1}})
+        );
+      end else if (USE_64X64) begin : g_64x64
+        fakeregfile_64x64 u_macro (
+            .rclk     (i_clk),
+            .wclk     (i_clk),
+            .ren_in   (i_rd_en),
+            .raddr_in (i_rd_addr),
+            .rdata_out(rd_data_pad[m*MACRO_W+:MACRO_W]),
+            .wen_in   (i_wr_en),
+            .waddr_in (i_wr_addr),
+            .wdata_in (wr_data_pad[m*MACRO_W+:MACRO_W]),
+            .wmask_in ({MACRO_W{1'b1}})
+        );
+      end else begin : g_32x46
+        fakeregfile_32x46 u_macro (
+            .rclk     (i_clk),
+            .wclk     (i_clk),
+            .ren_in   (i_rd_en),
+            .raddr_in (i_rd_addr),
+            .rdata_out(rd_data_pad[m*MACRO_W+:MACRO_W]),
+            .wen_in   (i_wr_en),
+            .waddr_in (i_wr_addr),
+            .wdata_in (wr_data_pad[m*MACRO_W+:MACRO_W]),
+            .wmask_in ({MACRO_W{1'b1}})
+        );
+      end
+    end
+  end else begin : g_model
+    logic [WIDTH-1:0] mem[DEPTH];
+    logic [WIDTH-1:0] rd_data_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_wr_en) mem[i_wr_addr] <= i_wr_data;
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_rd_en) rd_data_r <= mem[i_rd_addr];
+    end
+
+    assign o_rd_data = rd_data_r;
+  end
+
+  // assertions
+  property p_wr_addr_range;
+    @(posedge i_clk) i_wr_en |-> (32'(i_wr_addr) < DEPTH);
+  endproperty
+
+  property p_rd_addr_range;
+    @(posedge i_clk) i_rd_en |-> (32'(i_rd_addr) < DEPTH);
+  endproperty
+
+  a_wr_addr_range :
+  assert property (p_wr_addr_range);
+  a_rd_addr_range :
+  assert property (p_rd_addr_range);
+
+endmodule
