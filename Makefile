@@ -15,7 +15,7 @@ BUILDS := default small large
 TB_FILES := $(shell cat dv/tb/tb.f 2>/dev/null)
 TB_TESTS := $(shell cat dv/tests/tests.list 2>/dev/null | grep -v '^\#')
 
-.PHONY: ci lint lint-verilator lint-slang elab test test-unit test-top model synth clean
+.PHONY: ci lint test-regs lint-verilator lint-slang elab test test-unit test-top model synth clean
 
 ci: lint elab test
 
@@ -41,13 +41,32 @@ elab:
 	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 	@echo "elab: no latch, loop, undriven or multiply driven net"
 
-test: test-unit test-top
+test: test-unit test-regs test-top
 
-test-unit:
-	@mkdir -p $(BUILD)/link_rx
-	$(VERILATOR) --binary --timing $(VFLAGS) -Wno-fatal -j $(JOBS) --top-module tb_link_rx \
-	  -Mdir $(BUILD)/link_rx -f rtl/dcb_top.f dv/unit/tb_link_rx.sv > $(BUILD)/link_rx/build.log
-	$(BUILD)/link_rx/Vtb_link_rx
+# unit testbenches: name and parameter overrides
+UNIT_TESTS := link_rx.default filter.256_44 filter.2048_52 filter.4096_44 conflict.default
+
+test-unit: $(foreach u,$(UNIT_TESTS),unit-$(u))
+
+unit-%:
+	@set -e; name=$(word 1,$(subst ., ,$*)); size=$(word 2,$(subst ., ,$*)); \
+	  case $$size in default) g="";; *) g="-GFILTER_SETS=$${size%_*} -GPA_WIDTH=$${size#*_}";; esac; \
+	  dir=$(BUILD)/unit_$${name}_$$size; mkdir -p $$dir; \
+	  $(VERILATOR) --binary --timing $(VFLAGS) -Wno-fatal -j $(JOBS) $$g --top-module tb_$$name \
+	    -Mdir $$dir -f rtl/dcb_top.f dv/unit/tb_$$name.sv > $$dir/build.log; \
+	  $$dir/Vtb_$$name
+
+# register header against the register block
+test-regs:
+	@mkdir -p $(BUILD)/regs_header
+	gcc -std=c99 -O1 -Wall -Wextra -Werror -Isw -c dv/tests/regs_header_check.c \
+	  -o $(BUILD)/regs_header/regs_header_check.o
+	rm -f $(BUILD)/regs_header/Vdcb_regs
+	$(VERILATOR) --cc --exe --build $(VFLAGS) -GTRACKER_DEPTH=256 -GFILTER_SETS=4096 -GPA_WIDTH=52 \
+	  -j $(JOBS) -Mdir $(BUILD)/regs_header rtl/lint.vlt rtl/dcb_pkg.sv rtl/dcb_regs_pkg.sv \
+	  rtl/dcb_regs.sv --top-module dcb_regs dv/tests/regs_header_harness.cpp \
+	  -LDFLAGS $(CURDIR)/$(BUILD)/regs_header/regs_header_check.o > $(BUILD)/regs_header/build.log
+	$(BUILD)/regs_header/Vdcb_regs
 
 test-top:
 	@mkdir -p $(BUILD)/tb

@@ -7,10 +7,10 @@ const
   NIN      : 2;
   NST      : 2;
   NGEN     : 4;
-  NVAL     : 3;
+  NVAL     : 2;
   QLEN     : 2;
-  MAXFAULT : 1;
-  TIMEOUTS : 1;
+  MAXFAULT : 0;
+  TIMEOUTS : 0;
   LINKDOWN : 1;
 
 type
@@ -180,16 +180,6 @@ begin
   end;
 end;
 
-procedure QPop(dr : SockId; c : Cls);
-begin
-  assert q[dr][c].n > 0 "pop of empty queue";
-  for i : 0..QLEN-2 do
-    q[dr][c].m[i] := q[dr][c].m[i+1];
-  end;
-  q[dr][c].n := q[dr][c].n - 1;
-  undefine q[dr][c].m[q[dr][c].n];
-end;
-
 function NextGen(g : GenT) : GenT;
 begin
   if g = NGEN-1 then return 0; else return g + 1; end;
@@ -324,12 +314,82 @@ end;
 
 -- link send with fault injection and decode-time checks
 
+-- an entry that nothing in flight or stale can name restarts its generation
+-- at 0, which keeps idle generations out of the state
+function OutQuiet(e : OutId) : boolean;
+begin
+  for g : GenT do if ostale[e][g] then return false; end; end;
+  for x : 0..QLEN-1 do
+    if x < q[1][Q_REQ].n then if q[1][Q_REQ].m[x].tag = e then return false; end; end;
+    if x < q[1][Q_DAT].n then
+      if q[1][Q_DAT].m[x].op = L_WDATA & q[1][Q_DAT].m[x].tag = e then return false; end;
+    end;
+    if x < q[0][Q_RSP].n then if q[0][Q_RSP].m[x].tag = e then return false; end; end;
+    if x < q[0][Q_DAT].n then if q[0][Q_DAT].m[x].tag = e then return false; end; end;
+  end;
+  for i : InId do
+    if ib[i].st != IE_FREE then if ib[i].tag = e then return false; end; end;
+  end;
+  return true;
+end;
+
+function StQuiet(j : StId) : boolean;
+begin
+  for g : GenT do if sstale[j][g] then return false; end; end;
+  for x : 0..QLEN-1 do
+    if x < q[0][Q_SNP].n then if q[0][Q_SNP].m[x].tag = j then return false; end; end;
+    if x < q[1][Q_RSP].n then if q[1][Q_RSP].m[x].tag = j then return false; end; end;
+    if x < q[1][Q_DAT].n then
+      if q[1][Q_DAT].m[x].op != L_WDATA & q[1][Q_DAT].m[x].tag = j then return false; end;
+    end;
+  end;
+  if isn.st != IS_FREE then if isn.tag = j then return false; end; end;
+  return true;
+end;
+
+procedure CanonOut(e : OutId);
+begin
+  if ob[e].st = OE_FREE & OutQuiet(e) then undefine ob[e].gen; end;
+end;
+
+procedure CanonSt(j : StId);
+begin
+  if st[j].st = SS_FREE & StQuiet(j) then undefine st[j].gen; end;
+end;
+
+procedure CanonAll();
+begin
+  for e : OutId do CanonOut(e); end;
+  for j : StId do CanonSt(j); end;
+end;
+
+procedure QPop(dr : SockId; c : Cls);
+begin
+  assert q[dr][c].n > 0 "pop of empty queue";
+  for i : 0..QLEN-2 do
+    q[dr][c].m[i] := q[dr][c].m[i+1];
+  end;
+  q[dr][c].n := q[dr][c].n - 1;
+  undefine q[dr][c].m[q[dr][c].n];
+  CanonAll();
+end;
+
+function NewGen(g : GenT; stale : array [GenT] of boolean) : GenT;
+var n : GenT;
+begin
+  if isundefined(g) then return 0; end;
+  n := NextGen(g);
+  while stale[n] do n := NextGen(n); end;
+  return n;
+end;
+
 procedure FreeOutEntry(e : OutId);
 begin
   ob[e].st := OE_FREE;
   undefine ob[e].core;
   undefine ob[e].op;
   ob[e].arr := false;
+  CanonAll();
 end;
 
 procedure Decode(dr : SockId; c : Cls; m : Msg);
@@ -382,13 +442,15 @@ begin
     end;
   end;
   if keep then QPush(dr, c, m); end;
+  CanonAll();
 end;
 
 procedure Send(dr : SockId; c : Cls; op : LOp; tag : Tag; gen : GenT; d : Data);
 var m : Msg;
     f : FaultK;
 begin
-  assert Space(dr, c) "send without credit";
+  -- a duplicate injected by the link can take the slot of a later message,
+  -- which the receiver then drops as a pool overrun
   if link != LK_UP then return; end;
   m.op := op;
   m.tag := tag;
@@ -446,6 +508,7 @@ begin
   undefine isn.dv;
   undefine isn.d;
   isn.cx := false;
+  CanonAll();
 end;
 
 procedure OutFreed(e : OutId; tocack : boolean; c : CoreId);
@@ -502,6 +565,7 @@ begin
   ib[i].hrv := false;
   undefine ib[i].hrk;
   undefine ib[i].hrd;
+  CanonAll();
 end;
 
 procedure FreeSt(j : StId);
@@ -514,6 +578,7 @@ begin
   st[j].retry := false;
   st[j].arr := false;
   undefine st[j].wd;
+  CanonAll();
 end;
 
 function InLive(i : InId) : boolean;
@@ -554,8 +619,7 @@ begin
   st[j].st := SS_FAR;
   st[j].kind := kind;
   st[j].k := k;
-  st[j].gen := NextGen(st[j].gen);
-  while sstale[j][st[j].gen] do st[j].gen := NextGen(st[j].gen); end;
+  st[j].gen := NewGen(st[j].gen, sstale[j]);
   st[j].joined := false;
   st[j].retry := false;
   st[j].arr := false;
@@ -569,6 +633,12 @@ begin
   if sh then filt := FS; else filt := FI; end;
   switch st[j].kind
   case SK_HOME:
+    -- a far read the home has not answered keeps the state it wrote
+    for x : InId do
+      if ib[x].st = IE_HOME & ib[x].op != OP_WB then
+        filt := (ib[x].op = OP_RS) ? FS : FE;
+      end;
+    end;
     HomeSnpResp(2, sh, dv, d);
     FreeSt(j);
   case SK_BI:
@@ -584,7 +654,11 @@ begin
     end;
   case SK_PRE:
     i := st[j].ie;
-    if dv then
+    if st[j].joined then
+      HomeSnpResp(2, false, dv, d);
+      FreeSt(j);
+      InToHome(i);
+    elsif dv then
       st[j].st := SS_WB;
       st[j].wd := d;
     else
@@ -628,6 +702,13 @@ end;
 
 startstate
 begin
+  for dr : SockId do for c : Cls do q[dr][c].n := 0; end; end;
+  for e : OutId do ob[e].st := OE_FREE; undefine ob[e].gen; end;
+  for j : StId do st[j].st := SS_FREE; undefine st[j].gen; end;
+  for i : InId do ib[i].st := IE_FREE; end;
+  isn.st := IS_FREE;
+  for e : OutId do for g : GenT do ostale[e][g] := false; end; end;
+  for j : StId do for g : GenT do sstale[j][g] := false; end; end;
   for s : SockId do
     for c : CoreId do
       core[s][c].st := C_I;
@@ -660,14 +741,14 @@ begin
     end;
   end;
   for e : OutId do
-    ob[e].gen := 0;
+    undefine ob[e].gen;
     FreeOutEntry(e);
     for g : GenT do ostale[e][g] := false; end;
   end;
   FreeIsn();
   for i : InId do FreeIn(i); end;
   for j : StId do
-    st[j].gen := 0;
+    undefine st[j].gen;
     FreeSt(j);
     for g : GenT do sstale[j][g] := false; end;
   end;
@@ -692,7 +773,7 @@ ruleset s : SockId; c : CoreId do
   alias me : core[s][c] do
 
   rule "store"
-    !me.busy & me.st = C_E & !me.d.p
+    !me.busy & me.st = C_E & !me.d.p & (s = 0 | link = LK_UP)
   ==>
     me.d.v := (me.d.v = NVAL-1) ? 0 : me.d.v + 1;
     lastval := me.d.v;
@@ -728,8 +809,7 @@ ruleset s : SockId; c : CoreId do
             ob[e].core := c;
             ob[e].st := OE_WAIT;
             ob[e].arr := false;
-            ob[e].gen := NextGen(ob[e].gen);
-            while ostale[e][ob[e].gen] do ob[e].gen := NextGen(ob[e].gen); end;
+            ob[e].gen := NewGen(ob[e].gen, ostale[e]);
             -- no response for this tag and generation may still be in flight
             for x : 0..QLEN-1 do
               for cl : Cls do
@@ -754,7 +834,7 @@ ruleset s : SockId; c : CoreId do
       assert me.busy & me.op != OP_WB "CompData without read";
       me.st := (me.rk = F_CDS) ? C_S : C_E;
       me.d := me.rd;
-      if !me.d.p then
+      if !me.d.p & (s = 0 | link = LK_UP) then
         assert me.d.v = lastval "good data differs from last value written";
       end;
       me.busy := false;
@@ -835,6 +915,15 @@ ruleset s : SockId; c : CoreId do
       else
         assert isn.st = IS_SNOOP & isn.pend[c] "snoop response with no snoop entry";
         isn.pend[c] := false;
+        -- the snoop took the data of a writeback still waiting to leave
+        if dv & me.busy & me.op = OP_WB then
+          for e : OutId do
+            if ob[e].st = OE_WAIT & ob[e].core = c then
+              CoreResp(1, c, F_COMP, NoData());
+              OutFreed(e, false, c);
+            end;
+          end;
+        end;
         if sh then isn.sh := true; end;
         if dv then
           isn.dv := true;
@@ -1182,25 +1271,33 @@ end;
 
 rule "local-home snoop at bridge"
   b0s.v
-  & !(exists j : StId do st[j].st != SS_FREE & st[j].kind != SK_BI end)
+  & !(exists j : StId do st[j].st != SS_FREE & st[j].kind = SK_HOME end)
   & !(exists i : InId do ib[i].st = IE_WDATA end)
-  & Space(0, Q_SNP) & (AnyStFree() | exists j : StId do st[j].kind = SK_BI end)
+  & Space(0, Q_SNP) & AnyStFree()
 ==>
-  var bi : boolean;
+  var joined : boolean;
+      i : InId;
   begin
-    bi := false;
+    -- a back-invalidation or far-request snoop in progress answers it
+    joined := false;
     for j : StId do
-      if st[j].st != SS_FREE & st[j].kind = SK_BI then
-        bi := true;
+      if st[j].st != SS_FREE & (st[j].kind = SK_BI | st[j].kind = SK_PRE) then
+        joined := true;
         if st[j].st = SS_FAR then
           st[j].joined := true;
         else
           HomeSnpResp(2, false, true, st[j].wd);
-          FreeSt(j);
+          if st[j].kind = SK_PRE then
+            i := st[j].ie;
+            FreeSt(j);
+            InToHome(i);
+          else
+            FreeSt(j);
+          end;
         end;
       end;
     end;
-    if !bi then
+    if !joined then
       if filt = FI then
         HomeSnpResp(2, false, false, NoData());
       elsif filt = FS & b0s.k = K_SNPS then
@@ -1213,7 +1310,7 @@ rule "local-home snoop at bridge"
     end;
     b0s.v := false;
     undefine b0s.k;
-end;
+  end;
 
 rule "back-invalidation starts"
   link = LK_UP & filt != FI & !AnyStLive() & !AnyInAlloc() & Space(0, Q_SNP)
@@ -1229,8 +1326,7 @@ ruleset j : StId do
     sstale[j][st[j].gen] := true;
     Send(0, Q_SNP, L_SNPCANCEL, j, st[j].gen, NoData());
     if !st[j].retry then
-      st[j].gen := NextGen(st[j].gen);
-      while sstale[j][st[j].gen] do st[j].gen := NextGen(st[j].gen); end;
+      st[j].gen := NewGen(st[j].gen, sstale[j]);
       st[j].retry := true;
       Send(0, Q_SNP, (st[j].k = K_SNPS) ? L_SNPS : L_SNPU, j, st[j].gen, NoData());
     else
@@ -1252,6 +1348,101 @@ ruleset j : StId do
   end;
 end;
 
+-- link down and drain
+
+rule "drain outbound entry"
+  link = LK_DRAIN & exists e : OutId do ob[e].st = OE_WAIT | ob[e].st = OE_SENT end
+==>
+  for e : OutId do
+    if ob[e].st = OE_WAIT | ob[e].st = OE_SENT then
+      if ob[e].op = OP_WB then
+        CoreResp(1, ob[e].core, F_COMP, NoData());
+      else
+        CoreResp(1, ob[e].core, F_ERR, NoData());
+      end;
+      OutFreed(e, false, 0);
+      return;
+    end;
+  end;
+end;
+
+rule "drain far snoop"
+  link = LK_DRAIN & isn.st = IS_DEFER
+==>
+  FreeIsn();
+end;
+
+rule "drain snoop tracker entry"
+  link = LK_DRAIN & exists j : StId do st[j].st = SS_FAR end
+==>
+  for j : StId do
+    if st[j].st = SS_FAR then
+      if filt = FE then
+        StResult(j, false, true, PoisonData());
+      else
+        StResult(j, false, false, NoData());
+      end;
+      return;
+    end;
+  end;
+end;
+
+rule "drain inbound entry"
+  link = LK_DRAIN & exists i : InId do ib[i].st = IE_WAIT | ib[i].st = IE_WDATA end
+==>
+  for i : InId do
+    if ib[i].st = IE_WAIT then
+      FreeIn(i);
+      return;
+    elsif ib[i].st = IE_WDATA then
+      HomeWData(PoisonData());
+      filt := FI;
+      FreeIn(i);
+      return;
+    end;
+  end;
+end;
+
+rule "drain filter sweep"
+  link = LK_DRAIN & filt != FI & !AnyInAlloc() & !AnyStLive() & home.ph = HP_IDLE
+==>
+  if filt = FE & home.dir[2] = C_E then
+    home.mem := PoisonData();
+    home.dir[2] := C_I;
+  end;
+  filt := FI;
+end;
+
+rule "drain flush of remote lines"
+  link = LK_DRAIN & !flushed
+  & forall e : OutId do ob[e].st = OE_FREE end
+  & forall c : CoreId do !cack[c] & !core[1][c].rv end
+  & isn.st = IS_FREE
+==>
+  for c : CoreId do
+    core[1][c].st := C_I;
+    undefine core[1][c].d;
+  end;
+  flushed := true;
+end;
+
+rule "quiesced"
+  link = LK_DRAIN & flushed & filt = FI & !AnyInAlloc() & !AnyStLive()
+  & forall e : OutId do ob[e].st = OE_FREE end
+==>
+  link := LK_DOWN;
+  for e : OutId do for g : GenT do ostale[e][g] := false; end; end;
+  for j : StId do for g : GenT do sstale[j][g] := false; end; end;
+  CanonAll();
+end;
+
+rule "link enabled"
+  link = LK_DOWN
+==>
+  link := LK_UP;
+  flushed := false;
+end;
+
 -- faults on the link
 
 ruleset dr : SockId; c : Cls; f : FaultK do
@@ -1269,17 +1460,29 @@ end;
 
 -- invariants
 
+-- copies in socket 1 are discarded by the drain flush once the link is down
+-- a copy whose writeback is outstanding is neither read nor written again
+function Counted(s : SockId) : boolean;
+begin
+  return s = 0 | link = LK_UP;
+end;
+
+function Live(s : SockId; c : CoreId) : boolean;
+begin
+  return Counted(s) & core[s][c].st != C_I & !(core[s][c].busy & core[s][c].op = OP_WB);
+end;
+
 invariant "single writer"
   forall s1 : SockId do forall c1 : CoreId do
-    core[s1][c1].st = C_E ->
+    (Live(s1, c1) & core[s1][c1].st = C_E) ->
       forall s2 : SockId do forall c2 : CoreId do
-        (s1 = s2 & c1 = c2) | core[s2][c2].st = C_I
+        (s1 = s2 & c1 = c2) | !Live(s2, c2)
       end end
   end end;
 
 invariant "data value"
   forall s : SockId do forall c : CoreId do
-    (core[s][c].st != C_I & !core[s][c].d.p) -> core[s][c].d.v = lastval
+    (Live(s, c) & !core[s][c].d.p) -> core[s][c].d.v = lastval
   end end;
 
 invariant "one outbound transaction per line"

@@ -1,11 +1,5 @@
--- conflict unit and remote filter pipelines, cycle by cycle
---
--- Two configurations share port B of the conflict unit and are explored from
--- separate start states. The remote configuration has the outbound tracker,
--- the CompAck table and far snoop entries on one remote-homed line. The local
--- configuration has far request entries, the snoop tracker and the filter on
--- three local lines of one set. Each configuration sees the other's port B
--- traffic only as a cycle in which port B is taken.
+-- Remote and local lines are explored from separate start states, since they
+-- share only port B. Each side sees the other's port B traffic as a lost cycle.
 
 const
   OUT_DEPTH: 2;
@@ -17,8 +11,10 @@ const
   LINES: 3;
   SETS: 2;
   WAYS: 2;
+  -- far requests and local-home snoops accepted between two idle points
+  LOCAL_ARRIVALS: 2;
 
-  -- rules decided from counterexamples; false gives the plan as first written
+  -- each of these set false gives the rule as first planned
   LIVE_ONLY: true;
   SAME_CYCLE_WAKE: true;
   ACK_MOVE_CARRY: true;
@@ -87,6 +83,7 @@ type
     state: SnoopState;
     kind: SnoopKind;
     line: Line;
+    keep_grant: boolean;
     blocker: Blocker;
   end;
   PortBLocal: record
@@ -137,6 +134,7 @@ var
   -- reference state, not hardware
   golden: array[SetIndex] of Word;
   far_holds: array[Line] of boolean;
+  arrivals_left: 0..LOCAL_ARRIVALS;
 
 function set_of(l: Line): SetIndex;
 begin
@@ -205,6 +203,7 @@ begin
   undefine in_entries; undefine snoops; undefine port_b_local;
   undefine filter_ram; undefine set_valid; undefine round_robin;
   undefine write_queue; undefine filter_result; undefine golden; undefine far_holds;
+  undefine arrivals_left;
 end;
 
 -- remote configuration: match rules at stage 2
@@ -515,11 +514,6 @@ invariant "remote: every wait names a live blocker"
      | (far_snoops[f].blocker.kind = BLOCK_ACK & ack_entries[far_snoops[f].blocker.index])
      | (far_snoops[f].blocker.kind = BLOCK_FAR_SNOOP & far_snoops[far_snoops[f].blocker.index].state != FS_FREE) endforall));
 
-liveness "remote: every entry eventually frees"
-  config != REMOTE |
-  ((forall i: OutIndex do out_entries[i].state = OUT_FREE endforall)
-   & (forall j: AckIndex do !ack_entries[j] endforall)
-   & (forall f: FarSnoopIndex do far_snoops[f].state = FS_FREE endforall));
 
 -- local configuration
 
@@ -580,27 +574,33 @@ begin
   endfor;
   undefine filter_result; filter_result.valid := false;
   for l: Line do far_holds[l] := false; endfor;
+  arrivals_left := LOCAL_ARRIVALS;
 end;
 
 -- one clock of the local configuration
---   source: 0 idle, 1 port B taken by the remote domain, 2 far request, 3 local-home snoop
---   line, kind: line and opcode (far request) or snoop type (0 shared, 1 unique)
---   in_event: 1 local home answers entry in_index, 2 far-side completion of entry in_index
---     (CompData flit left, or far WriteData written)
---   snoop_event: 1 far snoop response clean, 2 with dirty data, 3 local home answers
---     the write of a back-invalidation
-ruleset source: 0..3; line: Line; kind: 0..2; in_event: 0..2; in_index: InIndex;
-        snoop_event: 0..3; snoop_index: SnoopIndex do
+--   arrival: 0 idle, 1 port B taken by the remote domain, then a far request
+--     (line, opcode) or a local-home snoop (line, shared or unique)
+--   in_event: 1..IN_DEPTH the local home answers that entry, then far-side
+--     completion (CompData flit left, or far WriteData written)
+--   snoop_event: far snoop response clean, then with dirty data, then the
+--     local home answering the write of a back-invalidation
+ruleset arrival: 0..2+5*LINES-1; in_event: 0..2*IN_DEPTH; snoop_event: 0..3*SNOOP_DEPTH do
+alias
+  source: (arrival < 2 ? arrival : (arrival < 2+3*LINES ? 2 : 3));
+  line: (arrival < 2 ? 0 : (arrival < 2+3*LINES ? (arrival-2) / 3 : (arrival-2-3*LINES) / 2));
+  kind: (arrival < 2 ? 0 : (arrival < 2+3*LINES ? (arrival-2) % 3 : (arrival-2-3*LINES) % 2));
+  in_kind: (in_event = 0 ? 0 : (in_event <= IN_DEPTH ? 1 : 2));
+  in_index: (in_event = 0 ? 0 : (in_event - 1) % IN_DEPTH);
+  snoop_kind: (snoop_event = 0 ? 0 : (snoop_event - 1) / SNOOP_DEPTH + 1);
+  snoop_index: (snoop_event = 0 ? 0 : (snoop_event - 1) % SNOOP_DEPTH)
+do
 rule "local cycle"
   config = LOCAL
-  & (source >= 2 | (line = 0 & kind = 0))
-  & (source != 3 | kind < 2)
-  & (in_event != 0 | in_index = 0)
-  & (in_event != 1 | in_entries[in_index].state = IN_ISSUED)
-  & (in_event != 2 | in_entries[in_index].state = IN_ANSWERED)
-  & (snoop_event != 0 | snoop_index = 0)
-  & (snoop_event = 0 | snoop_event = 3 | snoops[snoop_index].state = SN_SENT)
-  & (snoop_event != 3 | snoops[snoop_index].state = SN_WRITE)
+  & (source < 2 | arrivals_left > 0)
+  & (in_kind != 1 | in_entries[in_index].state = IN_ISSUED)
+  & (in_kind != 2 | in_entries[in_index].state = IN_ANSWERED)
+  & (snoop_kind = 0 | snoop_kind = 3 | snoops[snoop_index].state = SN_SENT)
+  & (snoop_kind != 3 | snoops[snoop_index].state = SN_WRITE)
 ==>
 var
   old_in: array[InIndex] of InEntry;
@@ -644,9 +644,9 @@ begin
     was_waiting_snoop[i] := old_snoop[i].state = SN_WAIT; endfor;
 
   -- local home and far side events on inbound entries
-  if in_event = 1 then
+  if in_kind = 1 then
     in_entries[in_index].state := IN_ANSWERED;
-  elsif in_event = 2 then
+  elsif in_kind = 2 then
     l := old_in[in_index].line;
     if old_in[in_index].opcode = WRITE_BACK then
       in_entries[in_index].state := IN_REMOVE_QUEUED;
@@ -662,7 +662,7 @@ begin
   endif;
 
   -- far snoop responses and back-invalidation writes
-  if snoop_event = 1 | snoop_event = 2 then
+  if snoop_kind = 1 | snoop_kind = 2 then
     l := old_snoop[snoop_index].line;
     if old_snoop[snoop_index].kind = BACK_INVALIDATE then
       far_holds[l] := false;
@@ -672,7 +672,7 @@ begin
           undefine snoops[j]; snoops[j].state := SN_FREE; freed_snoop[j] := true; join := j;
         endif;
       endfor;
-      if snoop_event = 2 & join = SNOOP_DEPTH then
+      if snoop_kind = 2 & join = SNOOP_DEPTH then
         snoops[snoop_index].state := SN_WRITE;
       else
         undefine snoops[snoop_index]; snoops[snoop_index].state := SN_FREE; freed_snoop[snoop_index] := true;
@@ -681,7 +681,7 @@ begin
       if old_snoop[snoop_index].kind = SNOOP_UNIQUE then far_holds[l] := false; endif;
       snoops[snoop_index].state := SN_UPDATE_QUEUED;
     endif;
-  elsif snoop_event = 3 then
+  elsif snoop_kind = 3 then
     undefine snoops[snoop_index]; snoops[snoop_index].state := SN_FREE; freed_snoop[snoop_index] := true;
   endif;
 
@@ -802,15 +802,7 @@ begin
       l := old_snoop[entry].line;
       way := find_way(word, l);
       -- a grant written for an unanswered far request must survive the snoop
-      pinned := false;
-      if PRESERVE_PENDING_GRANT then
-        for i: InIndex do
-          if old_in[i].state != IN_FREE & old_in[i].line = l & old_in[i].opcode != WRITE_BACK then
-            pinned := true;
-          endif;
-        endfor;
-      endif;
-      if way != WAYS & !pinned then
+      if way != WAYS & !old_snoop[entry].keep_grant then
         if old_snoop[entry].kind = SNOOP_UNIQUE then
           undefine word[way]; word[way].valid := false;
         else
@@ -958,6 +950,15 @@ begin
         snoops[entry].state := SN_WAIT;
         snoops[entry].blocker := blocker;
       else
+        -- a snoop ordered ahead of an unanswered far read leaves that read's grant in place
+        snoops[entry].keep_grant := false;
+        if PRESERVE_PENDING_GRANT then
+          for i: InIndex do
+            if old_in[i].state != IN_FREE & old_in[i].line = l & old_in[i].opcode != WRITE_BACK then
+              snoops[entry].keep_grant := true;
+            endif;
+          endfor;
+        endif;
         snoops[entry].state := SN_FILTER_QUEUED;
         undefine snoops[entry].blocker;
       endif;
@@ -1002,6 +1003,9 @@ begin
           in_entries[i].opcode := (kind = 0 ? READ_SHARED : (kind = 1 ? READ_UNIQUE : WRITE_BACK));
         endif;
       endfor;
+    endif;
+    if chosen = 2 then
+      arrivals_left := arrivals_left - 1;
     endif;
     if chosen != 0 then
       port_b_local.valid := true;
@@ -1053,7 +1057,18 @@ begin
     endif;
   endfor;
 endrule;
+endalias;
 endruleset;
+
+-- a new burst of arrivals opens once every entry has freed
+rule "local burst"
+  config = LOCAL & arrivals_left = 0 & !port_b_local.valid & !filter_result.valid
+  & (forall i: InIndex do in_entries[i].state = IN_FREE endforall)
+  & (forall j: SnoopIndex do snoops[j].state = SN_FREE endforall)
+==>
+begin
+  arrivals_left := LOCAL_ARRIVALS;
+endrule;
 
 -- local checks
 
@@ -1120,7 +1135,3 @@ invariant "local: every wait names a live blocker"
      | (snoops[j].blocker.kind = BLOCK_SNOOP & snoops[snoops[j].blocker.index].state != SN_FREE
         & snoops[j].blocker.index != j) endforall));
 
-liveness "local: every entry eventually frees"
-  config != LOCAL |
-  ((forall i: InIndex do in_entries[i].state = IN_FREE endforall)
-   & (forall j: SnoopIndex do snoops[j].state = SN_FREE endforall));

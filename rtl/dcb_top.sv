@@ -1,10 +1,15 @@
 module dcb_top
   import dcb_pkg::*;
+  import dcb_regs_pkg::*;
+  import dcb_conflict_pkg::*;
 #(
     parameter int unsigned TRACKER_DEPTH = TRACKER_DEPTH_DEFAULT,
     parameter int unsigned FILTER_SETS = FILTER_SETS_DEFAULT,
     parameter int unsigned PA_WIDTH = PA_WIDTH_DEFAULT,
-    localparam int unsigned LINE_W = PA_WIDTH - LINE_OFFSET_W
+    localparam int unsigned LINE_W = PA_WIDTH - LINE_OFFSET_W,
+    localparam int unsigned ENTRY_W = $clog2(TRACKER_DEPTH),
+    localparam int unsigned ACK_W = $clog2(COMPACK_DEPTH),
+    localparam int unsigned ST_W = $clog2(SNOOP_TRACKER_DEPTH)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -203,12 +208,18 @@ module dcb_top
   logic rx_err_valid;
   err_rec_t rx_err;
 
-  assign pool_cfg = POOL_CFG_DEFAULT;
+  // containment controls shared by the link units
+  logic contain_tick;
+  logic [7:0] contain_tick_count;
+  logic contain_tx_drain;
+  logic contain_rx_flush;
+  logic tx_idle;
 
   dcb_link_rx u_link_rx (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_link_up      (i_link_up),
+      .i_flush        (contain_rx_flush),
       .i_flit_valid   (i_link_rx_valid),
       .i_flit         (i_link_rx_flit),
       .i_flit_err     (i_link_rx_err),
@@ -266,6 +277,10 @@ module dcb_top
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_link_up      (i_link_up),
+      .i_drain        (contain_tx_drain),
+      .o_idle         (tx_idle),
+      .i_tick         (contain_tick),
+      .i_tick_count   (contain_tick_count),
       .o_flit_valid   (o_link_tx_valid),
       .o_flit         (o_link_tx_flit),
       .i_crd_ret      (i_link_crd_ret),
@@ -291,6 +306,93 @@ module dcb_top
       .o_err          (tx_err)
   );
 
+  // conflict unit
+  logic look_a_valid;
+  logic look_a_ready;
+  logic [ENTRY_W-1:0] look_a_entry;
+  logic [LINE_W-1:0] look_a_addr;
+  logic look_a_hold;
+  logic look_a_res_valid;
+  logic [ENTRY_W-1:0] look_a_res_entry;
+  logic look_a_res_proceed;
+  logic [LINE_W-1:0] look_a_res_addr;
+  logic [TRACKER_DEPTH-1:0] look_out_free;
+  logic [TRACKER_DEPTH-1:0] look_out_arrived;
+  logic look_ack_alloc_valid;
+  logic [ACK_W-1:0] look_ack_alloc_entry;
+  logic [ENTRY_W-1:0] look_ack_alloc_from;
+  logic look_ack_free_valid;
+  logic [ACK_W-1:0] look_ack_free_entry;
+  logic look_bi_valid;
+  logic look_bi_ready;
+  logic [ENTRY_W-1:0] look_bi_entry;
+  logic look_bi_snoop;
+  logic [LINE_W-1:0] look_bi_addr;
+  logic look_room_req;
+  logic look_room_snp;
+  logic look_b_res_valid;
+  look_kind_e look_b_res_kind;
+  logic [ENTRY_W-1:0] look_b_res_entry;
+  outcome_e look_b_res_outcome;
+  logic [LINE_W-1:0] look_b_res_addr;
+  logic [TRACKER_DEPTH-1:0] look_in_free;
+  logic [TRACKER_DEPTH-1:0] look_in_answered;
+
+  // the remote filter owns these once it is built
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic look_bf_ready;
+  logic [ST_W-1:0] look_b_res_join;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  dcb_conflict #(
+      .TRACKER_DEPTH(TRACKER_DEPTH),
+      .LINE_W       (LINE_W)
+  ) u_conflict (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_a_valid        (look_a_valid),
+      .o_a_ready        (look_a_ready),
+      .i_a_entry        (look_a_entry),
+      .i_a_addr         (look_a_addr),
+      .i_a_hold         (look_a_hold),
+      .o_a_res_valid    (look_a_res_valid),
+      .o_a_res_entry    (look_a_res_entry),
+      .o_a_res_proceed  (look_a_res_proceed),
+      .o_a_res_addr     (look_a_res_addr),
+      .i_out_free       (look_out_free),
+      .i_out_arrived    (look_out_arrived),
+      .i_ack_alloc_valid(look_ack_alloc_valid),
+      .i_ack_alloc_entry(look_ack_alloc_entry),
+      .i_ack_alloc_from (look_ack_alloc_from),
+      .i_ack_free_valid (look_ack_free_valid),
+      .i_ack_free_entry (look_ack_free_entry),
+      .i_bi_valid       (look_bi_valid),
+      .o_bi_ready       (look_bi_ready),
+      .i_bi_entry       (look_bi_entry),
+      .i_bi_snoop       (look_bi_snoop),
+      .i_bi_addr        (look_bi_addr),
+      .i_room_req       (look_room_req),
+      .i_room_snp       (look_room_snp),
+      .i_bf_valid       (1'b0),
+      .o_bf_ready       (look_bf_ready),
+      .i_bf_entry       ('0),
+      .i_bf_back_inv    (1'b0),
+      .i_bf_addr        ('0),
+      .i_room_st        (1'b0),
+      .o_b_res_valid    (look_b_res_valid),
+      .o_b_res_kind     (look_b_res_kind),
+      .o_b_res_entry    (look_b_res_entry),
+      .o_b_res_outcome  (look_b_res_outcome),
+      .o_b_res_join     (look_b_res_join),
+      .o_b_res_addr     (look_b_res_addr),
+      .i_in_free        (look_in_free),
+      .i_in_answered    (look_in_answered),
+      .i_st_alloc_valid (1'b0),
+      .i_st_alloc_entry ('0),
+      .i_st_alloc_addr  ('0),
+      .i_st_free        ('0)
+  );
+
   // outbound tracker
   logic out_rsp_valid;
   logic out_rsp_ready;
@@ -305,41 +407,57 @@ module dcb_top
       .TRACKER_DEPTH(TRACKER_DEPTH),
       .LINE_W       (LINE_W)
   ) u_out_tracker (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_req_valid   (fin_req_valid),
-      .o_req_ready   (fin_req_ready),
-      .i_req         (fin_req),
-      .i_ack_valid   (fin_rsp_out_valid),
-      .o_ack_ready   (fin_rsp_out_ready),
-      .i_ack         (fin_rsp_out),
-      .i_wdat_valid  (fin_dat_out_valid),
-      .o_wdat_ready  (fin_dat_out_ready),
-      .i_wdat        (fin_dat_out),
-      .o_rsp_valid   (out_rsp_valid),
-      .i_rsp_ready   (out_rsp_ready),
-      .o_rsp         (out_rsp),
-      .o_dat_valid   (out_dat_valid),
-      .i_dat_ready   (out_dat_ready),
-      .o_dat         (out_dat),
-      .o_tx_req_valid(tx_req_valid),
-      .i_tx_req_ready(tx_req_ready),
-      .o_tx_req      (tx_req),
-      .o_tx_dat_valid(tx_dat_out_valid),
-      .i_tx_dat_ready(tx_dat_out_ready),
-      .o_tx_dat      (tx_dat_out),
-      .i_sent_valid  (tx_sent_valid && (tx_sent.src == SRC_OUT)),
-      .i_sent        (tx_sent),
-      .i_lrsp_valid  (rx_rsp_out_valid),
-      .o_lrsp_ready  (rx_rsp_out_ready),
-      .i_lrsp        (rx_rsp_out),
-      .i_ldat_valid  (rx_dat_out_valid),
-      .o_ldat_ready  (rx_dat_out_ready),
-      .i_ldat        (rx_dat_out),
-      .i_mark_valid  (rx_mark_valid),
-      .i_mark        (rx_mark),
-      .o_err_valid   (out_err_valid),
-      .o_err         (out_err)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_req_valid       (fin_req_valid),
+      .o_req_ready       (fin_req_ready),
+      .i_req             (fin_req),
+      .i_ack_valid       (fin_rsp_out_valid),
+      .o_ack_ready       (fin_rsp_out_ready),
+      .i_ack             (fin_rsp_out),
+      .i_wdat_valid      (fin_dat_out_valid),
+      .o_wdat_ready      (fin_dat_out_ready),
+      .i_wdat            (fin_dat_out),
+      .o_rsp_valid       (out_rsp_valid),
+      .i_rsp_ready       (out_rsp_ready),
+      .o_rsp             (out_rsp),
+      .o_dat_valid       (out_dat_valid),
+      .i_dat_ready       (out_dat_ready),
+      .o_dat             (out_dat),
+      .o_tx_req_valid    (tx_req_valid),
+      .i_tx_req_ready    (tx_req_ready),
+      .o_tx_req          (tx_req),
+      .o_tx_dat_valid    (tx_dat_out_valid),
+      .i_tx_dat_ready    (tx_dat_out_ready),
+      .o_tx_dat          (tx_dat_out),
+      .i_sent_valid      (tx_sent_valid && (tx_sent.src == SRC_OUT)),
+      .i_sent            (tx_sent),
+      .i_lrsp_valid      (rx_rsp_out_valid),
+      .o_lrsp_ready      (rx_rsp_out_ready),
+      .i_lrsp            (rx_rsp_out),
+      .i_ldat_valid      (rx_dat_out_valid),
+      .o_ldat_ready      (rx_dat_out_ready),
+      .i_ldat            (rx_dat_out),
+      .i_mark_valid      (rx_mark_valid),
+      .i_mark            (rx_mark),
+      .o_look_valid      (look_a_valid),
+      .i_look_ready      (look_a_ready),
+      .o_look_entry      (look_a_entry),
+      .o_look_addr       (look_a_addr),
+      .o_look_hold       (look_a_hold),
+      .i_look_res_valid  (look_a_res_valid),
+      .i_look_res_entry  (look_a_res_entry),
+      .i_look_res_proceed(look_a_res_proceed),
+      .i_look_res_addr   (look_a_res_addr),
+      .o_look_free       (look_out_free),
+      .o_look_arrived    (look_out_arrived),
+      .o_ack_alloc_valid (look_ack_alloc_valid),
+      .o_ack_alloc_entry (look_ack_alloc_entry),
+      .o_ack_alloc_from  (look_ack_alloc_from),
+      .o_ack_free_valid  (look_ack_free_valid),
+      .o_ack_free_entry  (look_ack_free_entry),
+      .o_err_valid       (out_err_valid),
+      .o_err             (out_err)
   );
 
   // inbound tracker
@@ -362,45 +480,59 @@ module dcb_top
       .TRACKER_DEPTH(TRACKER_DEPTH),
       .LINE_W       (LINE_W)
   ) u_in_tracker (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_lreq_valid  (rx_req_valid),
-      .o_lreq_ready  (rx_req_ready),
-      .i_lreq        (rx_req),
-      .i_lsnp_valid  (rx_snp_valid),
-      .o_lsnp_ready  (rx_snp_ready),
-      .i_lsnp        (rx_snp),
-      .i_ldat_valid  (rx_dat_in_valid),
-      .o_ldat_ready  (rx_dat_in_ready),
-      .i_ldat        (rx_dat_in),
-      .o_freq_valid  (in_freq_valid),
-      .i_freq_ready  (in_freq_ready),
-      .o_freq        (in_freq),
-      .o_fsnp_valid  (in_fsnp_valid),
-      .i_fsnp_ready  (in_fsnp_ready),
-      .o_fsnp        (in_fsnp),
-      .o_frsp_valid  (in_frsp_valid),
-      .i_frsp_ready  (in_frsp_ready),
-      .o_frsp        (in_frsp),
-      .o_fdat_valid  (in_fdat_valid),
-      .i_fdat_ready  (in_fdat_ready),
-      .o_fdat        (in_fdat),
-      .i_hrsp_valid  (fin_rsp_in_valid),
-      .o_hrsp_ready  (fin_rsp_in_ready),
-      .i_hrsp        (fin_rsp_in),
-      .i_hdat_valid  (fin_dat_in_valid),
-      .o_hdat_ready  (fin_dat_in_ready),
-      .i_hdat        (fin_dat_in),
-      .o_tx_rsp_valid(tx_rsp_valid),
-      .i_tx_rsp_ready(tx_rsp_ready),
-      .o_tx_rsp      (tx_rsp),
-      .o_tx_dat_valid(tx_dat_in_valid),
-      .i_tx_dat_ready(tx_dat_in_ready),
-      .o_tx_dat      (tx_dat_in),
-      .i_sent_valid  (tx_sent_valid && (tx_sent.src == SRC_IN)),
-      .i_sent        (tx_sent),
-      .o_err_valid   (in_err_valid),
-      .o_err         (in_err)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_lreq_valid      (rx_req_valid),
+      .o_lreq_ready      (rx_req_ready),
+      .i_lreq            (rx_req),
+      .i_lsnp_valid      (rx_snp_valid),
+      .o_lsnp_ready      (rx_snp_ready),
+      .i_lsnp            (rx_snp),
+      .i_ldat_valid      (rx_dat_in_valid),
+      .o_ldat_ready      (rx_dat_in_ready),
+      .i_ldat            (rx_dat_in),
+      .o_freq_valid      (in_freq_valid),
+      .i_freq_ready      (in_freq_ready),
+      .o_freq            (in_freq),
+      .o_fsnp_valid      (in_fsnp_valid),
+      .i_fsnp_ready      (in_fsnp_ready),
+      .o_fsnp            (in_fsnp),
+      .o_frsp_valid      (in_frsp_valid),
+      .i_frsp_ready      (in_frsp_ready),
+      .o_frsp            (in_frsp),
+      .o_fdat_valid      (in_fdat_valid),
+      .i_fdat_ready      (in_fdat_ready),
+      .o_fdat            (in_fdat),
+      .i_hrsp_valid      (fin_rsp_in_valid),
+      .o_hrsp_ready      (fin_rsp_in_ready),
+      .i_hrsp            (fin_rsp_in),
+      .i_hdat_valid      (fin_dat_in_valid),
+      .o_hdat_ready      (fin_dat_in_ready),
+      .i_hdat            (fin_dat_in),
+      .o_tx_rsp_valid    (tx_rsp_valid),
+      .i_tx_rsp_ready    (tx_rsp_ready),
+      .o_tx_rsp          (tx_rsp),
+      .o_tx_dat_valid    (tx_dat_in_valid),
+      .i_tx_dat_ready    (tx_dat_in_ready),
+      .o_tx_dat          (tx_dat_in),
+      .i_sent_valid      (tx_sent_valid && (tx_sent.src == SRC_IN)),
+      .i_sent            (tx_sent),
+      .o_look_valid      (look_bi_valid),
+      .i_look_ready      (look_bi_ready),
+      .o_look_entry      (look_bi_entry),
+      .o_look_snoop      (look_bi_snoop),
+      .o_look_addr       (look_bi_addr),
+      .o_look_room_req   (look_room_req),
+      .o_look_room_snp   (look_room_snp),
+      .i_look_res_valid  (look_b_res_valid),
+      .i_look_res_kind   (look_b_res_kind),
+      .i_look_res_entry  (look_b_res_entry),
+      .i_look_res_outcome(look_b_res_outcome),
+      .i_look_res_addr   (look_b_res_addr),
+      .o_look_free       (look_in_free),
+      .o_look_answered   (look_in_answered),
+      .o_err_valid       (in_err_valid),
+      .o_err             (in_err)
   );
 
   // fabric output arbitration
@@ -469,21 +601,193 @@ module dcb_top
   assign rx_rsp_snp_ready = 1'b1;
   assign rx_dat_snp_ready = 1'b1;
 
-  // link enable until the registers own it
-  logic link_en_r;
+  // registers
+  logic cfg_link_en;
+  logic cfg_quiesce;
+  logic [TICK_PERIOD_W-1:0] cfg_tick_period;
+  logic [TICK_COUNT_W-1:0] cfg_tick_count;
+  logic contain_link_en_clear;
+  logic contain_draining;
+  logic regs_log_pop;
+  logic regs_log_lost_clear;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) link_en_r <= 1'b0;
-    else link_en_r <= 1'b1;
-  end
+  // containment; the tracker and filter hooks are tied off until those units have them
+  localparam int unsigned TRK_IDX_W = $clog2(TRACKER_DEPTH);
+  localparam int unsigned SNP_IDX_W = $clog2(SNOOP_TRACKER_DEPTH);
 
-  assign o_link_en = link_en_r;
-  assign o_flush_req = 1'b0;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic contain_quiesced;
+  logic [1:0] contain_drain_state;
+  logic contain_drain_req;
+  logic contain_clear_stale;
+  logic contain_hold_new;
+  logic out_expire_valid;
+  logic [TRK_IDX_W-1:0] out_expire_idx;
+  gen_t out_expire_gen;
+  logic out_cancel_valid;
+  logic [TRK_IDX_W-1:0] out_cancel_idx;
+  gen_t out_cancel_gen;
+  logic snp_expire_valid;
+  logic [SNP_IDX_W-1:0] snp_expire_idx;
+  gen_t snp_expire_gen;
+  logic snp_expire_final;
+  logic snp_cancel_valid;
+  logic [SNP_IDX_W-1:0] snp_cancel_idx;
+  gen_t snp_cancel_gen;
+  logic in_expire_valid;
+  logic [TRK_IDX_W-1:0] in_expire_idx;
+  logic rec_valid;
+  err_rec_t rec;
+  logic rec_logged;
+  logic rec_lost;
+  logic log_valid;
+  err_rec_t log_head;
+  logic [5:0] log_count;
+  logic [15:0] log_lost;
+  logic link_down_event;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // apb until the registers are built
-  assign o_apb_prdata = '0;
-  assign o_apb_pready = 1'b1;
-  assign o_apb_pslverr = i_apb_psel && i_apb_penable;
-  assign o_irq = 1'b0;
+  dcb_contain #(
+      .TRACKER_DEPTH(TRACKER_DEPTH)
+  ) u_contain (
+      .i_clk                  (i_clk),
+      .i_rst_n                (i_rst_n),
+      .i_cfg_link_en          (cfg_link_en),
+      .i_cfg_quiesce          (cfg_quiesce),
+      .i_cfg_tick_period      (cfg_tick_period),
+      .i_cfg_tick_count       (cfg_tick_count),
+      .o_link_en              (o_link_en),
+      .o_link_en_clear        (contain_link_en_clear),
+      .o_draining             (contain_draining),
+      .o_quiesced             (contain_quiesced),
+      .o_drain_state          (contain_drain_state),
+      .i_link_up              (i_link_up),
+      .o_tick                 (contain_tick),
+      .o_tick_count           (contain_tick_count),
+      .o_tx_drain             (contain_tx_drain),
+      .i_tx_idle              (tx_idle),
+      .o_rx_flush             (contain_rx_flush),
+      .o_flush_req            (o_flush_req),
+      .i_flush_done           (i_flush_done),
+      .o_drain_req            (contain_drain_req),
+      .o_clear_stale          (contain_clear_stale),
+      .o_hold_new             (contain_hold_new),
+      .i_out_drained          (1'b1),
+      .i_in_drained           (1'b1),
+      .i_filter_drained       (1'b1),
+      .i_out_idle             (1'b1),
+      .i_in_idle              (1'b1),
+      .i_filter_idle          (1'b1),
+      .i_out_start_valid      (1'b0),
+      .i_out_start_idx        ('0),
+      .i_out_start_gen        ('0),
+      .i_out_stop_valid       ('0),
+      .i_out_stop_idx         ('0),
+      .o_out_expire_valid     (out_expire_valid),
+      .o_out_expire_idx       (out_expire_idx),
+      .o_out_expire_gen       (out_expire_gen),
+      .i_out_stale_set_valid  (1'b0),
+      .i_out_stale_set_idx    ('0),
+      .i_out_stale_set_gen    ('0),
+      .i_out_stale_clear_valid(1'b0),
+      .i_out_stale_clear_idx  ('0),
+      .i_out_stale_clear_gen  ('0),
+      .o_out_cancel_valid     (out_cancel_valid),
+      .i_out_cancel_ready     (1'b1),
+      .o_out_cancel_idx       (out_cancel_idx),
+      .o_out_cancel_gen       (out_cancel_gen),
+      .i_snp_start_valid      (1'b0),
+      .i_snp_start_idx        ('0),
+      .i_snp_start_gen        ('0),
+      .i_snp_start_resend     (1'b0),
+      .i_snp_stop_valid       ('0),
+      .i_snp_stop_idx         ('0),
+      .o_snp_expire_valid     (snp_expire_valid),
+      .o_snp_expire_idx       (snp_expire_idx),
+      .o_snp_expire_gen       (snp_expire_gen),
+      .o_snp_expire_final     (snp_expire_final),
+      .i_snp_stale_set_valid  (1'b0),
+      .i_snp_stale_set_idx    ('0),
+      .i_snp_stale_set_gen    ('0),
+      .i_snp_stale_clear_valid(1'b0),
+      .i_snp_stale_clear_idx  ('0),
+      .i_snp_stale_clear_gen  ('0),
+      .o_snp_cancel_valid     (snp_cancel_valid),
+      .i_snp_cancel_ready     (1'b1),
+      .o_snp_cancel_idx       (snp_cancel_idx),
+      .o_snp_cancel_gen       (snp_cancel_gen),
+      .i_in_start_valid       (1'b0),
+      .i_in_start_idx         ('0),
+      .i_in_stop_valid        ('0),
+      .i_in_stop_idx          ('0),
+      .o_in_expire_valid      (in_expire_valid),
+      .o_in_expire_idx        (in_expire_idx),
+      .i_rx_err_valid         (rx_err_valid),
+      .i_rx_err               (rx_err),
+      .i_tx_err_valid         (tx_err_valid),
+      .i_tx_err               (tx_err),
+      .i_out_err_valid        (out_err_valid),
+      .i_out_err              (out_err),
+      .i_in_err_valid         (in_err_valid),
+      .i_in_err               (in_err),
+      .i_filter_err_valid     (1'b0),
+      .i_filter_err           ('0),
+      .o_rec_valid            (rec_valid),
+      .o_rec                  (rec),
+      .o_rec_logged           (rec_logged),
+      .o_rec_lost             (rec_lost),
+      .o_log_valid            (log_valid),
+      .o_log_head             (log_head),
+      .i_log_pop              (regs_log_pop),
+      .o_log_count            (log_count),
+      .o_log_lost             (log_lost),
+      .i_log_lost_clear       (regs_log_lost_clear),
+      .o_link_down_event      (link_down_event)
+  );
+
+  // occupancy and message counts are tied off until the trackers and link units export them
+  dcb_regs #(
+      .TRACKER_DEPTH(TRACKER_DEPTH),
+      .FILTER_SETS  (FILTER_SETS),
+      .PA_WIDTH     (PA_WIDTH)
+  ) u_regs (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_apb_psel          (i_apb_psel),
+      .i_apb_penable       (i_apb_penable),
+      .i_apb_pwrite        (i_apb_pwrite),
+      .i_apb_paddr         (i_apb_paddr),
+      .i_apb_pwdata        (i_apb_pwdata),
+      .o_apb_prdata        (o_apb_prdata),
+      .o_apb_pready        (o_apb_pready),
+      .o_apb_pslverr       (o_apb_pslverr),
+      .o_irq               (o_irq),
+      .o_link_en           (cfg_link_en),
+      .i_link_en_clr       (contain_link_en_clear),
+      .o_quiesce           (cfg_quiesce),
+      .o_tick_period       (cfg_tick_period),
+      .o_tick_count        (cfg_tick_count),
+      .o_pool_cfg          (pool_cfg),
+      .i_link_up           (i_link_up),
+      .i_draining          (contain_draining),
+      .i_quiesced          (contain_quiesced),
+      .i_flush_req         (o_flush_req),
+      .i_occ_outbound      ('0),
+      .i_occ_inbound       ('0),
+      .i_occ_compack       ('0),
+      .i_occ_snoop         ('0),
+      .i_log_valid         (log_valid),
+      .i_log_rec           (log_head),
+      .i_log_count         (log_count),
+      .o_log_pop           (regs_log_pop),
+      .i_log_overflow      (log_lost),
+      .o_log_overflow_clear(regs_log_lost_clear),
+      .i_rec_valid         (rec_valid),
+      .i_rec               (rec),
+      .i_rec_logged        (rec_logged),
+      .i_rec_lost          (rec_lost),
+      .i_tx_count          ('0),
+      .i_rx_count          ('0)
+  );
 
 endmodule

@@ -1,0 +1,1865 @@
+Dunnville-CCB interface
+=======================
+
+Dunnville-CCB joins the coherent fabric of one socket to a point-to-point link
+whose far end is the bridge of the other socket. It acts in two roles at once.
+For a line homed in the far socket it is the home that local requesters see,
+and it forwards their requests over the link. For a line homed in this socket
+it is the requester that acts on the local fabric for the far socket, and it
+keeps a remote filter of the local lines that the far socket holds.
+
+The far socket is untrusted input. Every message from the link is checked
+before it can change tracker, filter or pool state. No sequence of link input
+can overflow a structure, free an entry twice, or leave a local request
+unanswered past the configured timeout. When the far socket fails to answer,
+this socket sees poison or an error response, never stale data presented as
+good. The local fabric is trusted, and a fabric transfer that breaks the rules
+of this document is caught by assertions, not logged.
+
+Clock and reset
+---------------
+
+The block has one clock, ``i_clk``, and one synchronous active-low reset,
+``i_rst_n``. The APB port runs on the same clock. The target clock is 575 MHz
+on ASAP7 at the slow corner.
+
+While ``i_rst_n`` is low the block behaves as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - port
+     - during reset
+   * - ``o_req_in_ready``, ``o_snp_in_ready``, ``o_rsp_in_ready``, ``o_dat_in_ready``
+     - low
+   * - ``o_req_out_valid``, ``o_snp_out_valid``, ``o_rsp_out_valid``, ``o_dat_out_valid``
+     - low
+   * - ``o_link_tx_valid``
+     - low
+   * - ``o_link_crd_ret``
+     - zero
+   * - ``i_link_rx_valid``, ``i_link_rx_flit``, ``i_link_rx_err``, ``i_link_crd_ret``
+     - ignored
+   * - ``o_link_en``
+     - low
+   * - ``o_flush_req``
+     - low
+   * - ``o_apb_pready``
+     - low
+   * - ``o_apb_pslverr``, ``o_apb_prdata``
+     - zero
+   * - ``o_irq``
+     - low
+
+Reset clears every tracker, pool, queue, filter set and counter, and every
+register takes its reset value. Because ``o_link_en`` is low during reset and
+``CTRL.LINK_EN`` resets to 0, the link controller takes the link down, and the
+far bridge sees link down and drains as described under
+`Link down and drain`_. A reset of one bridge therefore never meets messages
+of the far bridge from before the reset.
+
+In the first cycle after ``i_rst_n`` rises, the four fabric input channels and
+the APB port accept a transfer. The remote filter is usable in that cycle. A
+local request accepted before software sets ``CTRL.LINK_EN`` is answered as
+stated under `Link down and drain`_. The first flit is received, and the first
+credit return is taken, once ``i_link_up`` is high.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 16 50
+
+   * - parameter
+     - default
+     - range
+     - meaning
+   * - ``TRACKER_DEPTH``
+     - 128
+     - 32 to 256
+     - entries of the outbound tracker and of the inbound tracker, each
+   * - ``FILTER_SETS``
+     - 2,048
+     - 256 to 4,096, a power of two
+     - sets of the remote filter, each of ``FILTER_WAYS`` ways
+   * - ``PA_WIDTH``
+     - 52
+     - 44 to 52
+     - physical address width in bits
+
+``LINE_W`` is ``PA_WIDTH`` - 6, the width of a line address. The following
+sizes are fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 45
+
+   * - structure
+     - size
+     - notes
+   * - remote filter ways (``FILTER_WAYS``)
+     - 16
+     -
+   * - header receive pool
+     - 128 entries
+     - shared by REQ, SNP and RSP
+   * - data receive pool
+     - 128 lines
+     - DAT
+   * - CompAck table
+     - 32 entries
+     -
+   * - snoop tracker
+     - 32 entries
+     - 8 of them only for back-invalidations
+   * - inbound entries only for far snoops
+     - 8
+     - part of ``TRACKER_DEPTH``
+   * - transmit data buffer
+     - 32 lines
+     -
+   * - generations per entry
+     - 8
+     - 3-bit generation
+   * - error log
+     - 32 records
+     -
+
+Ports
+-----
+
+Every fabric channel is a valid/ready stream. A transfer happens in a cycle in
+which valid and ready are both high. A sender holds valid high and the payload
+stable until the transfer, and valid never depends on ready of the same
+channel.
+
+Fabric inputs
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 10 56
+
+   * - port
+     - dir
+     - width
+     - description
+   * - ``i_req_in_valid``
+     - in
+     - 1
+     - request from a local requester for a line homed in the far socket
+   * - ``o_req_in_ready``
+     - out
+     - 1
+     -
+   * - ``i_req_in_opcode``
+     - in
+     - 2
+     - request opcode
+   * - ``i_req_in_id``
+     - in
+     - 10
+     - requester's transaction id, echoed in the bridge's answer
+   * - ``i_req_in_addr``
+     - in
+     - ``LINE_W``
+     - line address (address bits ``PA_WIDTH``-1 to 6)
+   * - ``i_snp_in_valid``
+     - in
+     - 1
+     - snoop from a local home for a line homed in this socket
+   * - ``o_snp_in_ready``
+     - out
+     - 1
+     -
+   * - ``i_snp_in_opcode``
+     - in
+     - 1
+     - snoop opcode
+   * - ``i_snp_in_id``
+     - in
+     - 10
+     - home's snoop id, echoed in the snoop response
+   * - ``i_snp_in_addr``
+     - in
+     - ``LINE_W``
+     - line address
+   * - ``i_rsp_in_valid``
+     - in
+     - 1
+     - response to the bridge
+   * - ``o_rsp_in_ready``
+     - out
+     - 1
+     -
+   * - ``i_rsp_in_opcode``
+     - in
+     - 3
+     - response opcode
+   * - ``i_rsp_in_id``
+     - in
+     - 10
+     - bridge id of the transaction
+   * - ``i_rsp_in_idx``
+     - in
+     - 10
+     - home's index (CompDBID), otherwise ignored
+   * - ``i_dat_in_valid``
+     - in
+     - 1
+     - data line to the bridge
+   * - ``o_dat_in_ready``
+     - out
+     - 1
+     -
+   * - ``i_dat_in_opcode``
+     - in
+     - 3
+     - data opcode
+   * - ``i_dat_in_id``
+     - in
+     - 10
+     - bridge id of the transaction
+   * - ``i_dat_in_idx``
+     - in
+     - 10
+     - home's index (CompData), otherwise ignored
+   * - ``i_dat_in_poison``
+     - in
+     - 2
+     - bit 0 poisons bytes 0 to 31, bit 1 bytes 32 to 63
+   * - ``i_dat_in_data``
+     - in
+     - 512
+     - the 64-byte line, byte 0 in bits 7 to 0
+
+Fabric outputs
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 10 56
+
+   * - port
+     - dir
+     - width
+     - description
+   * - ``o_req_out_valid``
+     - out
+     - 1
+     - request to a local home for the far socket, or a write of the filter
+   * - ``i_req_out_ready``
+     - in
+     - 1
+     -
+   * - ``o_req_out_opcode``
+     - out
+     - 2
+     - request opcode
+   * - ``o_req_out_id``
+     - out
+     - 10
+     - bridge id
+   * - ``o_req_out_addr``
+     - out
+     - ``LINE_W``
+     - line address
+   * - ``o_snp_out_valid``
+     - out
+     - 1
+     - snoop of the local caches for a far home
+   * - ``i_snp_out_ready``
+     - in
+     - 1
+     -
+   * - ``o_snp_out_opcode``
+     - out
+     - 1
+     - snoop opcode
+   * - ``o_snp_out_id``
+     - out
+     - 10
+     - bridge id
+   * - ``o_snp_out_addr``
+     - out
+     - ``LINE_W``
+     - line address
+   * - ``o_rsp_out_valid``
+     - out
+     - 1
+     - response from the bridge
+   * - ``i_rsp_out_ready``
+     - in
+     - 1
+     -
+   * - ``o_rsp_out_opcode``
+     - out
+     - 3
+     - response opcode
+   * - ``o_rsp_out_id``
+     - out
+     - 10
+     - id of the receiver's transaction (requester id, home index or home snoop id)
+   * - ``o_rsp_out_idx``
+     - out
+     - 10
+     - bridge id for CompDBID, zero otherwise
+   * - ``o_dat_out_valid``
+     - out
+     - 1
+     - data line from the bridge
+   * - ``i_dat_out_ready``
+     - in
+     - 1
+     -
+   * - ``o_dat_out_opcode``
+     - out
+     - 3
+     - data opcode
+   * - ``o_dat_out_id``
+     - out
+     - 10
+     - id of the receiver's transaction
+   * - ``o_dat_out_idx``
+     - out
+     - 10
+     - bridge id for CompData, zero otherwise
+   * - ``o_dat_out_poison``
+     - out
+     - 2
+     - as ``i_dat_in_poison``
+   * - ``o_dat_out_data``
+     - out
+     - 512
+     - as ``i_dat_in_data``
+
+Flush, link and APB
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 10 56
+
+   * - port
+     - dir
+     - width
+     - description
+   * - ``o_flush_req``
+     - out
+     - 1
+     - asks the local caches to invalidate every line homed in the far socket
+   * - ``i_flush_done``
+     - in
+     - 1
+     - one-cycle pulse when that flush has finished
+   * - ``o_link_tx_valid``
+     - out
+     - 1
+     - a flit is sent in this cycle (there is no ready)
+   * - ``o_link_tx_flit``
+     - out
+     - 512
+     - header flit or data flit
+   * - ``i_link_rx_valid``
+     - in
+     - 1
+     - a flit is received in this cycle
+   * - ``i_link_rx_flit``
+     - in
+     - 512
+     - received flit
+   * - ``i_link_rx_err``
+     - in
+     - 1
+     - the link's own checks flag this flit as bad
+   * - ``o_link_crd_ret``
+     - out
+     - 15
+     - credits returned to the far bridge for this bridge's receive pools
+   * - ``i_link_crd_ret``
+     - in
+     - 15
+     - credits returned by the far bridge for its receive pools
+   * - ``i_link_up``
+     - in
+     - 1
+     - link state from the link controller
+   * - ``o_link_en``
+     - out
+     - 1
+     - the link controller holds the link down while this is low
+   * - ``i_apb_psel``, ``i_apb_penable``, ``i_apb_pwrite``
+     - in
+     - 1 each
+     - APB control
+   * - ``i_apb_paddr``
+     - in
+     - 12
+     - byte address
+   * - ``i_apb_pwdata``
+     - in
+     - 32
+     -
+   * - ``o_apb_prdata``
+     - out
+     - 32
+     -
+   * - ``o_apb_pready``
+     - out
+     - 1
+     - handshake of the APB access
+   * - ``o_apb_pslverr``
+     - out
+     - 1
+     - error response for an unmapped or unaligned address
+   * - ``o_irq``
+     - out
+     - 1
+     - level interrupt, high while an unmasked bit of ``IRQ_STATUS`` is set
+
+Both credit return ports hold a 3-bit count per credit type. Type *t* sits at
+bits [3\ *t*\ +2 : 3\ *t*] and carries 0 to 7 credits of that type in the
+cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 15 70
+
+   * - type *t*
+     - name
+     - credit for
+   * - 0
+     - REQ
+     - one entry of the REQ floor of the header pool
+   * - 1
+     - SNP
+     - one entry of the SNP floor of the header pool
+   * - 2
+     - RSP
+     - one entry of the RSP floor of the header pool
+   * - 3
+     - SHARED
+     - one entry of the shared part of the header pool
+   * - 4
+     - DAT
+     - one line of the data pool
+
+Fabric channels
+---------------
+
+.. list-table:: Fabric opcodes
+   :header-rows: 1
+   :widths: 16 14 70
+
+   * - channel
+     - value
+     - opcode
+   * - request
+     - 0, 1, 2, 3
+     - ReadShared, ReadUnique, WriteBack, Evict
+   * - snoop
+     - 0, 1
+     - SnpShared, SnpUnique
+   * - response
+     - 0, 1, 2, 3, 4, 5
+     - Comp, CompDBID, ErrResp, CompAck, SnpResp_I, SnpResp_S
+   * - data
+     - 1, 2, 3, 4, 5
+     - CompData_S, CompData_E, WriteData, SnpRespData_I, SnpRespData_S
+
+Values not listed are never sent by the bridge and must not be sent to it.
+
+The bridge names its own transactions with a 10-bit bridge id. Bits [9:8]
+name the unit and bits [7:0] the entry within it.
+
+.. list-table:: Bridge ids
+   :header-rows: 1
+   :widths: 15 30 55
+
+   * - bits [9:8]
+     - unit
+     - used on
+   * - 0
+     - outbound tracker
+     - ``o_rsp_out_idx`` of CompDBID, then ``i_dat_in_id`` of the requester's WriteData
+   * - 1
+     - CompAck table
+     - ``o_dat_out_idx`` of CompData, then ``i_rsp_in_id`` of the requester's CompAck
+   * - 2
+     - inbound tracker
+     - requests and snoops sent for the far socket, and the local answers to them
+   * - 3
+     - snoop tracker
+     - writes of far data issued by the remote filter, and the local answers to them
+
+Every response and data transfer that the fabric sends to the bridge carries a
+bridge id in its id field.
+
+Fabric flows
+------------
+
+Requester side
+~~~~~~~~~~~~~~
+
+These flows serve a local request for a line homed in the far socket.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 48 36
+
+   * - local request
+     - bridge answers
+     - requester then sends
+   * - ReadShared
+     - data CompData_S (id = requester id, idx = bridge id of unit 1), or response ErrResp (id = requester id)
+     - after CompData, response CompAck (id = that idx)
+   * - ReadUnique
+     - data CompData_E with the same ids, or ErrResp
+     - after CompData, CompAck (id = that idx)
+   * - WriteBack
+     - response CompDBID (id = requester id, idx = bridge id of unit 0), or Comp when the far home no longer records this socket as owner, or ErrResp
+     - after CompDBID, data WriteData (id = that idx)
+   * - Evict
+     - response Comp, at once and without a link message
+     - nothing
+
+Data from the far home is delivered with the poison bits it arrived with, or
+poisoned as stated under `Flit classification`_. After Comp or ErrResp to a
+WriteBack the requester drops its write.
+
+A far home snoops the lines of this socket's caches through the bridge.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 26 26
+
+   * - far message
+     - to the local fabric
+     - local caches answer
+     - to the far home
+   * - SnpShared
+     - snoop SnpShared (id = bridge id of unit 2)
+     - SnpResp_I, SnpResp_S, SnpRespData_I or SnpRespData_S (id = that bridge id)
+     - the same result, with the snoop's tag and generation
+   * - SnpUnique
+     - snoop SnpUnique
+     - SnpResp_I or SnpRespData_I
+     - the same result
+   * - SnpCancel
+     - nothing
+     -
+     - SnpCancelAck, as under `Cancel`_
+
+Home side
+~~~~~~~~~
+
+These flows serve a far request for a line homed in this socket. The filter
+column gives the remote filter state of the line when the request reaches the
+filter and what the request leaves in it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 17 30 20 18
+
+   * - far message
+     - filter
+     - to the local fabric
+     - to the far socket
+     - end
+   * - ReadShared
+     - absent or S, then S
+     - request ReadShared (id = bridge id of unit 2)
+     - CompData_S
+     - A
+   * - ReadShared
+     - E, then S
+     - snoop of the far socket first (`Snoop before read`_), then ReadShared
+     - SnpShared, then CompData_S
+     - A
+   * - ReadUnique
+     - absent, then E
+     - request ReadUnique
+     - CompData_E
+     - A
+   * - ReadUnique
+     - S or E, then E
+     - snoop of the far socket first, then ReadUnique
+     - SnpUnique, then CompData_E
+     - A
+   * - WriteBack
+     - E, then absent
+     - request WriteBack, then data WriteData (id = home's idx from CompDBID)
+     - CompDBID, then the far socket's WriteData is taken
+     - B
+   * - WriteBack
+     - absent or S, unchanged
+     - nothing
+     - Comp
+     - at once
+   * - Cancel
+     - unchanged
+     - as under `Cancel`_
+     - CancelAck
+     -
+
+A. The local home answers CompData_S or CompData_E (id = the bridge id,
+idx = the home's index). The bridge sends CompData on the link, as S for every
+ReadShared whatever the home granted. When that data flit has left on the
+link, the bridge sends response CompAck (id = the home's index) and the entry
+frees. When the home answers ErrResp, the bridge sends ErrResp on the link,
+the entry frees, and the filter entry is left as it is.
+
+B. The local home answers CompDBID (id = the bridge id, idx = the home's
+index), and the bridge sends CompDBID on the link. The far WriteData goes to
+the home with its poison bits, and the entry frees and the filter entry is
+removed when the home accepts the data. When the home answers Comp instead,
+the bridge sends Comp on the link and removes the filter entry.
+
+A local home snoops the far socket through the bridge.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 18 22 42
+
+   * - local-home snoop
+     - filter
+     - to the far socket
+     - to the local home
+   * - either
+     - absent and no snoop-tracker entry of the line
+     - nothing
+     - SnpResp_I at once
+   * - SnpShared
+     - S or E
+     - SnpShared (tag = snoop-tracker entry)
+     - the far result (SnpResp_I, SnpResp_S, SnpRespData_I, SnpRespData_S), id = home's snoop id. The filter is left at S after an S result and the line is removed after an I result.
+   * - SnpUnique
+     - S or E
+     - SnpUnique
+     - the far result (SnpResp_I or SnpRespData_I). The line is removed.
+
+Snoop data goes to the local home on the data channel with the snoop's id and
+its poison bits.
+
+Fabric rules
+~~~~~~~~~~~~
+
+The bridge relies on these rules of the local fabric. The testbench's
+behavioural agents implement them.
+
+- A line is homed in exactly one socket. The fabric sends to the bridge
+  requests only for lines homed in the far socket, and snoops only for lines
+  homed in this socket.
+- Local caches answer snoops whatever requests they have outstanding.
+- A local home serializes transactions per line, and does not snoop the
+  requester of a line it has granted until it has that requester's CompAck.
+- A requester with a WriteBack outstanding answers a snoop of that line with
+  the data, and drops the write when the home answers Comp instead of
+  CompDBID.
+- A home answers Comp to a WriteBack from a requester it no longer records as
+  owner.
+- Local caching agents report every eviction of a remote line held E with
+  WriteBack, and may drop S lines silently or with Evict.
+- The fabric never makes acceptance of a response or data transfer depend on a
+  request it sends to the bridge.
+- While ``o_flush_req`` is high the local caches invalidate every line homed in
+  the far socket, discarding dirty data, and then pulse ``i_flush_done`` for
+  one cycle. ``o_flush_req`` falls in the cycle after the pulse.
+
+Link messages
+-------------
+
+Every link message belongs to one class. REQ, SNP and RSP messages travel in
+full slots of a header flit. DAT messages travel as a compact header in a
+header flit followed by one data flit with the line.
+
+.. list-table:: Full-slot opcodes
+   :header-rows: 1
+   :widths: 12 22 12 54
+
+   * - opcode
+     - message
+     - class
+     - tag and generation
+   * - 0x01
+     - ReadShared
+     - REQ
+     - requester's outbound entry
+   * - 0x02
+     - ReadUnique
+     - REQ
+     - requester's outbound entry
+   * - 0x03
+     - WriteBack
+     - REQ
+     - requester's outbound entry
+   * - 0x05
+     - Cancel
+     - REQ
+     - the cancelled outbound entry and generation
+   * - 0x08
+     - SnpShared
+     - SNP
+     - snooper's snoop-tracker entry
+   * - 0x09
+     - SnpUnique
+     - SNP
+     - snooper's snoop-tracker entry
+   * - 0x0A
+     - SnpCancel
+     - SNP
+     - the cancelled snoop-tracker entry and generation
+   * - 0x10
+     - Comp
+     - RSP
+     - from the request
+   * - 0x11
+     - CompDBID
+     - RSP
+     - from the request
+   * - 0x12
+     - ErrResp
+     - RSP
+     - from the request
+   * - 0x13
+     - SnpResp_I
+     - RSP
+     - from the snoop
+   * - 0x14
+     - SnpResp_S
+     - RSP
+     - from the snoop
+   * - 0x15
+     - CancelAck
+     - RSP
+     - from the Cancel
+   * - 0x16
+     - SnpCancelAck
+     - RSP
+     - from the SnpCancel
+
+The class of a full-slot opcode is its bits [4:3] (0 REQ, 1 SNP, 2 RSP).
+Every other 5-bit value is an unknown opcode.
+
+.. list-table:: Compact data opcodes
+   :header-rows: 1
+   :widths: 12 22 66
+
+   * - opcode
+     - message
+     - tag and generation
+   * - 1
+     - CompData_S
+     - from the request
+   * - 2
+     - CompData_E
+     - from the request
+   * - 3
+     - WriteData
+     - from the WriteBack
+   * - 4
+     - SnpRespData_I
+     - from the snoop
+   * - 5
+     - SnpRespData_S
+     - from the snoop
+
+Values 0, 6 and 7 are unknown opcodes. There is no CompAck on the link, and
+Evict is never sent on the link. Requests and snoops carry their line address.
+Every other full-slot message carries address zero, and the receiver ignores
+its address field.
+
+Flit format
+-----------
+
+Bit 0 is the least significant bit of the 512-bit flit. A flit is a header
+flit or a data flit.
+
+Header flit
+~~~~~~~~~~~
+
+A header flit is an 88-bit control word followed by four 106-bit slots. Slot
+*i* occupies bits [88+106\ *i*\ +105 : 88+106\ *i*]. Header flits are not
+scrambled.
+
+.. list-table:: Control word
+   :header-rows: 1
+   :widths: 14 18 68
+
+   * - bits
+     - field
+     - content
+   * - [15:0]
+     - sync
+     - 0xB8E3
+   * - [23:16]
+     - slot format
+     - 2 bits per slot, slot *i* at [17+2\ *i* : 16+2\ *i*]. 0 empty, 1 full message, 2 compact data group, 3 reserved.
+   * - [28:24]
+     - data count
+     - data flits announced by this header flit, 0 to 20
+   * - [31:29]
+     - rc_type
+     - credit type of the running count that follows (0 to 4 as in the credit type table, 5 to 7 invalid)
+   * - [39:32]
+     - rc_count
+     - running count, modulo 256, of messages of type rc_type sent up to and including this flit
+   * - [63:40]
+     - group CRC
+     - CRC-24 over flit bits [511:88] with every slot that is not a compact group replaced by zeros. Zero, and not checked, when no slot is a compact group.
+   * - [87:64]
+     - control CRC
+     - CRC-24 over bits [63:0]
+
+.. list-table:: Full slot
+   :header-rows: 1
+   :widths: 14 18 68
+
+   * - bits
+     - field
+     - content
+   * - [4:0]
+     - opcode
+     - full-slot opcode
+   * - [5]
+     - shared
+     - 1 when the message spent a SHARED credit, 0 when it spent its class credit
+   * - [13:6]
+     - tag
+     -
+   * - [16:14]
+     - generation
+     -
+   * - [62:17]
+     - line address
+     - address bits [51:6]. Bits at or above ``PA_WIDTH`` are sent as zero and ignored on receipt.
+   * - [89:63]
+     - reserved
+     - sent as zero, ignored on receipt
+   * - [105:90]
+     - slot CRC
+     - CRC-16 over slot bits [89:0]
+
+.. list-table:: Compact group slot
+   :header-rows: 1
+   :widths: 14 18 68
+
+   * - bits
+     - field
+     - content
+   * - [2:0]
+     - opcode
+     - compact data opcode shared by every line of the group
+   * - [5:3]
+     - count
+     - lines in the group, 1 to 5
+   * - [25+20\ *j* : 6+20\ *j*]
+     - line *j*
+     - compact header of line *j*, *j* = 0 to 4. Lines at or above count are zero and ignored.
+
+.. list-table:: Compact header of one line
+   :header-rows: 1
+   :widths: 14 18 68
+
+   * - bits
+     - field
+     - content
+   * - [7:0]
+     - tag
+     -
+   * - [10:8]
+     - generation
+     -
+   * - [12:11]
+     - poison
+     - bit 0 for bytes 0 to 31, bit 1 for bytes 32 to 63
+   * - [19:13]
+     - check
+     - CRC-7 of the line's unscrambled data
+
+The data count equals the sum of the counts of the flit's compact groups. The
+data flits that a header flit announces follow it in order, the lines of the
+group in slot 0 first and line 0 first within a group. They need not be
+contiguous, because header flits with data count 0 may be placed between
+them. A header flit announces data only when every data flit announced
+earlier has been sent.
+
+Data flit and scrambler
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A data flit is the 512 bits of one line XORed with the scrambler mask of its
+flit. The scrambler has a 64-bit state *s*, set to 0x0123456789ABCDEF while
+``i_link_up`` is low. The mask of a flit is eight successive xorshift64 outputs
+starting from *s*. With *x* = *s*, for word *w* = 0 to 7 the generator computes
+*x* ^= *x* << 13, *x* ^= *x* >> 7, *x* ^= *x* << 17, and places *x* in mask
+bits [64\ *w*\ +63 : 64\ *w*]. After the flit, *s* becomes the eighth output.
+Every flit on the link advances the state once, header flits included. The
+transmitter advances for every flit it sends and the receiver for every flit
+received with ``i_link_rx_valid``, flagged flits included.
+
+CRCs
+~~~~
+
+Every CRC is computed bit-serially with the message entering most significant
+bit first. The register starts at the initial value. For each bit the
+feedback is the register's top bit XOR the message bit, the register shifts
+left by one, and it is XORed with the polynomial when the feedback is 1. There
+is no reflection and no final XOR.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 16 46
+
+   * - CRC
+     - polynomial
+     - initial value
+     - message
+   * - control CRC-24
+     - 0x864CFB
+     - 0xB704CE
+     - control word bits [63:0]
+   * - group CRC-24
+     - 0x864CFB
+     - 0xB704CE
+     - flit bits [511:88], slots that are not compact groups as zeros
+   * - slot CRC-16
+     - 0x1021
+     - 0xFFFF
+     - slot bits [89:0]
+   * - data check CRC-7
+     - 0x09
+     - 0x7F
+     - the 512 unscrambled data bits
+
+Flit classification
+-------------------
+
+The receiver classifies every flit received with ``i_link_rx_valid`` while
+``i_link_up`` is high. Data flits are *expected* from a header flit with a
+data count above 0 until that many data flits have been taken.
+
+When no data flit is expected:
+
+- A flit whose sync matches and whose control CRC passes is a header flit and
+  is decoded slot by slot.
+- A flit whose sync matches and whose control CRC fails is a bad control word.
+  The whole flit is dropped.
+- A flit whose sync does not match is an unannounced data flit. It is dropped
+  and logged as a wrong beat count, once for a run of consecutive unannounced
+  flits.
+
+When data flits are expected, a flit is a header flit only if all of these
+hold. The sync matches, the control CRC passes, at least one slot is used,
+every used full slot's CRC passes, the group CRC passes when a compact group
+is present, and the data count equals the sum of the compact counts. Such a
+header flit with data count 0 is a legal interleaved header flit and the data
+stays expected. Such a header flit with data count above 0 means the earlier
+burst was cut short. Every data message still expected is then delivered
+poisoned with zero data, one wrong beat count is logged, and the new header
+flit is decoded normally.
+
+Any other flit, while data is expected, is the next data flit. It is
+descrambled and its CRC-7 is compared with the check of its compact header.
+On a match the line is delivered with the poison bits of its compact header.
+On a mismatch the line is delivered poisoned, one wrong beat count is logged,
+and every remaining data flit announced by the same header flit is also
+delivered poisoned while still taking its flit.
+
+A flit received with ``i_link_rx_err`` high is logged as a flagged flit. When
+no data is expected, or when it passes the header test above while data is
+expected, it is dropped whole. Otherwise it is taken as the next data flit and
+delivered poisoned. A poisoned delivery sets both poison bits.
+
+Within a header flit the slots are decoded in order 0 to 3, and that order is
+the arrival order of their messages.
+
+.. list-table:: Slot checks
+   :header-rows: 1
+   :widths: 45 20 35
+
+   * - condition
+     - cause
+     - effect
+   * - slot format 3
+     - unknown opcode
+     - slot dropped
+   * - full slot whose CRC fails
+     - bad header
+     - slot dropped
+   * - full slot whose CRC passes and whose opcode is unknown
+     - unknown opcode
+     - slot dropped
+   * - compact group in a flit whose group CRC fails
+     - bad header (one record per flit)
+     - every compact group of the flit dropped, their data flits taken and dropped
+   * - compact group with an unknown opcode, or count 0 or above 5
+     - unknown opcode
+     - group dropped, its data flits taken and dropped
+   * - header flit, no data expected, data count not equal to the sum of the compact counts
+     - wrong beat count
+     - every compact group of the flit dropped, the full slots decoded
+
+The data count of a header flit that passes its control CRC sets the number
+of data flits expected, even when its compact groups are dropped. The data
+flits of a dropped group are taken and dropped.
+
+Credits
+-------
+
+Every message spends one credit of the far bridge's receive pools. A REQ, SNP
+or RSP message spends a SHARED credit when the sender holds one and a credit
+of its own class otherwise, and sets the shared bit of its slot to say which.
+Every DAT message spends a DAT credit. The transmitter sends a message only
+with its credit.
+
+When ``i_link_up`` rises, every credit counter of the transmitter is zero. The
+receiver waits until its pools are empty and then returns its whole capacity
+on ``o_link_crd_ret``, over as many cycles as the port's counts need. The
+capacity is each class floor from ``POOL_LOCAL``, the shared part (the header
+pool less the three floors), and the data pool. After that the receiver
+returns one credit of the type a message spent when the message's pool entry
+is released.
+
+The transmitter adds every return on ``i_link_crd_ret`` to its counter. A
+return that would take a counter above the far pool size configured in
+``POOL_FAR_CLASS`` or ``POOL_FAR_SHARED`` is refused. The counter stops at the
+size, and the return is logged as excess credit, one record per type and
+cycle.
+
+The receiver counts the occupancy of each credit type. A message that arrives
+when its type has no room has overrun the credits it was given. It is dropped
+and logged as pool overrun. The receive pools therefore never overflow,
+whatever the far side sends.
+
+Messages lost on the link take credits that would never return. Each header
+flit carries the sender's running count for one credit type, and the
+transmitter rotates rc_type through REQ, SNP, RSP, SHARED and DAT, one step
+per header flit. The receiver keeps its own count, modulo 256, of the
+messages of each type it has parsed. A message is parsed when its slot or
+group passed its CRC and its opcode is known, including a message it then
+drops and logs. At each header flit that passes the control CRC, the
+difference between rc_count and the receiver's count for rc_type, modulo 256
+and after the flit's own messages, is the number of messages lost unparsed.
+Their credits are returned, clamped to the credits of that type that are
+outstanding (granted and not yet consumed), and the receiver's count is set
+to rc_count. A header flit with rc_type 5 to 7 carries no running count.
+
+A credit is away for one credit loop, from the cycle its message leaves the
+far transmitter to the cycle its return reaches that transmitter. A read
+stream of one request per cycle keeps its rate while the loop is at most the
+REQ floor plus the shared part (112 cycles at the reset values), and a data
+stream of one line per cycle while the loop is at most the data pool (128
+cycles). The receiving bridge's path to release and return, together with
+the transmitter's counter update, takes at most 16 cycles of the loop, so a
+link latency of up to 48 cycles each way keeps both streams at full rate.
+
+While any send queue waits for a credit and no header flit has been sent for
+32 cycles, the transmitter sends a header flit with every slot empty, when no
+data flit is due. The running counts then keep reaching the far receiver.
+
+Receive pools and send order
+----------------------------
+
+The header pool holds REQ, SNP and RSP messages. Each class has a floor that
+only it can use, set in ``POOL_LOCAL``, and the entries above the floors are
+shared. A message that spent a class credit occupies that class's floor, and
+a message that spent a SHARED credit occupies the shared part. One
+congested class can fill the shared part but never another class's floor. The
+data pool holds DAT messages.
+
+The pools keep arrival order within each class, and each class is delivered
+to its consumers in that order. RSP messages are delivered in arrival order to
+two consumers by opcode (outbound tracker or snoop tracker), and DAT messages
+likewise to three (outbound tracker, inbound tracker, snoop tracker). The head
+of a class waits when its consumer is not ready, and the messages behind it
+wait too. The order between classes is free.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - operation
+     - rate
+   * - header pool enqueue
+     - up to four messages of one header flit per cycle
+   * - data pool enqueue
+     - one line per cycle
+   * - dequeue
+     - one message per class per cycle, including a message that arrives in
+       that cycle into an empty class
+   * - release
+     - when the consumer accepts the message, which returns its credit
+
+The transmitter has a send queue per class. It keeps the order of messages
+within each class. A header flit fills its slots from slot 0 upward with RSP
+messages first, then compact DAT groups, then SNP, then REQ. A compact group
+holds lines of one opcode. A message enqueued into RSP before a DAT message is
+never sent after it. When the head of SNP or REQ has waited through two header
+flits without a slot, the next header flit reserves one slot for the class
+that has waited longest. The transmitter never waits to fill a flit, and sends
+a header flit with data count 0 between the data flits of a burst when a
+header-only message is waiting.
+
+Conflicts and ordering
+----------------------
+
+Lines homed in the far socket are tracked in outbound entries, CompAck-table
+entries and far-snoop entries of the inbound tracker. Lines homed in this
+socket are tracked in far-request entries of the inbound tracker and in
+snoop-tracker entries. A new entry is compared with every tracked transaction
+of its own domain, including those still entering the lookup. A waiting entry
+records the entry it waits for and repeats the lookup when that entry frees.
+At most one transaction per line crosses the bridge in each direction.
+
+An outbound entry is *sent* once its request has left on the link. It is
+marked *response arrived* when its Comp, CompDBID or ErrResp is decoded, or
+when the data flit of its CompData arrives, in link arrival order. A snoop
+decoded after that point sees the mark.
+
+.. list-table:: Conflict outcomes
+   :header-rows: 1
+   :widths: 22 44 34
+
+   * - new entry
+     - finds on the same line
+     - outcome
+   * - local ReadShared, ReadUnique, WriteBack
+     - outbound entry or CompAck-table entry
+     - waits for it to free
+   * - local Evict
+     - anything
+     - answered Comp at once without an entry. Its order against other requests of the line is free.
+   * - far request
+     - far-request entry or snoop-tracker entry, other than its own snoop
+     - waits for it to free
+   * - far request or far snoop
+     - its tag live in the reverse map under another generation
+     - waits for that transaction to end, holding up the class behind it
+   * - far request or far snoop
+     - its tag live in the reverse map under the same generation
+     - dropped and logged as duplicate far tag
+   * - far request that needs a filter way
+     - every way of the set holds a line with a far-request entry or a snoop-tracker entry
+     - waits until one of those entries frees
+   * - far snoop
+     - far-snoop entry
+     - waits for it to free
+   * - far snoop
+     - outbound entry not sent, or sent with no response arrived
+     - proceeds, because the far home ordered the snoop first
+   * - far snoop
+     - outbound entry with response arrived, or CompAck-table entry
+     - deferred until that entry frees
+   * - local-home snoop
+     - far-request entry that the local home has not answered, including one not yet issued
+     - proceeds, because the home ordered the snoop first
+   * - local-home snoop
+     - far-request entry that the local home has answered
+     - deferred until it frees
+   * - local-home snoop
+     - back-invalidation entry
+     - joins it and is answered from its result, and the back-invalidation skips its own write
+   * - local-home snoop
+     - other snoop-tracker entry
+     - waits for it to free
+   * - back-invalidation
+     - far-request entry
+     - cannot occur, because a victim is never chosen among such lines
+
+A local request takes no notice of far-snoop entries, and a far request no
+notice of local-home snoops it does not find in the snoop tracker. Their order
+is the order the home gives them. Local-home snoops take the lookup before a
+filter miss is answered, and a line on its way out of the filter is
+therefore still found.
+
+A far request and a local-home snoop of one line that reach the lookup in the
+same cycle may be taken in either order. Each then finds the other as the
+table states, and both outcomes are correct.
+
+Remote filter
+~~~~~~~~~~~~~
+
+The remote filter is inclusive. It records every local line the far socket
+may hold, in state S or E, and may record a line the far socket no longer
+holds, never the reverse. A filter entry is written when a far request reaches
+the filter, with the state the request will grant (S for ReadShared, E for
+ReadUnique). No snoop result removes or downgrades that entry while the far
+request is live.
+
+When a new line needs a way and the set is full, an invalid way is taken
+first, then a way chosen round robin among the ways whose line has no
+far-request entry and no snoop-tracker entry. The line in that way is
+back-invalidated. The back-invalidation takes one of the snoop-tracker entries
+reserved for it, sends SnpUnique to the far socket, and writes any data the
+far socket returns to the local home with a WriteBack under its own bridge id
+(unit 3). The new line takes the way at once.
+
+A far WriteBack is accepted only for a line the filter holds in E. Otherwise
+it is answered Comp and its data is never taken.
+
+Operations on one filter set take effect in the order they leave the lookup,
+and a lookup sees every earlier update of its set. Operations on different
+sets are independent and their relative order is free. A lookup and an update
+proceed in the same cycle when their sets lie in different banks. A far read
+stream spread across banks takes one filter allocation per cycle.
+
+Snoop before read
+~~~~~~~~~~~~~~~~~
+
+The requester-side bridge does not know which of its cores hold a remote line,
+so the home-side bridge records it in the filter. When a far ReadShared finds
+the line held E, or a far ReadUnique finds it held S or E, the bridge first
+snoops the far socket through a snoop-tracker entry, with SnpShared for a
+ReadShared and SnpUnique for a ReadUnique. Data returned by that snoop is
+written to the local home (WriteBack under the snoop-tracker id, then
+WriteData). The local read is issued only after the local home has accepted
+that data or answered Comp, or after a snoop result without data. The far
+bridge handles the snoop as a far snoop that finds its own outbound entry not
+answered, and it proceeds.
+
+Tracker update ports
+~~~~~~~~~~~~~~~~~~~~
+
+Each tracker takes one allocation, one link response and one fabric event
+(fabric response, fabric data, or a data flit sent) per cycle. When two of
+them name one entry in one cycle the outcome is fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - events on one entry in one cycle
+     - outcome
+   * - allocation and any other event
+     - cannot occur. An allocation never names a live entry, and an entry
+       freed in a cycle can be allocated from the next cycle.
+   * - link response and fabric event
+     - the link response is judged against the entry's state at the start of
+       the cycle, and the fabric event then applies. A link response that
+       meets an outbound WriteBack whose CompDBID has already arrived is a
+       duplicate response.
+   * - link response and timer expiry
+     - the response is taken and the expiry is ignored
+   * - Cancel and a local answer to the named far request
+     - the local answer is taken first, and the Cancel then applies
+
+Containment
+-----------
+
+Timeouts
+~~~~~~~~
+
+The timeout is ``TIMEOUT.TICK_PERIOD`` cycles per tick times
+``TIMEOUT.TICK_COUNT`` ticks. An entry expires after more than (``TICK_COUNT``
+- 1) times ``TICK_PERIOD`` cycles and at most ``TICK_COUNT`` times
+``TICK_PERIOD`` cycles, and its answer is presented on the fabric output
+within 16 further cycles when the output is ready.
+
+The timer of an outbound entry starts when its request is accepted at the
+fabric port and runs in every state, while it waits on another entry, in a
+send queue, or for the far response. It stops once the entry has given its
+response to the local requester. The timer of a snoop-tracker entry starts
+when its snoop is accepted or its back-invalidation created, and runs in every
+state. Far-request entries time only their wait for far WriteData.
+CompAck-table entries and far-snoop entries wait only on the local fabric and
+are not timed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 62
+
+   * - entry waiting for
+     - on expiry
+   * - a far response to a local request, or anything before it
+     - ErrResp to the local requester. A Cancel follows when the request had
+       left on the link.
+   * - far WriteData
+     - a poisoned line is written to the local home and the filter entry is
+       removed
+   * - a far snoop response (first expiry)
+     - the snoop is sent again under a new generation, and a SnpCancel follows
+       for the old one
+   * - a far snoop response (second expiry)
+     - described under `Unanswered snoops`_
+
+An entry that expires before its message has left is answered without
+sending it, and needs no Cancel.
+
+Generations
+~~~~~~~~~~~
+
+Every outbound and snoop-tracker entry carries a 3-bit generation that
+advances on each allocation. When an entry expires after its message has
+left, its generation is marked stale in a mask per entry, and allocation
+skips stale generations. A response whose generation is marked stale is
+dropped and logged as a late response. The stale mark clears at the CancelAck
+or SnpCancelAck, at the late response, or at link down. When an entry frees
+and all of its generations are marked stale, generations exhausted is
+logged and the link is taken down.
+
+A link response to the outbound tracker or the snoop tracker is judged as
+follows, in this order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - response
+     - outcome
+   * - tag at or above the tracker's size
+     - orphan response
+   * - generation marked stale for that entry
+     - late response, mark cleared
+   * - entry live with this generation, and the response expected in its state
+     - taken
+   * - entry live with this generation, response not expected
+     - duplicate response
+   * - entry free and its last generation equals the response's
+     - duplicate response
+   * - any other
+     - orphan response
+
+A CancelAck or SnpCancelAck is expected only for a stale generation. Far
+WriteData is judged against the reverse map of far request tags. It is an
+orphan response when no live entry has its tag and generation, and a duplicate
+response when that entry is not waiting for its data. Every response that is
+not taken is dropped without stalling its class.
+
+Cancel
+~~~~~~
+
+A Cancel names the outbound tag and generation of a request that timed out,
+and a SnpCancel the snoop-tracker tag and generation of a snoop. The receiver
+retires the named transaction. When it is live, only its local side is
+finished and its link response is never sent. A far read completes at the
+local home and its data is discarded. A far WriteBack that was given CompDBID
+writes a poisoned line. A far snoop completes at the local caches and its
+result is discarded. The CancelAck or SnpCancelAck echoes the tag and
+generation and is sent after every message already queued for that
+transaction has left. A Cancel that names no live transaction is answered at
+once, after any such queued message. A Cancel without an answer is sent again
+after a further timeout, until it is answered or the link goes down.
+
+Poisoning
+~~~~~~~~~
+
+Poison travels with the line in both directions, one bit per 32 bytes. The
+bridge poisons a line, setting both bits, when its data flit is missing,
+flagged or fails its check, when far data is due and times out, during the
+drain, and for a snoop answered as under `Unanswered snoops`_. A poisoned line
+that the bridge creates carries zero data.
+
+Credit wait
+~~~~~~~~~~~
+
+Each send queue has a timer that runs in every cycle in which the queue holds
+a message and the credit it needs is not available, and clears when the queue
+sends. It has the same length as the entry timeout. On expiry a credit timeout
+is logged and the link is taken down. The drain then finishes the inbound
+entries on the local fabric.
+
+Unanswered snoops
+~~~~~~~~~~~~~~~~~
+
+An unanswered snoop is never answered I on the far socket's behalf. When a
+resent snoop also expires, the snoop tracker answers for the line as follows
+and the link is taken down. The far socket's drain then flushes its copies
+before the link can come up again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - snoop
+     - filter held E
+     - filter held S
+   * - local-home snoop
+     - poisoned SnpRespData_I to the local home
+     - SnpResp_I to the local home
+   * - back-invalidation or snoop before read
+     - poisoned WriteBack to the local home
+     - nothing written
+
+In every case the filter entry is removed and a SnpCancel is queued.
+
+Link down and drain
+~~~~~~~~~~~~~~~~~~~
+
+The link goes down when ``i_link_up`` falls, or when the bridge takes it down
+by clearing ``CTRL.LINK_EN`` and driving ``o_link_en`` low (generations
+exhausted, credit timeout, second snoop expiry). Either way a drain starts,
+and the bridge clears ``CTRL.LINK_EN`` at its start. ``o_link_en`` follows
+``CTRL.LINK_EN`` and stays low until software sets it again. A write of 1 to
+``CTRL.LINK_EN`` before the drain has finished is ignored.
+
+The drain runs these steps:
+
+1. The transmitter stops, and a message or data burst partly sent is dropped.
+   Received flits are ignored.
+2. Receive-pool entries that no consumer holds are flushed, and held entries
+   are released by their consumers.
+3. Outbound ReadShared and ReadUnique entries answer ErrResp. An outbound
+   WriteBack entry that has not given CompDBID answers Comp, and one that has
+   takes the requester's WriteData and drops it. CompAck-table entries
+   complete at the local CompAck as usual.
+4. Inbound entries finish their local side, writing poisoned lines where far
+   data was due.
+5. The filter is swept one set per cycle. A poisoned WriteBack is issued for
+   every line held E, and every entry is cleared. A local-home snoop during
+   the drain is answered without a far snoop, with poisoned SnpRespData_I for
+   a line held E not yet written by the sweep and SnpResp_I otherwise. Every
+   line held E is written poisoned exactly once, by the sweep or as snoop
+   data.
+6. ``o_flush_req`` is raised, and the drain waits for ``i_flush_done``.
+7. Stale marks clear, transmit credit counters clear, and the scrambler
+   returns to its seed.
+
+When the flush is done and the sweep has finished, ``STATUS.QUIESCED`` is set,
+and link enable can be set again. While ``CTRL.LINK_EN`` is 0, a local
+ReadShared, ReadUnique or WriteBack is answered ErrResp at once without an
+entry. While it is 1 and the link is not yet up, local requests are accepted
+and wait, each bounded by its timer.
+
+Quiesce
+~~~~~~~
+
+While ``CTRL.QUIESCE`` is 1, the bridge takes no new local request into its
+trackers and takes no far request out of its receive pool. Requests already
+accepted at the request port wait there. Snoops, responses and data still
+flow, and every transaction in flight completes. ``STATUS.QUIESCED`` is set
+when no transaction is in flight in either tracker, the CompAck table or the
+snoop tracker. Clearing ``CTRL.QUIESCE`` resumes service.
+
+Error causes
+------------
+
+Every detected fault produces one record, and every record increments the
+counter of its cause. The record carries the cause, the message class, the
+opcode, the tag, the generation and the receive flit number, which counts the
+flits received with valid since link up, modulo 65,536, starting at 0. For a
+message the flit number is that of the header flit that carried it. For a
+fault found in a flit it is that flit's number. Fields that do not apply are
+zero. A field taken from a slot that failed its CRC is recorded as received.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 20 45 30
+
+   * - code
+     - cause
+     - raised when
+     - class, opcode, tag, generation
+   * - 1
+     - bad header
+     - a full slot fails its CRC, or a group CRC fails
+     - from the slot as received (for a group, DAT, its opcode and line 0)
+   * - 2
+     - bad control word
+     - sync matches and the control CRC fails
+     - zero
+   * - 3
+     - unknown opcode
+     - reserved slot format, unknown full-slot opcode, compact group with an unknown opcode or a count of 0 or above 5
+     - from the slot as received
+   * - 4
+     - orphan response
+     - a response, CompData, SnpRespData or WriteData names no transaction, as judged under `Generations`_, or a WriteData finds no live reverse-map entry
+     - from the message
+   * - 5
+     - duplicate response
+     - as judged under `Generations`_
+     - from the message
+   * - 6
+     - late response
+     - a response carries a stale generation
+     - from the message
+   * - 7
+     - wrong beat count
+     - a header flit where data is expected with data count above 0, a data count that differs from the compact counts, an unannounced data flit, a data check mismatch
+     - DAT, and the opcode, tag and generation of the affected line where there is one
+   * - 8
+     - illegal snoop result
+     - SnpUnique answered SnpResp_S or SnpRespData_S, or a snoop of a line the filter holds S answered with data
+     - from the message
+   * - 9
+     - excess credit
+     - a credit return is refused
+     - opcode holds the credit type
+   * - 10
+     - pool overrun
+     - a message arrives when its credit type has no room
+     - from the message
+   * - 11
+     - flagged flit
+     - ``i_link_rx_err`` is high with a flit
+     - zero
+   * - 12
+     - duplicate far tag
+     - a far request or snoop names a tag live under the same generation
+     - from the message
+   * - 13
+     - timeout
+     - an entry expires
+     - class and opcode of its link message, its own tag and generation
+   * - 14
+     - generations exhausted
+     - an entry frees with every generation stale
+     - its tag
+   * - 15
+     - link down
+     - ``i_link_up`` falls while ``o_link_en`` is high
+     - zero
+   * - 16
+     - credit timeout
+     - a send queue's credit wait expires
+     - class, opcode, tag and generation of its head message
+
+The class field is 0 for REQ, 1 for SNP, 2 for RSP and 3 for DAT. A message
+logged as illegal snoop result is dropped, and its snoop-tracker entry keeps
+waiting until its timer ends it.
+
+Registers
+---------
+
+The registers are 32 bits wide at word-aligned byte addresses. Every access
+completes in its access phase without wait states. An access to an unmapped
+or unaligned address answers ``o_apb_pslverr`` high, reads zero and writes
+nothing. Writes to read-only fields are ignored.
+
+.. list-table:: Register map
+   :header-rows: 1
+   :widths: 14 22 64
+
+   * - address
+     - name
+     - content
+   * - 0x000
+     - ``CTRL``
+     - control
+   * - 0x004
+     - ``TIMEOUT``
+     - entry and credit-wait timeout
+   * - 0x008
+     - ``POOL_LOCAL``
+     - class floors of this bridge's header pool
+   * - 0x00C
+     - ``POOL_FAR_CLASS``
+     - class floors of the far bridge's header pool
+   * - 0x010
+     - ``POOL_FAR_SHARED``
+     - shared part and data pool of the far bridge
+   * - 0x020
+     - ``STATUS``
+     - link and drain state
+   * - 0x024
+     - ``OCC_TRACKER``
+     - tracker occupancy
+   * - 0x028
+     - ``OCC_TABLE``
+     - CompAck table and snoop tracker occupancy
+   * - 0x02C
+     - ``PARAM_TRACKER``
+     - build parameters
+   * - 0x030
+     - ``PARAM_FILTER``
+     - build parameters
+   * - 0x040
+     - ``ERR_LOG_STATUS``
+     - error log fill and overflow
+   * - 0x044
+     - ``ERR_LOG_HEAD0``
+     - head record, first word
+   * - 0x048
+     - ``ERR_LOG_HEAD1``
+     - head record, second word, read pops
+   * - 0x050
+     - ``IRQ_STATUS``
+     - interrupt status
+   * - 0x054
+     - ``IRQ_MASK``
+     - interrupt mask
+   * - 0x080 + 4 × *c*
+     - ``ERR_COUNT[c]``
+     - counter of cause *c*, *c* = 1 to 16 (0x080 itself is unmapped)
+   * - 0x100 to 0x10C
+     - ``TX_COUNT[k]``
+     - messages sent, class *k* = REQ, SNP, RSP, DAT at 0x100 + 4 × *k*
+   * - 0x110 to 0x11C
+     - ``RX_COUNT[k]``
+     - messages received, class *k* at 0x110 + 4 × *k*
+
+Access types are RW (read and write), RO (read only), W1C (write 1 to clear),
+WC (any write clears) and RP (read pops).
+
+.. list-table:: Register fields
+   :header-rows: 1
+   :widths: 18 10 18 8 10 36
+
+   * - register
+     - bits
+     - field
+     - access
+     - reset
+     - meaning
+   * - ``CTRL``
+     - [0]
+     - ``LINK_EN``
+     - RW
+     - 0
+     - drives ``o_link_en``. Cleared by the bridge when it takes the link down.
+   * - ``CTRL``
+     - [1]
+     - ``QUIESCE``
+     - RW
+     - 0
+     - stop new requests from both sides
+   * - ``TIMEOUT``
+     - [15:0]
+     - ``TICK_PERIOD``
+     - RW
+     - 1024
+     - cycles per tick, 0 acts as 1
+   * - ``TIMEOUT``
+     - [23:16]
+     - ``TICK_COUNT``
+     - RW
+     - 16
+     - ticks per timeout, 0 and 1 act as 2
+   * - ``POOL_LOCAL``
+     - [7:0], [15:8], [23:16]
+     - ``REQ``, ``SNP``, ``RSP``
+     - RW
+     - 8 each
+     - floors of this bridge's header pool, each at least 1, sum at most 128
+   * - ``POOL_FAR_CLASS``
+     - [7:0], [15:8], [23:16]
+     - ``REQ``, ``SNP``, ``RSP``
+     - RW
+     - 8 each
+     - floors of the far bridge's header pool
+   * - ``POOL_FAR_SHARED``
+     - [7:0]
+     - ``SHARED``
+     - RW
+     - 104
+     - shared part of the far bridge's header pool
+   * - ``POOL_FAR_SHARED``
+     - [15:8]
+     - ``DAT``
+     - RW
+     - 128
+     - lines of the far bridge's data pool
+   * - ``STATUS``
+     - [0]
+     - ``LINK_UP``
+     - RO
+     - 0
+     - ``i_link_up``
+   * - ``STATUS``
+     - [1]
+     - ``DRAINING``
+     - RO
+     - 0
+     - a drain is running
+   * - ``STATUS``
+     - [2]
+     - ``QUIESCED``
+     - RO
+     - 1
+     - nothing in flight, and quiesce requested or link enable low
+   * - ``STATUS``
+     - [3]
+     - ``FLUSH``
+     - RO
+     - 0
+     - ``o_flush_req``
+   * - ``OCC_TRACKER``
+     - [8:0], [24:16]
+     - ``OUTBOUND``, ``INBOUND``
+     - RO
+     - 0
+     - live entries
+   * - ``OCC_TABLE``
+     - [5:0], [21:16]
+     - ``COMPACK``, ``SNOOP``
+     - RO
+     - 0
+     - live entries
+   * - ``PARAM_TRACKER``
+     - [8:0], [21:16]
+     - ``TRACKER_DEPTH``, ``PA_WIDTH``
+     - RO
+     - parameter
+     -
+   * - ``PARAM_FILTER``
+     - [12:0]
+     - ``FILTER_SETS``
+     - RO
+     - parameter
+     -
+   * - ``ERR_LOG_STATUS``
+     - [5:0]
+     - ``COUNT``
+     - RO
+     - 0
+     - records in the log
+   * - ``ERR_LOG_STATUS``
+     - [31:16]
+     - ``OVERFLOW``
+     - WC
+     - 0
+     - records lost because the log was full, saturating
+   * - ``ERR_LOG_HEAD0``
+     - [4:0], [9:8], [20:16], [31]
+     - ``CAUSE``, ``CLASS``, ``OPCODE``, ``VALID``
+     - RO
+     - 0
+     - head record, ``VALID`` 0 when the log is empty
+   * - ``ERR_LOG_HEAD1``
+     - [7:0], [10:8], [31:16]
+     - ``TAG``, ``GEN``, ``FLIT``
+     - RP
+     - 0
+     - head record. The read returns it and removes it from the log.
+   * - ``IRQ_STATUS``
+     - [0]
+     - ``ERROR``
+     - W1C
+     - 0
+     - a record entered the log
+   * - ``IRQ_STATUS``
+     - [1]
+     - ``OVERFLOW``
+     - W1C
+     - 0
+     - a record was lost
+   * - ``IRQ_STATUS``
+     - [2]
+     - ``LINK_DOWN``
+     - W1C
+     - 0
+     - the link went down
+   * - ``IRQ_STATUS``
+     - [3]
+     - ``QUIESCED``
+     - W1C
+     - 0
+     - ``STATUS.QUIESCED`` rose
+   * - ``IRQ_STATUS``
+     - [4]
+     - ``LINK_UP``
+     - W1C
+     - 0
+     - the link came up
+   * - ``IRQ_MASK``
+     - [4:0]
+     - ``MASK``
+     - RW
+     - 0x1F
+     - 1 masks the matching status bit
+   * - ``ERR_COUNT[c]``
+     - [15:0]
+     - ``COUNT``
+     - WC
+     - 0
+     - faults of cause *c*, saturating, including those lost from the log
+   * - ``TX_COUNT[k]``
+     - [31:0]
+     - ``COUNT``
+     - WC
+     - 0
+     - messages of class *k* sent on the link, wrapping
+   * - ``RX_COUNT[k]``
+     - [31:0]
+     - ``COUNT``
+     - WC
+     - 0
+     - messages of class *k* parsed from the link, wrapping
+
+The pool registers are sampled when ``i_link_up`` rises. A write while the
+link is up takes effect at the next link up. The far values must match the
+far bridge's ``POOL_LOCAL`` and pool sizes. An APB read that pops a record in
+the same cycle as a new record arrives keeps both. A read of ``ERR_LOG_HEAD1``
+while the log is empty returns zero and removes nothing.
+
+Latency and throughput
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 64
+
+   * - figure
+     - target
+     - measured
+   * - fabric request to link flit
+     - at most 8 cycles
+     - from the cycle a request transfers at the request input to the cycle
+       ``o_link_tx_valid`` carries it, with no conflict, empty send queues,
+       credits available and the link up
+   * - link data to fabric data
+     - at most 8 cycles
+     - from the cycle ``i_link_rx_valid`` carries the data flit to the cycle
+       ``o_dat_out_valid`` presents the line, with empty pools and
+       ``i_dat_out_ready`` high
+   * - read throughput
+     - at least 95 %
+     - fraction of cycles with a transfer on the data output, with 128 reads
+       outstanding to distinct lines whose footprint fits the far filter, a
+       round trip of 100 cycles from this bridge's flit output to its flit
+       input, and a link latency of 20 cycles each way. The figure is also
+       reported with the far filter full, where every read costs a
+       back-invalidation.
+
+The read figure is a closed loop. Each of the 128 reads holds an outbound
+entry for *L* + *W* cycles. *L* is the unloaded loop, the 100-cycle round
+trip plus this bridge's request-to-flit and data-to-fabric latency and the
+requester's turnaround. *W* is the wait that header batching adds in the far
+transmitter at load. When a fraction *X* of the far transmitter's flits are
+data flits, each header flit announces about *X*/(1 - *X*) lines and *W* is
+about that many cycles, so
+
+   *X* (*L* + *X*/(1 - *X*)) = 128.
+
+With the largest data count of a header flit, *X* cannot exceed 20/21
+(95.2 %) on a read stream, and the target lies just under that ceiling. At
+*X* = 0.95, *W* is 19 cycles and *L* must not exceed 115 cycles. That leaves
+15 cycles for this bridge's two latencies and the turnaround together, less
+than the two 8-cycle budgets added. The throughput target therefore binds
+more tightly than the latency targets.
+
+Protocol model results
+----------------------
+
+Two rumur models cover the protocol at the smallest sizes at which requests
+collide. The message model has two sockets, one line homed in socket 0 and
+two cores per socket, with link classes as independent ordered channels and
+faults as drops, duplicates and poison. The pipeline model runs the conflict
+unit and the remote filter cycle by cycle with their tables and the stalls
+and bypasses stated in this document. The properties of both are ownership,
+data, order and deadlock. No result is entered below until the model has run
+to completion, and a model cut down to finish within five minutes states what
+it leaves out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 20 20
+
+   * - model
+     - configuration
+     - states
+     - result
+   * - messages
+     - 2 outbound, 2 inbound, 2 snoop-tracker entries, 4 generations
+     -
+     - not run
+   * - pipeline, remote lines
+     - 2 outbound, 2 CompAck-table, 2 far-snoop entries, one line
+     -
+     - not run
+   * - pipeline, local lines
+     - 3 inbound, 2 snoop-tracker entries (1 reserved), 3 lines, 2 sets of 2 ways
+     -
+     - not run

@@ -1,0 +1,435 @@
+Dunnville-CCB microarchitecture
+===============================
+
+The bridge is built from eight units between a fabric input stage and a
+fabric output stage. Link receive and link transmit face the far bridge. The
+outbound tracker serves local requests for remote lines, and the inbound
+tracker serves far requests and far snoops on the local fabric. The conflict
+unit orders transactions that meet on one line, the remote filter tracks the
+local lines the far socket holds, containment bounds every wait and drains the
+block when the link fails, and the registers give software its view. Every
+unit imports the package ``dcb_pkg``, which holds the opcodes, the message and
+flit layouts, the widths derived from the parameters and the error causes.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - module
+     - contents
+   * - ``dcb_fab_in``
+     - skid buffers on the four fabric inputs, routing of responses and data
+       by the unit field of their bridge id
+   * - ``dcb_fab_out``
+     - round-robin arbitration between the sources of each fabric output, and
+       the output registers
+   * - ``dcb_link_rx``
+     - descrambling, flit classification, header CRC checks, decode and
+       format checks, header pool and data pool, credit return and running-count
+       recovery, response-arrived marks
+   * - ``dcb_link_tx``
+     - send queues per class, the data arbiter and transmit data buffer, class
+       arbitration and header packing, data streaming, scrambling, CRC
+       generation, credit counters for the far pools
+   * - ``dcb_out_tracker``
+     - ``TRACKER_DEPTH`` outbound entries with generations and stale masks,
+       the CompAck table
+   * - ``dcb_in_tracker``
+     - ``TRACKER_DEPTH`` inbound entries, the reverse maps of far request tags
+       and far snoop tags
+   * - ``dcb_conflict``
+     - two lookup ports with two-stage line-address match, waiting lists and
+       wake-up
+   * - ``dcb_filter``
+     - the banked remote filter, its write queue and victim choice, the snoop
+       tracker for local-home snoops, back-invalidations and snoops before read
+   * - ``dcb_contain``
+     - timebase tick, per-entry age counters, Cancel schedule, credit-wait
+       timers, error log and counters, link-down drain sequencer
+   * - ``dcb_regs``
+     - APB slave, configuration, status, error log access, counters, interrupt
+
+Shared primitives are ``dcb_skid``, ``dcb_fifo`` (flop based, first-word
+fall-through), ``dcb_rr_arb`` (combinational grant, pointer advance on
+request), and the RAM wrappers ``dcb_ram_1p`` and ``dcb_ram_1r1w``. Both RAM
+wrappers register their read data, which is valid in the cycle after the read.
+
+Internal interfaces
+-------------------
+
+Every internal stream is valid/ready with the payload stable while valid is
+high and ready low. Fault records (``err_rec_t``) go from each unit to
+containment, at most one per cycle per unit and without ready. A unit that
+finds two faults in one cycle queues the second internally.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 20 20 38
+
+   * - stream
+     - from
+     - to
+     - payload
+   * - local request
+     - ``dcb_fab_in``
+     - ``dcb_out_tracker``
+     - ``fab_req_t``
+   * - local-home snoop
+     - ``dcb_fab_in``
+     - ``dcb_filter``
+     - ``fab_snp_t``
+   * - CompAck, WriteData (units 0, 1)
+     - ``dcb_fab_in``
+     - ``dcb_out_tracker``
+     - ``fab_rsp_t``, ``fab_dat_t``
+   * - home and cache answers (unit 2)
+     - ``dcb_fab_in``
+     - ``dcb_in_tracker``
+     - ``fab_rsp_t``, ``fab_dat_t``
+   * - home answers to filter writes (unit 3)
+     - ``dcb_fab_in``
+     - ``dcb_filter``
+     - ``fab_rsp_t``, ``fab_dat_t``
+   * - far REQ, far SNP
+     - ``dcb_link_rx``
+     - ``dcb_in_tracker``
+     - ``rx_msg_t``
+   * - Comp, CompDBID, ErrResp, CancelAck
+     - ``dcb_link_rx``
+     - ``dcb_out_tracker``
+     - ``rx_msg_t``
+   * - SnpResp_I, SnpResp_S, SnpCancelAck
+     - ``dcb_link_rx``
+     - ``dcb_filter``
+     - ``rx_msg_t``
+   * - CompData
+     - ``dcb_link_rx``
+     - ``dcb_out_tracker``
+     - ``rx_dat_t``
+   * - WriteData
+     - ``dcb_link_rx``
+     - ``dcb_in_tracker``
+     - ``rx_dat_t``
+   * - SnpRespData
+     - ``dcb_link_rx``
+     - ``dcb_filter``
+     - ``rx_dat_t``
+   * - response-arrived marks
+     - ``dcb_link_rx``
+     - ``dcb_out_tracker``
+     - ``mark_t``, one per slot of the current header flit and one for the
+       current data flit, no ready
+   * - REQ messages
+     - ``dcb_out_tracker``
+     - ``dcb_link_tx``
+     - ``msg_hdr_t``
+   * - SNP messages
+     - ``dcb_filter``
+     - ``dcb_link_tx``
+     - ``msg_hdr_t``
+   * - RSP messages
+     - ``dcb_in_tracker``
+     - ``dcb_link_tx``
+     - ``msg_hdr_t``
+   * - WriteData lines
+     - ``dcb_out_tracker``
+     - ``dcb_link_tx``
+     - ``tx_dat_t`` with a handle naming the entry
+   * - CompData and SnpRespData lines
+     - ``dcb_in_tracker``
+     - ``dcb_link_tx``
+     - ``tx_dat_t``
+   * - data flit sent
+     - ``dcb_link_tx``
+     - both trackers
+     - ``tx_sent_t`` (source and handle), no ready
+   * - fabric requests, snoops, responses, data
+     - trackers and ``dcb_filter``
+     - ``dcb_fab_out``
+     - fabric types
+   * - conflict lookup, port A
+     - ``dcb_out_tracker``
+     - ``dcb_conflict``
+     - line address, entry, result two cycles later
+   * - conflict lookup, port B
+     - ``dcb_in_tracker``, ``dcb_filter``
+     - ``dcb_conflict``
+     - line address, entry kind and index, result two cycles later
+   * - pool configuration
+     - ``dcb_regs``
+     - ``dcb_link_rx``, ``dcb_link_tx``
+     - ``pool_cfg_t``
+
+The response-arrived marks are given at decode in link arrival order, no
+later than the cycle in which the message can be dequeued. A far snoop
+decoded after a response therefore always sees its mark.
+
+Pipelines and latency budgets
+-----------------------------
+
+The clock period at the slow corner is 1,739 ps, and a 32-bit add takes about
+1.1 ns of it. Every pick over 128 entries and every wide compare is therefore
+split over two stages, and RAM outputs are registered before use.
+
+.. list-table:: Fabric request to link flit (8 cycles)
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - unit
+     - cycles
+     - stages
+   * - ``dcb_fab_in``
+     - 1
+     - input skid register
+   * - ``dcb_out_tracker``
+     - 2
+     - allocation with conflict lookup stage 1, lookup stage 2 and send
+   * - ``dcb_link_tx``
+     - 4
+     - send queue, arbitration and packing, CRC and scrambling, output register
+   * - spare
+     - 1
+     -
+
+.. list-table:: Link data flit to fabric data (8 cycles)
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - unit
+     - cycles
+     - stages
+   * - ``dcb_link_rx``
+     - 5
+     - input register, classification and header match, pool write, dequeue
+       with bypass, data read
+   * - ``dcb_out_tracker``
+     - 2
+     - entry check, CompAck-table allocation and id rewrite
+   * - ``dcb_fab_out``
+     - 1
+     - output register
+
+The read throughput target leaves 15 cycles for both paths and the
+requester's turnaround together, as stated in the interface specification
+(Latency and throughput). The spare cycle of the request path is kept in
+reserve.
+
+Link receive
+------------
+
+The first stage registers the flit and the flag. Classification tests sync,
+control CRC, slot CRCs and group CRC in parallel, together with the CRC-7 of
+the descrambled line for a flit that can be data. The scrambler mask for the
+next flit is computed one flit ahead, and descrambling is then one XOR. Decode
+turns the four slots into up to four messages and the compact groups into a
+queue of expected data headers.
+
+Receive pools
+~~~~~~~~~~~~~
+
+The receive side follows the input-buffer analysis of the thesis on the
+self-compacting buffer (BAC, Buffer Auto-Compactante), section 2.4, "Problems
+in Buffer Management", and its concurrent queue operations of section 3.5,
+"Parallel Operations of the BAC" (titles translated from the Spanish). A
+shared store uses space best but lets one congested output take all of it.
+Each class therefore keeps a floor that only it can use. Many queues share one
+store with an enqueue and a dequeue per cycle, even on the same queue. The BAC
+keeps each queue compact by shifting its cells, which at 512 bits per line
+would move far too much data per cycle. Here the entries stay where they are
+written and the queues are lists of indices.
+
+The header pool has 128 entries in registers, each holding a decoded
+``msg_hdr_t`` and its flit number. A free list hands out up to four indices
+per cycle, one per slot of a header flit. Three index queues, one per class,
+keep arrival order. Occupancy is counted per credit type, so a message marked
+shared counts against the shared part and any other against its class floor.
+A message that finds its part full is dropped and logged as pool overrun
+before it takes an index. Each class dequeues one message per cycle. When a
+class queue is empty, an arriving message bypasses the queue to the consumer
+in the cycle it is written. An entry is released, and its credit counted for
+return, in the cycle its consumer accepts it.
+
+The data pool has 128 lines in a 1R1W RAM. The compact headers decoded from a
+header flit wait in an expected-data queue in order. Each data flit is written
+to the line that the free list gives it, together with its header, poison and
+flit number, and the index enters the single DAT queue. The head of the DAT
+queue is read one cycle ahead of its consumer, which keeps the registered
+RAM output within the five-cycle budget.
+
+Credit return adds up releases per credit type and sends at most 7 per type
+per cycle on ``o_link_crd_ret``, keeping the remainder for later cycles. At
+link up the whole capacity enters this counter once the pools are empty. The
+running-count recovery adds its clamped count to the same counter.
+
+Link transmit
+-------------
+
+Each class has a send queue. The RSP queue and the DAT header queue share one
+sequence number so that an RSP message is never placed behind a DAT message
+enqueued after it. The DAT arbiter alternates between the outbound tracker
+(WriteData) and the inbound tracker (CompData, SnpRespData) and writes each
+line into the transmit data buffer, 32 lines in a 1R1W RAM, with its header in
+a flop queue. The packer builds one header flit per cycle from the heads of
+the queues, in the slot order and with the anti-starvation slot of the
+interface specification, and checks credits for each slot before it commits
+the flit. A burst of announced lines then streams from the transmit data
+buffer, one flit per cycle, with header flits placed between data flits when
+header-only messages wait. CRCs and the scrambler mask are computed in the
+stage after packing, and the flit is registered at the output.
+
+Trackers
+--------
+
+The outbound tracker holds, per entry, the state, the requester's id, the line
+address, the opcode, the generation, the eight-bit stale mask and the
+response-arrived mark. The free entry is picked in two stages, a priority pick
+within groups and then across the groups, one cycle ahead of need. The
+generation of a new allocation is the next one not marked stale, found from
+the stale mask in the same pick. Three update ports take an allocation, a link
+response and a fabric event in one cycle, each writing only its own fields of
+the entry. The CompAck table has 32 entries with their own free list. A read
+entry moves to it when its data is accepted by the fabric output stage, and
+the outbound entry can be allocated again in the next cycle.
+
+The inbound tracker holds far requests and far snoops. A count of free entries
+keeps eight of them for far snoops. A reverse map of 256 entries, indexed by
+the far outbound tag, holds live, generation and entry index for far requests,
+and a second map of 32 entries does the same for far snoops by the far
+snoop-tracker tag. The maps are written when a message is accepted and freed
+when its transaction ends. Far WriteData, Cancel and SnpCancel find their
+entry through them.
+
+Conflict unit
+-------------
+
+Port A serves the outbound tracker, whose lines are homed in the far socket.
+Port B is shared by the inbound tracker and the filter, whose far-snoop
+lookups compare with remote-homed entries and whose far-request and
+local-home snoop lookups compare with local-homed entries. Stage 1 compares
+the low bits of the line address with every tracked entry and registers a
+candidate vector. Stage 2 compares the remaining bits for the candidates,
+qualifies them by entry state (sent, response arrived, answered by the home,
+back-invalidation) and reduces the result to one blocker index. A lookup
+also compares with the allocations in the stage ahead of it and in the same
+stage on the other port, and two new entries of one line never both proceed.
+A waiting entry stores its blocker's kind and index. When an entry frees,
+every entry waiting on it is woken in the same cycle and repeats its lookup,
+with woken entries ahead of new ones on the port.
+
+Remote filter
+-------------
+
+The filter is split into ``FILTER_SETS``/256 banks, each 256 sets deep. A set
+is 16 ways of tag and state in three words of up to six ways each. A way holds
+a tag of ``LINE_W`` - log2(``FILTER_SETS``) bits and a 2-bit state, at most
+40 bits (``PA_WIDTH`` 52 with 256 sets), and six ways fit in a 256-bit word. A
+per-set valid vector in registers, cleared by reset, marks sets that have
+never been written, and a lookup of such a set reads all ways invalid without
+reading the macros. This makes the filter usable in the first cycle after
+reset without a clearing pass.
+
+A lookup reads the three words of its set in one cycle and registers them.
+The next stage merges any update waiting in the write queue for the same set,
+decides hit, miss and victim, and places the whole updated set in the write
+queue, because the macros have no write mask. The write queue drains into a
+bank in a cycle when that bank has no lookup. Lookups of a set with a queued
+update read that update from the queue, and no update to a set is lost.
+Victim choice takes an invalid way when there is one. Otherwise it removes the
+ways whose line is pinned by a far-request entry or a snoop-tracker entry, and
+applies the round-robin pointer of the set to the rest. The pinned ways come
+from a compare of the set index with the set and way recorded in every
+far-request and snoop-tracker entry, made in the lookup's read cycle.
+
+The snoop tracker has 32 entries, of which 8 are reserved for
+back-invalidations. It issues far snoops into the SNP send queue, answers the
+local home, and issues WriteBack and WriteData under its own bridge ids. A
+local-home snoop that joins a back-invalidation is linked to that entry and
+answered from its result.
+
+Containment
+-----------
+
+A timebase counts ``TICK_PERIOD`` cycles and pulses a tick. Each timed entry
+has an age counter of 8 bits that advances on a tick and is compared with
+``TICK_COUNT``. An expiry needs no divider and no wide compare. Expiries
+are picked one per cycle per tracker and scheduled as ErrResp, Cancel,
+resend or poisoned write. The error log is a 32-entry FIFO fed by a
+round-robin merge of the unit fault streams, with a per-cause saturating
+counter that counts every record, including records lost to a full log. The
+drain sequencer stops the transmitter, asks the trackers to finish their
+entries, sweeps the filter one set per cycle through the write queue, raises
+the fabric flush, and reports quiesced when all steps have finished.
+
+RAM mapping
+-----------
+
+The RAM wrappers place arrays of more than 4,096 bits in ASAP7 macros and keep
+smaller ones in flops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 18 18 38
+
+   * - array
+     - wrapper
+     - depth by width
+     - macros
+   * - data receive pool
+     - ``dcb_ram_1r1w``
+     - 128 by 544
+     - 9 ``fakeregfile_128x64``
+   * - transmit data buffer
+     - ``dcb_ram_1r1w``
+     - 32 by 512
+     - 12 ``fakeregfile_32x46``
+   * - remote filter bank
+     - ``dcb_ram_1p``
+     - 256 by 256, three per bank
+     - ``fakeram7_256x256``, 24 at the default ``FILTER_SETS``
+   * - header pool, CompAck table, snoop tracker, reverse maps, tracker state
+     - flops
+     -
+     -
+
+A data pool line holds the 512 data bits, the 16-bit data header and the
+16-bit flit number.
+
+Deadlock avoidance
+------------------
+
+A wait in the bridge is safe when every chain of waits ends at a message that
+is always accepted or at a timer. The rules below give that for every wait.
+
+- RSP and DAT messages never wait for a tracker allocation, because their
+  entries already exist. RSP has its own floor in the header pool and DAT its
+  own pool, and requests and snoops can never fill the space they need.
+- The consumers of RSP and DAT messages never stall on link input, except
+  CompData when the CompAck table is full. The table frees at the local
+  CompAck, which the fabric sends without regard to any request.
+- Far snoops have a floor in the header pool and a floor of inbound entries.
+  A far snoop waits only on a remote-homed entry that frees at a local CompAck
+  or at the far home's response, or on another far snoop, and local caches
+  answer snoops whatever they have outstanding.
+- A far request waits only on a local-homed entry of its line, on a reverse
+  map entry of its tag, or for a filter way. Each of these ends at the local
+  home, which serializes and answers, or at an RSP or DAT message from the far
+  socket, which never waits for REQ.
+- A local-home snoop waits only on another snoop-tracker entry, or on a far
+  request the home has already answered. The answered request finishes on the
+  link and sends CompAck, which the home always accepts. A snoop that meets a
+  back-invalidation joins it rather than waiting. The home then never waits
+  on a write that waits on the home.
+- Back-invalidations have reserved snoop-tracker entries, write their data
+  under their own ids without an inbound entry, and never choose a line with
+  a far-request entry.
+- The snoop before a far read uses the snoop tracker, and the far bridge lets
+  it pass its own waiting request because the home ordered the snoop first.
+- The transmitter gives responses priority but reserves a slot for a request
+  or snoop that has waited through two header flits.
+- Every wait on the far socket is bounded by an entry timer, every wait for a
+  credit by the credit-wait timer, and an expiry that cannot be answered
+  safely takes the link down, after which the drain finishes every entry on
+  the local fabric.

@@ -1,0 +1,4 @@
+dv/tb/tb_pkg.sv
+dv/tb/tb_link_pkg.sv
+dv/tb/tb_fabric_pkg.sv
+dv/tb/tb_top.sv

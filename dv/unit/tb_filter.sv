@@ -1,0 +1,609 @@
+module tb_filter;
+  import dcb_pkg::*;
+  import dcb_filter_pkg::*;
+
+  parameter int FILTER_SETS = 2048;
+  parameter int PA_WIDTH = 52;
+  localparam int LINE_W = PA_WIDTH - 6;
+  localparam int SET_W = $clog2(FILTER_SETS);
+  localparam int WAYS = 16;
+  localparam int BANKS = FILTER_SETS / 256;
+
+  // reference model of the filter: ways, states and round-robin pointer per set
+  typedef struct {
+    bit valid;
+    longint unsigned tag;
+    int state;
+  } mway_t;
+
+  mway_t model_ways[int][WAYS];
+  int model_rr[int];
+  bit model_pin[int][WAYS];
+
+  int passed = 0;
+  int failed = 0;
+
+  task automatic check(input bit ok, input string what);
+    if (ok) passed++;
+    else begin
+      failed++;
+      $display("FAIL %s (t=%0t)", what, $time);
+    end
+  endtask
+
+  function automatic int set_of(input longint unsigned line);
+    return int'(line % FILTER_SETS);
+  endfunction
+
+  function automatic longint unsigned tag_of(input longint unsigned line);
+    return line / FILTER_SETS;
+  endfunction
+
+  function automatic void model_touch(input int set);
+    if (!model_rr.exists(set)) begin
+      model_rr[set] = 0;
+      for (int w = 0; w < WAYS; w++) begin
+        model_ways[set][w] = '{valid: 0, tag: 0, state: 0};
+        model_pin[set][w] = 0;
+      end
+    end
+  endfunction
+
+  function automatic int model_find(input longint unsigned line);
+    int set = set_of(line);
+    model_touch(set);
+    for (int w = 0; w < WAYS; w++) begin
+      if (model_ways[set][w].valid && model_ways[set][w].tag == tag_of(line)) return w;
+    end
+    return -1;
+  endfunction
+
+  // allocate: returns way, victim line (or -1) through refs; -2 way means all pinned
+  function automatic int model_alloc(input longint unsigned line, input int st,
+                                     ref longint victim);
+    int set = set_of(line);
+    int w;
+    victim = -1;
+    model_touch(set);
+    w = model_find(line);
+    if (w >= 0) begin
+      model_ways[set][w].state = st;
+      return w;
+    end
+    for (int k = 0; k < WAYS; k++) begin
+      if (!model_ways[set][k].valid) begin
+        model_ways[set][k] = '{valid: 1, tag: tag_of(line), state: st};
+        return k;
+      end
+    end
+    for (int step = 0; step < WAYS; step++) begin
+      int k = (model_rr[set] + step) % WAYS;
+      if (!model_pin[set][k]) begin
+        victim = longint'(model_ways[set][k].tag * FILTER_SETS + longint'(set));
+        model_ways[set][k] = '{valid: 1, tag: tag_of(line), state: st};
+        model_rr[set] = (k + 1) % WAYS;
+        return k;
+      end
+    end
+    return -2;
+  endfunction
+
+  // clock and dut
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+  longint cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  logic far_valid = 0, far_ready;
+  far_req_t far = '0;
+  logic far_res_valid;
+  far_res_t far_res;
+  set_idx_t pin_set;
+  way_mask_t pin_ways;
+  logic go_valid;
+  in_idx_t go_entry;
+  logic wake;
+  logic fsnp_valid = 0, fsnp_ready;
+  fab_snp_t fsnp = '0;
+  logic cfl_req_valid, cfl_req_ready;
+  cfl_req_t cfl_req;
+  logic cfl_res_valid = 0;
+  cfl_res_t cfl_res = '0;
+  logic [31:0] cfl_freed;
+  logic tx_valid, tx_ready;
+  msg_hdr_t tx;
+  logic lrsp_valid = 0, lrsp_ready;
+  rx_msg_t lrsp = '0;
+  logic ldat_valid = 0, ldat_ready;
+  rx_dat_t ldat = '0;
+  logic freq_valid, frsp_valid, fdat_valid;
+  fab_req_t freq;
+  fab_rsp_t frsp;
+  fab_dat_t fdat;
+  logic hrsp_valid = 0, hrsp_ready, hdat_ready;
+  fab_rsp_t hrsp = '0;
+  logic expire_valid = 0;
+  snoop_idx_t expire_idx = '0;
+  logic [31:0] timer_start, timed;
+  logic lost;
+  logic drain = 0, stale_clear = 0, sweep_start = 0, sweep_done, idle;
+  logic err_valid;
+  err_rec_t err;
+
+  assign tx_ready = 1'b1;
+  assign cfl_req_ready = 1'b1;
+
+  // pins of the inbound tracker come from the model
+  always_comb begin
+    pin_ways = '0;
+    if (model_pin.exists(int'(pin_set))) begin
+      for (int w = 0; w < WAYS; w++) pin_ways[w] = model_pin[int'(pin_set)][w];
+    end
+  end
+
+  dcb_filter #(
+      .FILTER_SETS(FILTER_SETS),
+      .LINE_W(LINE_W)
+  ) u_dut (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_far_valid(far_valid),
+      .o_far_ready(far_ready),
+      .i_far(far),
+      .o_far_res_valid(far_res_valid),
+      .o_far_res(far_res),
+      .o_pin_set(pin_set),
+      .i_pin_ways(pin_ways),
+      .o_go_valid(go_valid),
+      .o_go_entry(go_entry),
+      .o_wake(wake),
+      .i_fsnp_valid(fsnp_valid),
+      .o_fsnp_ready(fsnp_ready),
+      .i_fsnp(fsnp),
+      .o_cfl_req_valid(cfl_req_valid),
+      .i_cfl_req_ready(cfl_req_ready),
+      .o_cfl_req(cfl_req),
+      .i_cfl_res_valid(cfl_res_valid),
+      .i_cfl_res(cfl_res),
+      .o_cfl_freed(cfl_freed),
+      .o_tx_snp_valid(tx_valid),
+      .i_tx_snp_ready(tx_ready),
+      .o_tx_snp(tx),
+      .i_lrsp_valid(lrsp_valid),
+      .o_lrsp_ready(lrsp_ready),
+      .i_lrsp(lrsp),
+      .i_ldat_valid(ldat_valid),
+      .o_ldat_ready(ldat_ready),
+      .i_ldat(ldat),
+      .o_freq_valid(freq_valid),
+      .i_freq_ready(1'b1),
+      .o_freq(freq),
+      .o_frsp_valid(frsp_valid),
+      .i_frsp_ready(1'b1),
+      .o_frsp(frsp),
+      .o_fdat_valid(fdat_valid),
+      .i_fdat_ready(1'b1),
+      .o_fdat(fdat),
+      .i_hrsp_valid(hrsp_valid),
+      .o_hrsp_ready(hrsp_ready),
+      .i_hrsp(hrsp),
+      .i_hdat_valid(1'b0),
+      .o_hdat_ready(hdat_ready),
+      .i_hdat('0),
+      .i_expire_valid(expire_valid),
+      .i_expire_idx(expire_idx),
+      .o_timer_start(timer_start),
+      .o_timed(timed),
+      .o_lost(lost),
+      .i_drain(drain),
+      .i_stale_clear(stale_clear),
+      .i_sweep_start(sweep_start),
+      .o_sweep_done(sweep_done),
+      .o_idle(idle),
+      .o_err_valid(err_valid),
+      .o_err(err)
+  );
+
+  // monitors
+  far_res_t res_q[$];
+  msg_hdr_t snp_q[$];
+  fab_req_t freq_q[$];
+  fab_rsp_t frsp_q[$];
+  fab_dat_t fdat_q[$];
+  err_rec_t err_q[$];
+  in_idx_t go_q[$];
+  cfl_req_t cfl_q[$];
+  bit auto_proceed = 1;
+  bit auto_home = 1;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (far_res_valid) res_q.push_back(far_res);
+      if (tx_valid && tx_ready) snp_q.push_back(tx);
+      if (freq_valid) freq_q.push_back(freq);
+      if (frsp_valid) frsp_q.push_back(frsp);
+      if (fdat_valid) fdat_q.push_back(fdat);
+      if (err_valid) err_q.push_back(err);
+      if (go_valid) go_q.push_back(go_entry);
+      if (cfl_req_valid && cfl_req_ready) cfl_q.push_back(cfl_req);
+    end
+  end
+
+  // conflict stub: every lookup proceeds two cycles later
+    always @(posedge clk) begin
+    cfl_req_t r;
+    cfl_res_valid <= 1'b0;
+    if (auto_proceed && cfl_q.size() > 0) begin
+      r = cfl_q.pop_front();
+      cfl_res_valid <= 1'b1;
+      cfl_res <= '{entry: r.entry, outcome: CRES_PROCEED, join_entry: '0, keep_grant: 1'b0};
+    end
+  end
+
+  // home stub: every WriteBack gets CompDBID
+  always @(posedge clk) begin
+    fab_req_t r;
+    hrsp_valid <= 1'b0;
+    if (auto_home && freq_q.size() > 0) begin
+      r = freq_q.pop_front();
+      hrsp_valid <= 1'b1;
+      hrsp <= '{opcode: FRSP_COMP_DBID, id: r.id, idx: 10'h155};
+    end
+  end
+
+  task automatic tick(input int n = 1);
+    repeat (n) @(posedge clk);
+    #1;
+  endtask
+
+  task automatic far_op(input far_op_e op, input int entry, input longint unsigned line);
+    far_valid = 1'b1;
+    far = '{op: op, entry: in_idx_t'(entry), addr: line_addr_t'(line)};
+    do @(posedge clk); while (!far_ready);
+    #1;
+    far_valid = 1'b0;
+  endtask
+
+  task automatic wait_res(output far_res_t r);
+    int guard = 0;
+    while (res_q.size() == 0 && guard < 50) begin
+      tick();
+      guard++;
+    end
+    if (res_q.size() == 0) r = '{outcome: FRES_RETRY, entry: '1, set: '1, way: '1};
+    else r = res_q.pop_front();
+  endtask
+
+  task automatic wait_q_snp(output msg_hdr_t m, output bit ok);
+    int guard = 0;
+    while (snp_q.size() == 0 && guard < 60) begin
+      tick();
+      guard++;
+    end
+    ok = snp_q.size() > 0;
+    if (ok) m = snp_q.pop_front();
+    else m = '0;
+  endtask
+
+  task automatic send_rsp(input link_op_e op, input msg_hdr_t snp);
+    lrsp_valid = 1'b1;
+    lrsp = '{hdr: '{opcode: op, shared: 1'b0, tag: snp.tag, gen: snp.gen, addr: '0}, flit_num: 16'd7};
+    do @(posedge clk); while (!lrsp_ready);
+    #1;
+    lrsp_valid = 1'b0;
+  endtask
+
+  task automatic send_dat(input dat_op_e op, input msg_hdr_t snp, input logic [511:0] data);
+    ldat_valid = 1'b1;
+    ldat = '{hdr: '{opcode: op, tag: snp.tag, gen: snp.gen, poison: 2'b00}, flit_num: 16'd9, data: data};
+    do @(posedge clk); while (!ldat_ready);
+    #1;
+    ldat_valid = 1'b0;
+  endtask
+
+  task automatic local_snoop(input fab_snp_op_e op, input int id, input longint unsigned line);
+    fsnp_valid = 1'b1;
+    fsnp = '{opcode: op, id: fab_id_t'(id), addr: line_addr_t'(line)};
+    do @(posedge clk); while (!fsnp_ready);
+    #1;
+    fsnp_valid = 1'b0;
+  endtask
+
+  // far read checked against the model; returns the result
+  task automatic far_read(input bit unique_read, input int entry, input longint unsigned line,
+                          input string what);
+    far_res_t r;
+    longint victim;
+    int w;
+    int prev;
+    int set = set_of(line);
+    model_touch(set);
+    prev = model_find(line);
+    far_op(unique_read ? FOP_READ_UNIQUE : FOP_READ_SHARED, entry, line);
+    wait_res(r);
+    if (prev >= 0 && (unique_read || model_ways[set][prev].state == 2)) begin
+      check(r.outcome == FRES_SNOOP && int'(r.way) == prev, {what, ": snoop before read"});
+      model_ways[set][prev].state = unique_read ? 2 : 1;
+    end else if (prev >= 0) begin
+      check(r.outcome == FRES_GO && int'(r.way) == prev, {what, ": hit S"});
+    end else begin
+      w = model_alloc(line, unique_read ? 2 : 1, victim);
+      if (w == -2) check(r.outcome == FRES_RETRY, {what, ": all pinned"});
+      else check(r.outcome == FRES_GO && int'(r.way) == w && int'(r.set) == set,
+                 $sformatf("%s: allocate way %0d got %0d/%0d", what, w, r.outcome, r.way));
+    end
+  endtask
+
+  // answer every snoop the filter sends with SnpResp_I
+  task automatic drain_snoops();
+    msg_hdr_t m;
+    bit ok;
+    do begin
+      wait_q_snp(m, ok);
+      if (ok) send_rsp(LOP_SNP_RESP_I, m);
+    end while (ok);
+  endtask
+
+  task automatic do_reset();
+    rst_n = 1'b0;
+    tick(3);
+    rst_n = 1'b1;
+    model_ways.delete();
+    model_rr.delete();
+    model_pin.delete();
+  endtask
+
+  initial begin
+    far_res_t r;
+    msg_hdr_t m;
+    bit ok;
+    longint base;
+    longint line;
+    longint victim;
+    int n;
+    int start;
+    int e_count;
+
+    $display("tb_filter: FILTER_SETS %0d PA_WIDTH %0d", FILTER_SETS, PA_WIDTH);
+    rst_n = 1'b0;
+    tick(3);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    // first cycle after reset
+    far_valid = 1'b1;
+    far = '{op: FOP_READ_SHARED, entry: 8'd1, addr: line_addr_t'(5)};
+    #1;
+    check(far_ready, "far request accepted in the first cycle after reset");
+    @(posedge clk);
+    #1;
+    far_valid = 1'b0;
+    model_touch(5);
+    void'(model_alloc(5, 1, victim));
+    wait_res(r);
+    check(r.outcome == FRES_GO && r.way == 0, "first read after reset allocates way 0");
+
+    // sustained allocation across banks
+    base = longint'(FILTER_SETS) * 3 + 16;
+    n = 64;
+    start = int'(cycle);
+    far_valid = 1'b1;
+    for (int i = 0; i < n; i++) begin
+      far = '{op: FOP_READ_UNIQUE, entry: in_idx_t'(i), addr: line_addr_t'(base + i)};
+      do @(posedge clk); while (!far_ready);
+      #1;
+    end
+    far_valid = 1'b0;
+    // one bank cannot take a lookup and a write in one cycle
+    if (BANKS > 1) begin
+      check(int'(cycle) - start == n, $sformatf("64 allocations in %0d cycles", int'(cycle) - start));
+    end
+    $display("tb_filter: %0d far allocations across banks took %0d cycles", n, int'(cycle) - start);
+    tick(4);
+    for (int i = 0; i < n; i++) begin
+      void'(model_alloc(base + i, 2, victim));
+      r = res_q.pop_front();
+      check(r.outcome == FRES_GO && int'(r.entry) == i && int'(r.way) == model_find(base + i),
+            "streamed allocation result");
+    end
+
+    // bank conflicts and read-through: one set, back to back
+    base = longint'(FILTER_SETS) * 7 + 3;
+    for (int i = 0; i < 6; i++) begin
+      far_read(i % 2, 10 + i, base + longint'(i) * FILTER_SETS, "same set");
+    end
+    far_op(FOP_READ_UNIQUE, 20, base + 100 * FILTER_SETS);
+    far_op(FOP_READ_SHARED, 21, base + 100 * FILTER_SETS);
+    far_op(FOP_WRITE_CHECK, 22, base + 100 * FILTER_SETS);
+    tick(4);
+    r = res_q.pop_front();
+    void'(model_alloc(base + 100 * FILTER_SETS, 2, victim));
+    check(r.outcome == FRES_GO, "read unique allocates");
+    r = res_q.pop_front();
+    check(r.outcome == FRES_SNOOP, "read shared right behind it sees E through the queue");
+    model_ways[set_of(base)][model_find(base + 100 * FILTER_SETS)].state = 1;
+    r = res_q.pop_front();
+    check(r.outcome == FRES_NOT_E, "write check sees the downgrade to S through the queue");
+    drain_snoops();
+    tick(10);
+
+    // fill a set, then every new read evicts
+    base = 9;
+    for (int i = 0; i < 16; i++) far_read(0, 30, base + longint'(i + 1) * FILTER_SETS, "fill");
+    for (int i = 0; i < 4; i++) begin
+      longint expect_victim;
+      line = base + longint'(40 + i) * FILTER_SETS;
+      void'(model_find(line));
+      begin
+        longint tmp;
+        mway_t saved[WAYS];
+        int saved_rr;
+        saved = model_ways[set_of(line)];
+        saved_rr = model_rr[set_of(line)];
+        void'(model_alloc(line, 1, tmp));
+        expect_victim = tmp;
+        model_ways[set_of(line)] = saved;
+        model_rr[set_of(line)] = saved_rr;
+      end
+      far_read(0, 31, line, "evicting read");
+      wait_q_snp(m, ok);
+      check(ok && m.opcode == LOP_SNP_UNIQUE && longint'(m.addr) == expect_victim,
+            $sformatf("back-invalidation of the victim %0d got %0d", expect_victim, m.addr));
+      if (ok) send_rsp(LOP_SNP_RESP_I, m);
+    end
+    tick(10);
+
+    // pinned ways are never victims, and all pinned waits
+    model_touch(set_of(base));
+    for (int w = 0; w < WAYS; w++) model_pin[set_of(base)][w] = (w != 11);
+    line = base + longint'(60) * FILTER_SETS;
+    far_read(0, 32, line, "pinned set");
+    check(model_find(line) == 11, "only unpinned way taken");
+    wait_q_snp(m, ok);
+    if (ok) send_rsp(LOP_SNP_RESP_I, m);
+    for (int w = 0; w < WAYS; w++) model_pin[set_of(base)][w] = 1;
+    line = base + longint'(61) * FILTER_SETS;
+    far_read(0, 33, line, "fully pinned set");
+    for (int w = 0; w < WAYS; w++) model_pin[set_of(base)][w] = 0;
+    tick(10);
+
+    // snoop before read: ReadUnique of a line held S, far returns dirty data
+    go_q.delete();
+    line = 77;
+    far_read(0, 40, line, "read shared");
+    far_read(1, 41, line, "read unique of a line held S");
+    wait_q_snp(m, ok);
+    check(ok && m.opcode == LOP_SNP_UNIQUE && longint'(m.addr) == line, "SnpUnique before the read");
+    tick(2);
+    if (ok) send_dat(DAT_SNP_DATA_I, m, {16{32'hcafe_0001}});
+    tick(20);
+    check(err_q.size() == 1 && err_q[0].cause == ERR_ILLEGAL_SNOOP_RESULT,
+          "data for a line held S is an illegal snoop result");
+    err_q.delete();
+    if (ok) send_rsp(LOP_SNP_RESP_I, m);
+    tick(10);
+    check(go_q.size() == 1 && go_q[0] == 41, "read released after the snoop");
+    go_q.delete();
+
+    line = 78;
+    far_read(1, 42, line, "read unique");
+    far_read(0, 43, line, "read shared of a line held E");
+    wait_q_snp(m, ok);
+    check(ok && m.opcode == LOP_SNP_SHARED, "SnpShared before the read");
+    if (ok) send_dat(DAT_SNP_DATA_S, m, {16{32'h1234_5678}});
+    tick(20);
+    check(fdat_q.size() == 1 && fdat_q[0].opcode == DAT_WRITE_DATA && fdat_q[0].id == 10'h155
+          && fdat_q[0].data == {16{32'h1234_5678}} && fdat_q[0].poison == 0,
+          "dirty snoop data written to the home");
+    check(go_q.size() == 1 && go_q[0] == 43, "read released after the write");
+    fdat_q.delete();
+    go_q.delete();
+
+    // local-home snoops: miss, then hit with a shared result
+    line = longint'(FILTER_SETS) * 300 + 45;
+    check(model_find(line) < 0, "model: snooped line absent");
+    local_snoop(FSNP_SHARED, 100, line);
+    tick(12);
+    check(frsp_q.size() == 1 && frsp_q[0].opcode == FRSP_SNP_RESP_I && frsp_q[0].id == 100,
+          "missing snoop answered SnpResp_I");
+    frsp_q.delete();
+    line = longint'(FILTER_SETS) * 5 + 200;
+    far_read(1, 44, line, "read unique for a snoop");
+    local_snoop(FSNP_SHARED, 101, line);
+    wait_q_snp(m, ok);
+    check(ok && m.opcode == LOP_SNP_SHARED && longint'(m.addr) == line, "hit forwarded as SnpShared");
+    if (ok) send_rsp(LOP_SNP_RESP_S, m);
+    tick(15);
+    check(frsp_q.size() == 1 && frsp_q[0].opcode == FRSP_SNP_RESP_S && frsp_q[0].id == 101,
+          "far S result answered to the home");
+    frsp_q.delete();
+    far_op(FOP_WRITE_CHECK, 45, line);
+    wait_res(r);
+    check(r.outcome == FRES_NOT_E, "line left in S after the snoop");
+    model_ways[set_of(line)][model_find(line)].state = 1;
+
+    // SnpResp_S to a SnpUnique is illegal
+    local_snoop(FSNP_UNIQUE, 102, line);
+    wait_q_snp(m, ok);
+    if (ok) send_rsp(LOP_SNP_RESP_S, m);
+    tick(5);
+    check(err_q.size() == 1 && err_q[0].cause == ERR_ILLEGAL_SNOOP_RESULT && err_q[0].tag == m.tag,
+          "S after SnpUnique is an illegal snoop result");
+    err_q.delete();
+    if (ok) send_rsp(LOP_SNP_RESP_I, m);
+    tick(15);
+    check(frsp_q.size() == 1 && frsp_q[0].opcode == FRSP_SNP_RESP_I, "snoop answered after the legal result");
+    frsp_q.delete();
+    check(model_find(line) >= 0, "model holds the line before the removal");
+    far_op(FOP_WRITE_CHECK, 46, line);
+    wait_res(r);
+    check(r.outcome == FRES_NOT_E, "line removed by SnpUnique");
+    model_ways[set_of(line)][model_find(line)].valid = 0;
+
+    // a local-home snoop joins a back-invalidation and takes its data
+    base = 11;
+    for (int i = 0; i < 16; i++) far_read(1, 50, base + longint'(i + 1) * FILTER_SETS, "fill E");
+    line = base + longint'(90) * FILTER_SETS;
+    far_read(0, 51, line, "evict an E line");
+    wait_q_snp(m, ok);
+    check(ok && m.opcode == LOP_SNP_UNIQUE, "back-invalidation sent");
+    local_snoop(FSNP_UNIQUE, 103, longint'(m.addr));
+    tick(12);
+    check(snp_q.size() == 0, "joined snoop sends nothing to the far socket");
+    if (ok) send_dat(DAT_SNP_DATA_I, m, {16{32'h0bad_f00d}});
+    tick(15);
+    check(fdat_q.size() == 1 && fdat_q[0].opcode == DAT_SNP_DATA_I && fdat_q[0].id == 103
+          && fdat_q[0].data == {16{32'h0bad_f00d}}, "joined snoop answered with the far data");
+    check(freq_q.size() == 0 && hrsp_valid == 0, "back-invalidation skipped its write");
+    fdat_q.delete();
+
+    // orphan and late responses
+    send_rsp(LOP_SNP_RESP_I, '{opcode: LOP_SNP_UNIQUE, shared: 0, tag: 8'd200, gen: 0, addr: '0});
+    tick(3);
+    check(err_q.size() == 1 && err_q[0].cause == ERR_ORPHAN_RESPONSE, "tag out of range is an orphan");
+    err_q.delete();
+
+    // sweep: every line held E is written poisoned
+    tick(20);
+    e_count = 0;
+    foreach (model_ways[s]) begin
+      for (int w = 0; w < WAYS; w++) begin
+        if (model_ways[s][w].valid && model_ways[s][w].state == 2) e_count++;
+      end
+    end
+    fdat_q.delete();
+    freq_q.delete();
+    drain = 1'b1;
+    sweep_start = 1'b1;
+    tick();
+    sweep_start = 1'b0;
+    start = int'(cycle);
+    while (!sweep_done && int'(cycle) - start < 4 * FILTER_SETS + 2000) tick();
+    check(sweep_done, "sweep finished");
+    $display("tb_filter: sweep of %0d sets with %0d lines held E took %0d cycles", FILTER_SETS,
+             e_count, int'(cycle) - start);
+    tick(200);
+    n = 0;
+    foreach (fdat_q[i]) if (fdat_q[i].opcode == DAT_WRITE_DATA && fdat_q[i].poison == 2'b11) n++;
+    check(n == e_count, $sformatf("poisoned writes %0d, lines held E %0d", n, e_count));
+    drain = 1'b0;
+    far_op(FOP_WRITE_CHECK, 60, base + longint'(3) * FILTER_SETS);
+    wait_res(r);
+    check(r.outcome == FRES_NOT_E, "filter empty after the sweep");
+    tick(5);
+    check(idle, "filter idle at the end");
+
+    $display("tb_filter: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_filter failed");
+    $finish;
+  end
+
+  initial begin
+    #5000000;
+    $display("tb_filter: timeout");
+    $display("tb_filter: %0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "tb_filter timeout");
+  end
+
+endmodule

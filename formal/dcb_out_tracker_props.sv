@@ -1,0 +1,219 @@
+module dcb_out_tracker_props
+  import dcb_pkg::*;
+#(
+    localparam int unsigned DEPTH     = 32,
+    localparam int unsigned LINE_W    = 8,
+    localparam int unsigned IDX_W     = $clog2(DEPTH),
+    localparam int unsigned ACK_IDX_W = $clog2(COMPACK_DEPTH),
+    localparam int unsigned REQ_W     = $bits(fab_req_t),
+    localparam int unsigned RSP_W     = $bits(fab_rsp_t),
+    localparam int unsigned FDAT_W    = $bits(fab_dat_t),
+    localparam int unsigned RXMSG_W   = $bits(rx_msg_t),
+    localparam int unsigned RXDAT_W   = $bits(rx_dat_t),
+    localparam int unsigned SENT_W    = $bits(tx_sent_t),
+    localparam int unsigned MARKS_W   = NUM_MARKS * $bits(mark_t)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic               i_req_valid,
+    input logic [REQ_W-1:0]   i_req,
+    input logic               i_ack_valid,
+    input logic [RSP_W-1:0]   i_ack,
+    input logic               i_wdat_valid,
+    input logic [FDAT_W-1:0]  i_wdat,
+    input logic               i_rsp_ready,
+    input logic               i_dat_ready,
+    input logic               i_tx_req_ready,
+    input logic               i_tx_dat_ready,
+    input logic               i_sent_valid,
+    input logic [SENT_W-1:0]  i_sent,
+    input logic               i_lrsp_valid,
+    input logic [RXMSG_W-1:0] i_lrsp,
+    input logic               i_ldat_valid,
+    input logic [RXDAT_W-1:0] i_ldat,
+    input logic [NUM_MARKS-1:0] i_mark_valid,
+    input logic [MARKS_W-1:0] i_mark,
+    input logic               i_look_ready,
+    input logic               i_look_res_valid,
+    input logic [IDX_W-1:0]   i_look_res_entry,
+    input logic               i_look_res_proceed,
+    input logic [LINE_W-1:0]  i_look_res_addr
+);
+
+  logic                     look_valid;
+  logic                     look_hold;
+  logic [IDX_W-1:0]         look_entry;
+  logic                     alloc;
+  logic [IDX_W-1:0]         alloc_idx;
+  logic                     free_rsp;
+  logic [IDX_W-1:0]         free_rsp_idx;
+  logic                     free_dat;
+  logic [IDX_W-1:0]         free_dat_idx;
+  logic                     free_sent;
+  logic [IDX_W-1:0]         free_sent_idx;
+  logic [DEPTH-1:0]         live;
+  logic                     ack_alloc;
+  logic [ACK_IDX_W-1:0]     ack_alloc_idx;
+  logic                     ack_free;
+  logic [ACK_IDX_W-1:0]     ack_free_idx;
+  logic [COMPACK_DEPTH-1:0] ack_live;
+
+  dcb_out_tracker_harness u_harness (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_req_valid       (i_req_valid),
+      .i_req             (i_req),
+      .i_ack_valid       (i_ack_valid),
+      .i_ack             (i_ack),
+      .i_wdat_valid      (i_wdat_valid),
+      .i_wdat            (i_wdat),
+      .i_rsp_ready       (i_rsp_ready),
+      .i_dat_ready       (i_dat_ready),
+      .i_tx_req_ready    (i_tx_req_ready),
+      .i_tx_dat_ready    (i_tx_dat_ready),
+      .i_sent_valid      (i_sent_valid),
+      .i_sent            (i_sent),
+      .i_lrsp_valid      (i_lrsp_valid),
+      .i_lrsp            (i_lrsp),
+      .i_ldat_valid      (i_ldat_valid),
+      .i_ldat            (i_ldat),
+      .i_mark_valid      (i_mark_valid),
+      .i_mark            (i_mark),
+      .i_look_ready      (i_look_ready),
+      .i_look_res_valid  (i_look_res_valid),
+      .i_look_res_entry  (i_look_res_entry),
+      .i_look_res_proceed(i_look_res_proceed),
+      .i_look_res_addr   (i_look_res_addr),
+      .o_look_valid      (look_valid),
+      .o_look_hold       (look_hold),
+      .o_look_entry      (look_entry),
+      .o_alloc           (alloc),
+      .o_alloc_idx       (alloc_idx),
+      .o_free_rsp        (free_rsp),
+      .o_free_rsp_idx    (free_rsp_idx),
+      .o_free_dat        (free_dat),
+      .o_free_dat_idx    (free_dat_idx),
+      .o_free_sent       (free_sent),
+      .o_free_sent_idx   (free_sent_idx),
+      .o_live            (live),
+      .o_ack_alloc       (ack_alloc),
+      .o_ack_alloc_idx   (ack_alloc_idx),
+      .o_ack_free        (ack_free),
+      .o_ack_free_idx    (ack_free_idx),
+      .o_ack_live        (ack_live)
+  );
+
+  logic checking_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) checking_r <= 1'b1;
+  end
+
+  // conflict unit: one result per lookup, the last one with proceed, none while held
+  logic [DEPTH-1:0] look_pending_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      look_pending_r <= '0;
+    end else begin
+      if (i_look_res_valid && i_look_res_proceed) look_pending_r[i_look_res_entry] <= 1'b0;
+      if (look_valid) look_pending_r[look_entry] <= 1'b1;
+    end
+  end
+
+  logic look_res_ok;
+
+  assign look_res_ok = !i_rst_n || !i_look_res_valid
+      || (look_pending_r[i_look_res_entry] && !look_hold);
+
+  // shadow of allocated entries
+  logic [DEPTH-1:0] busy_r;
+  logic [COMPACK_DEPTH-1:0] ack_busy_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r     <= '0;
+      ack_busy_r <= '0;
+    end else begin
+      if (free_rsp) busy_r[free_rsp_idx] <= 1'b0;
+      if (free_dat) busy_r[free_dat_idx] <= 1'b0;
+      if (free_sent) busy_r[free_sent_idx] <= 1'b0;
+      if (alloc) busy_r[alloc_idx] <= 1'b1;
+      if (ack_free) ack_busy_r[ack_free_idx] <= 1'b0;
+      if (ack_alloc) ack_busy_r[ack_alloc_idx] <= 1'b1;
+    end
+  end
+
+  logic alloc_ok;
+  logic free_ok;
+  logic free_once;
+  logic ack_alloc_ok;
+  logic ack_free_ok;
+  logic ack_once;
+
+  always_comb begin
+    alloc_ok = !alloc || !busy_r[alloc_idx];
+    free_ok = (!free_rsp || busy_r[free_rsp_idx]) && (!free_dat || busy_r[free_dat_idx])
+        && (!free_sent || busy_r[free_sent_idx]);
+    free_once = !(free_rsp && free_dat && (free_rsp_idx == free_dat_idx))
+        && !(free_rsp && free_sent && (free_rsp_idx == free_sent_idx))
+        && !(free_dat && free_sent && (free_dat_idx == free_sent_idx))
+        && !(alloc && free_rsp && (alloc_idx == free_rsp_idx))
+        && !(alloc && free_dat && (alloc_idx == free_dat_idx))
+        && !(alloc && free_sent && (alloc_idx == free_sent_idx));
+    ack_alloc_ok = !ack_alloc || !ack_busy_r[ack_alloc_idx];
+    ack_free_ok = !ack_free || ack_busy_r[ack_free_idx];
+    ack_once = !(ack_alloc && ack_free && (ack_alloc_idx == ack_free_idx));
+  end
+
+`ifdef VERILATOR
+  m_look_res :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_look_res_valid |-> look_pending_r[i_look_res_entry] && !look_hold);
+
+  a_alloc_free :
+  assert property (@(posedge i_clk) disable iff (!checking_r) alloc |-> !busy_r[alloc_idx]);
+  a_free_rsp_live :
+  assert property (@(posedge i_clk) disable iff (!checking_r) free_rsp |-> busy_r[free_rsp_idx]);
+  a_free_dat_live :
+  assert property (@(posedge i_clk) disable iff (!checking_r) free_dat |-> busy_r[free_dat_idx]);
+  a_free_sent_live :
+  assert property (@(posedge i_clk) disable iff (!checking_r)
+        free_sent |-> busy_r[free_sent_idx]);
+  a_free_once :
+  assert property (@(posedge i_clk) disable iff (!checking_r) free_once);
+  a_live_shadow :
+  assert property (@(posedge i_clk) disable iff (!checking_r) live == busy_r);
+  a_ack_alloc_free :
+  assert property (@(posedge i_clk) disable iff (!checking_r)
+        ack_alloc |-> !ack_busy_r[ack_alloc_idx]);
+  a_ack_free_live :
+  assert property (@(posedge i_clk) disable iff (!checking_r)
+        ack_free |-> ack_busy_r[ack_free_idx]);
+  a_ack_once :
+  assert property (@(posedge i_clk) disable iff (!checking_r) ack_once);
+  a_ack_shadow :
+  assert property (@(posedge i_clk) disable iff (!checking_r) ack_live == ack_busy_r);
+`else
+  always_comb assume (look_res_ok);
+
+  always_ff @(posedge i_clk) begin
+    if (checking_r) begin
+      a_alloc_free : assert (alloc_ok);
+      a_free_live : assert (free_ok);
+      a_free_once : assert (free_once);
+      a_live_shadow : assert (live == busy_r);
+      a_ack_alloc_free : assert (ack_alloc_ok);
+      a_ack_free_live : assert (ack_free_ok);
+      a_ack_once : assert (ack_once);
+      a_ack_shadow : assert (ack_live == ack_busy_r);
+      c_free_rsp : cover (free_rsp);
+      c_free_dat : cover (free_dat);
+      c_free_sent : cover (free_sent);
+      c_ack_free : cover (ack_free);
+    end
+  end
+`endif
+
+endmodule

@@ -1,0 +1,23 @@
+[tasks]
+bmc
+
+[options]
+bmc: mode bmc
+bmc: depth 5
+timeout 540
+
+[engines]
+bmc: abc bmc3
+
+[script]
+read_slang --ignore-assertions dcb_pkg.sv dcb_link_rx_free_list.sv dcb_link_rx_hdr_pool.sv dcb_link_rx_hdr_pool_harness.sv --top dcb_link_rx_hdr_pool_harness
+read_slang dcb_pkg.sv dcb_link_rx_hdr_pool_props.sv --top dcb_link_rx_hdr_pool_props
+hierarchy -top dcb_link_rx_hdr_pool_props
+prep -top dcb_link_rx_hdr_pool_props
+
+[files]
+../rtl/dcb_pkg.sv
+../rtl/dcb_link_rx_free_list.sv
+../rtl/dcb_link_rx_hdr_pool.sv
+dcb_link_rx_hdr_pool_harness.sv
+dcb_link_rx_hdr_pool_props.sv

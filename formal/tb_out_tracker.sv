@@ -1,0 +1,222 @@
+module tb_out_tracker;
+  import dcb_pkg::*;
+
+  localparam int unsigned DEPTH = 32;
+  localparam int unsigned IDX_W = $clog2(DEPTH);
+  localparam int unsigned CYCLES = 20000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic req_valid;
+  fab_req_t req;
+  logic ack_valid;
+  fab_rsp_t ack;
+  logic wdat_valid;
+  fab_dat_t wdat;
+  logic [3:0] ready;
+  logic sent_valid;
+  tx_sent_t sent;
+  logic lrsp_valid;
+  rx_msg_t lrsp;
+  logic ldat_valid;
+  rx_dat_t ldat;
+  logic [NUM_MARKS-1:0] mark_valid;
+  mark_t [NUM_MARKS-1:0] mark;
+  logic look_ready;
+  logic look_res_valid;
+  logic [IDX_W-1:0] look_res_entry;
+  logic look_res_proceed;
+
+  dcb_out_tracker_props u_props (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_req_valid       (req_valid),
+      .i_req             (req),
+      .i_ack_valid       (ack_valid),
+      .i_ack             (ack),
+      .i_wdat_valid      (wdat_valid),
+      .i_wdat            (wdat),
+      .i_rsp_ready       (ready[0]),
+      .i_dat_ready       (ready[1]),
+      .i_tx_req_ready    (ready[2]),
+      .i_tx_dat_ready    (ready[3]),
+      .i_sent_valid      (sent_valid),
+      .i_sent            (sent),
+      .i_lrsp_valid      (lrsp_valid),
+      .i_lrsp            (lrsp),
+      .i_ldat_valid      (ldat_valid),
+      .i_ldat            (ldat),
+      .i_mark_valid      (mark_valid),
+      .i_mark            (mark),
+      .i_look_ready      (look_ready),
+      .i_look_res_valid  (look_res_valid),
+      .i_look_res_entry  (look_res_entry),
+      .i_look_res_proceed(look_res_proceed),
+      .i_look_res_addr   (8'h5a)
+  );
+
+  always #5 clk = !clk;
+
+  int alloc_count = 0;
+  int free_count = 0;
+
+  always @(posedge clk) begin
+    if (u_props.alloc) alloc_count++;
+    if (u_props.free_rsp || u_props.free_dat || u_props.free_sent) free_count++;
+  end
+
+  int first;
+  int entry;
+
+  // valid and data hold until the transfer
+  logic req_fired;
+  logic lrsp_fired;
+  logic ldat_fired;
+  logic wdat_fired;
+
+  always @(posedge clk) begin
+    req_fired  <= req_valid && u_props.u_harness.u_dut.o_req_ready;
+    lrsp_fired <= lrsp_valid && u_props.u_harness.u_dut.o_lrsp_ready;
+    ldat_fired <= ldat_valid && u_props.u_harness.u_dut.o_ldat_ready;
+    wdat_fired <= wdat_valid && u_props.u_harness.u_dut.o_wdat_ready;
+  end
+
+  initial begin
+    req_valid = 1'b0;
+    req = '0;
+    ack_valid = 1'b0;
+    ack = '0;
+    wdat_valid = 1'b0;
+    wdat = '0;
+    ready = '0;
+    sent_valid = 1'b0;
+    sent = '0;
+    lrsp_valid = 1'b0;
+    lrsp = '0;
+    ldat_valid = 1'b0;
+    ldat = '0;
+    mark_valid = '0;
+    mark = '0;
+    look_ready = 1'b0;
+    look_res_valid = 1'b0;
+    look_res_entry = '0;
+    look_res_proceed = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    for (int cycle = 0; cycle < CYCLES; cycle++) begin
+      @(negedge clk);
+      if (cycle == CYCLES / 2) rst_n = 1'b0;
+      if (cycle == CYCLES / 2 + 2) rst_n = 1'b1;
+
+      if (!(req_valid && !req_fired && rst_n)) begin
+req_valid = $urandom_range(1) == 1;
+      req.opcode = fab_req_op_e'($urandom);
+      req.id = fab_id_t'($urandom);
+      req.addr = line_addr_t'($urandom);
+      end
+      ack_valid = 1'b0;
+      ack.opcode = FRSP_COMP_ACK;
+      ack.idx = fab_id_t'($urandom);
+      if ($urandom_range(1) == 0) begin
+        first = $urandom_range(COMPACK_DEPTH - 1);
+        for (int step = 0; step < COMPACK_DEPTH; step++) begin
+          entry = (first + step) % COMPACK_DEPTH;
+          if (!ack_valid && u_props.u_harness.u_dut.ack_live[entry]
+              && !(u_props.u_harness.u_dut.dat_valid_r
+                   && (u_props.u_harness.u_dut.dat_r.idx[4:0] == 5'(entry)))) begin
+            ack_valid = 1'b1;
+            ack.id = {BID_ACK, 8'(entry)};
+          end
+        end
+      end
+      if (!(wdat_valid && !wdat_fired && rst_n)) begin
+wdat_valid = 1'b0;
+        wdat.data = {16{$urandom}};
+        wdat.poison = poison_t'($urandom);
+        if ($urandom_range(1) == 0) begin
+          first = $urandom_range(DEPTH - 1);
+          for (int step = 0; step < DEPTH; step++) begin
+            entry = (first + step) % DEPTH;
+            if (!wdat_valid && (u_props.u_harness.u_dut.state_r[entry] == 3'd5)) begin
+              wdat_valid = 1'b1;
+              wdat.id = {BID_OUT, 8'(entry)};
+            end
+          end
+        end
+      end
+      ready = 4'($urandom);
+      sent_valid = 1'b0;
+      sent.src = SRC_OUT;
+      if ($urandom_range(1) == 0) begin
+        first = $urandom_range(DEPTH - 1);
+        for (int step = 0; step < DEPTH; step++) begin
+          entry = (first + step) % DEPTH;
+          if (!sent_valid && (u_props.u_harness.u_dut.state_r[entry] == 3'd6)) begin
+            sent_valid = 1'b1;
+            sent.handle = handle_t'(entry);
+          end
+        end
+      end
+      if (!(lrsp_valid && !lrsp_fired && rst_n)) begin
+lrsp_valid = $urandom_range(3) == 0;
+      lrsp = rx_msg_t'({$urandom, $urandom, $urandom});
+      case ($urandom_range(3))
+        0: lrsp.hdr.opcode = LOP_COMP;
+        1: lrsp.hdr.opcode = LOP_COMP_DBID;
+        2: lrsp.hdr.opcode = LOP_ERR_RESP;
+        default: lrsp.hdr.opcode = LOP_CANCEL_ACK;
+      endcase
+      lrsp.hdr.tag = ltag_t'($urandom_range(DEPTH - 1));
+      if ($urandom_range(7) != 0) begin
+        first = $urandom_range(DEPTH - 1);
+        for (int step = 0; step < DEPTH; step++) begin
+          entry = (first + step) % DEPTH;
+          if (u_props.u_harness.u_dut.state_r[entry] inside {3'd2, 3'd4}) begin
+            lrsp.hdr.tag = ltag_t'(entry);
+            lrsp.hdr.gen = u_props.u_harness.u_dut.gen_r[entry];
+          end
+        end
+      end
+      end
+      if (!(ldat_valid && !ldat_fired && rst_n)) begin
+ldat_valid = $urandom_range(3) == 0;
+      ldat.hdr.opcode = ($urandom_range(1) == 0) ? DAT_COMP_DATA_S : DAT_COMP_DATA_E;
+      ldat.hdr.tag = ltag_t'($urandom_range(DEPTH - 1));
+      ldat.hdr.gen = gen_t'($urandom);
+      if ($urandom_range(7) != 0) begin
+        first = $urandom_range(DEPTH - 1);
+        for (int step = 0; step < DEPTH; step++) begin
+          entry = (first + step) % DEPTH;
+          if (u_props.u_harness.u_dut.state_r[entry] == 3'd2) begin
+            ldat.hdr.tag = ltag_t'(entry);
+            ldat.hdr.gen = u_props.u_harness.u_dut.gen_r[entry];
+          end
+        end
+      end
+      end
+      mark_valid = NUM_MARKS'($urandom);
+      for (int m = 0; m < NUM_MARKS; m++) begin
+        mark[m].tag = ltag_t'($urandom_range(DEPTH - 1));
+        mark[m].gen = gen_t'($urandom);
+      end
+      look_ready = $urandom_range(3) != 0;
+
+      // a lookup result only for an entry whose lookup is open
+      look_res_valid = 1'b0;
+      if (rst_n && ($urandom_range(1) == 1)
+          && !(u_props.u_harness.u_dut.tx_req_valid_r && !ready[2])) begin
+        look_res_entry = IDX_W'($urandom);
+        for (int step = 0; step < DEPTH; step++) begin
+          if (!look_res_valid && u_props.look_pending_r[IDX_W'(look_res_entry + IDX_W'(step))]) begin
+            look_res_valid = 1'b1;
+            look_res_entry = IDX_W'(look_res_entry + IDX_W'(step));
+          end
+        end
+      end
+      look_res_proceed = $urandom_range(3) != 0;
+    end
+    $display("tb_out_tracker: %0d cycles, %0d allocations, %0d frees, no assertion failed", CYCLES, alloc_count, free_count);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,81 @@
+module dcb_conflict_wake #(
+    parameter  int unsigned DEPTH = 128,
+    parameter  int unsigned MARKS = 2,
+    localparam int unsigned IDX_W = $clog2(DEPTH)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // an entry of this table recorded as a blocker
+    input logic [MARKS-1:0]            i_mark_valid,
+    input logic [MARKS-1:0][IDX_W-1:0] i_mark_idx,
+
+    // entries freed this cycle
+    input logic [DEPTH-1:0] i_free,
+
+    // one freed blocker a cycle
+    output logic             o_wake_valid,
+    output logic [IDX_W-1:0] o_wake_idx
+);
+
+  logic [DEPTH-1:0] waited_r;
+  logic [DEPTH-1:0] pending_r;
+  logic [DEPTH-1:0] mark_vec;
+  logic [DEPTH-1:0] waited_now;
+  logic [DEPTH-1:0] picked;
+  logic             pick_valid;
+  logic [IDX_W-1:0] pick_idx;
+  logic             wake_valid_r;
+  logic [IDX_W-1:0] wake_idx_r;
+
+  always_comb begin
+    mark_vec = '0;
+    for (int m = 0; m < MARKS; m++) begin
+      if (i_mark_valid[m]) mark_vec[i_mark_idx[m]] = 1'b1;
+    end
+  end
+
+  assign waited_now = waited_r | mark_vec;
+
+  dcb_conflict_pick #(
+      .WIDTH(DEPTH)
+  ) u_pick (
+      .i_bits (pending_r),
+      .o_valid(pick_valid),
+      .o_idx  (pick_idx)
+  );
+
+  always_comb begin
+    picked = '0;
+    if (pick_valid) picked[pick_idx] = 1'b1;
+  end
+
+  // a blocker freed in the cycle it is recorded still wakes its waiter
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      waited_r     <= '0;
+      pending_r    <= '0;
+      wake_valid_r <= 1'b0;
+      wake_idx_r   <= '0;
+    end else begin
+      waited_r     <= waited_now & ~i_free;
+      pending_r    <= (pending_r & ~picked) | (i_free & waited_now);
+      wake_valid_r <= pick_valid;
+      wake_idx_r   <= pick_idx;
+    end
+  end
+
+  assign o_wake_valid = wake_valid_r;
+  assign o_wake_idx   = wake_idx_r;
+
+  // assertions
+  property p_mark_in_range;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (!i_mark_valid[0] || (32'(i_mark_idx[0]) < DEPTH))
+      && (!i_mark_valid[MARKS-1] || (32'(i_mark_idx[MARKS-1]) < DEPTH));
+  endproperty
+
+  a_mark_in_range :
+  assert property (p_mark_in_range);
+
+endmodule

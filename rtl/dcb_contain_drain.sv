@@ -1,0 +1,154 @@
+module dcb_contain_drain
+  import dcb_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // configuration
+    input logic i_cfg_link_en,
+    input logic i_cfg_quiesce,
+
+    // link
+    input  logic i_link_up,
+    output logic o_link_en,
+    output logic o_link_en_clear,
+    input  logic i_take_down,
+    output logic o_link_fell,
+
+    // drain steps
+    output logic o_draining,
+    output logic o_finish_req,
+    input  logic i_finished,
+    output logic o_flush_req,
+    input  logic i_flush_done,
+    output logic o_clear,
+
+    // quiesce
+    output logic o_hold_new,
+    input  logic i_idle,
+    output logic o_quiesced,
+
+    output logic [1:0] o_state
+);
+
+  typedef enum logic [1:0] {
+    DR_IDLE   = 2'd0,
+    DR_FINISH = 2'd1,
+    DR_FLUSH  = 2'd2,
+    DR_LINK   = 2'd3
+  } drain_state_e;
+
+  drain_state_e state_r;
+  drain_state_e state_nxt;
+  logic link_up_r;
+  logic link_en_r;
+  logic lock_r;
+  logic fell;
+  logic start;
+
+  // the link falls, or containment takes it down
+  assign fell = link_up_r && !i_link_up;
+  assign start = (state_r == DR_IDLE) && (fell || i_take_down);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) link_up_r <= 1'b0;
+    else link_up_r <= i_link_up;
+  end
+
+  always_comb begin
+    state_nxt = state_r;
+    case (state_r)
+      DR_IDLE:   if (start) state_nxt = DR_FINISH;
+      DR_FINISH: if (i_finished) state_nxt = DR_FLUSH;
+      DR_FLUSH:  if (i_flush_done) state_nxt = DR_LINK;
+      DR_LINK:   if (!i_link_up) state_nxt = DR_IDLE;
+      default:   state_nxt = DR_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) state_r <= DR_IDLE;
+    else state_r <= state_nxt;
+  end
+
+  // Link enable stays low after a drain until software has written 0 and then 1, so a
+  // write of 1 that reached the register during the drain does not count.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lock_r <= 1'b0;
+    end else if (start) begin
+      lock_r <= 1'b1;
+    end else if ((state_r == DR_IDLE) && !i_cfg_link_en) begin
+      lock_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) link_en_r <= 1'b0;
+    else link_en_r <= i_cfg_link_en && (state_nxt == DR_IDLE) && !lock_r && !start;
+  end
+
+  // low in every cycle of reset
+  assign o_link_en = link_en_r && i_rst_n;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_link_en_clear <= 1'b0;
+      o_link_fell <= 1'b0;
+      o_clear <= 1'b0;
+    end else begin
+      o_link_en_clear <= start;
+      o_link_fell <= fell && link_en_r;
+      o_clear <= (state_r == DR_FLUSH) && i_flush_done;
+    end
+  end
+
+  assign o_draining = state_r != DR_IDLE;
+  assign o_finish_req = state_r != DR_IDLE;
+  assign o_flush_req = state_r == DR_FLUSH;
+  assign o_state = state_r;
+
+  // quiesce
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_hold_new <= 1'b0;
+      o_quiesced <= 1'b1;
+    end else begin
+      o_hold_new <= i_cfg_quiesce;
+      o_quiesced <= (state_nxt == DR_IDLE) && i_idle && (i_cfg_quiesce || !link_en_r);
+    end
+  end
+
+  // assertions
+  property p_enable_low_in_drain;
+    @(posedge i_clk) disable iff (!i_rst_n) (state_r != DR_IDLE) |-> !o_link_en;
+  endproperty
+
+  property p_flush_held;
+    @(posedge i_clk) disable iff (!i_rst_n) o_flush_req && !i_flush_done |=> o_flush_req;
+  endproperty
+
+  property p_flush_falls;
+    @(posedge i_clk) disable iff (!i_rst_n) o_flush_req && i_flush_done |=> !o_flush_req;
+  endproperty
+
+  property p_done_only_in_flush;
+    @(posedge i_clk) disable iff (!i_rst_n) i_flush_done |-> o_flush_req;
+  endproperty
+
+  property p_not_quiesced_in_drain;
+    @(posedge i_clk) disable iff (!i_rst_n) o_draining |-> !o_quiesced;
+  endproperty
+
+  a_enable_low_in_drain :
+  assert property (p_enable_low_in_drain);
+  a_flush_held :
+  assert property (p_flush_held);
+  a_flush_falls :
+  assert property (p_flush_falls);
+  m_done_only_in_flush :
+  assume property (p_done_only_in_flush);
+  a_not_quiesced_in_drain :
+  assert property (p_not_quiesced_in_drain);
+
+endmodule

@@ -1,0 +1,229 @@
+module dcb_contain_timers
+  import dcb_pkg::*;
+#(
+    parameter  int unsigned DEPTH   = TRACKER_DEPTH_DEFAULT,
+    parameter  int unsigned STOPS   = 2,
+    parameter  int unsigned GROUP   = 16,
+    parameter  bit          RESTART = 1'b0,
+    parameter  int unsigned AGE_W   = 8,
+    localparam int unsigned IDX_W   = $clog2(DEPTH)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // timebase
+    input logic             i_tick,
+    input logic [AGE_W-1:0] i_tick_count,
+
+    // one start per cycle, a start wins over a stop of the same entry
+    input logic             i_start_valid,
+    input logic [IDX_W-1:0] i_start_idx,
+    input gen_t             i_start_gen,
+    input logic             i_start_flag,
+
+    input logic [STOPS-1:0]            i_stop_valid,
+    input logic [STOPS-1:0][IDX_W-1:0] i_stop_idx,
+    input logic                        i_stop_all,
+
+    // expiries, one per cycle
+    output logic             o_expire_valid,
+    input  logic             i_expire_ready,
+    output logic [IDX_W-1:0] o_expire_idx,
+    output gen_t             o_expire_gen,
+    output logic             o_expire_flag,
+
+    output logic o_busy
+);
+
+  localparam int unsigned GROUPS = (DEPTH + GROUP - 1) / GROUP;
+  localparam int unsigned SUB_W = $clog2(GROUP);
+  localparam int unsigned GRP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
+  localparam int unsigned SPAN = GROUPS * GROUP;
+
+  if ((GROUP & (GROUP - 1)) != 0) begin : g_group_check
+    $error("timer pick group must be a power of two");
+  end
+
+  // per-entry state
+  logic [DEPTH-1:0] running_r;
+  logic [DEPTH-1:0] due_r;
+  logic [DEPTH-1:0][AGE_W-1:0] age_r;
+  gen_t [DEPTH-1:0] gen_r;
+  logic [DEPTH-1:0] flag_r;
+  logic [AGE_W-1:0] last_age_r;
+
+  // a count lowered while a timer runs still ends it at the next tick
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) last_age_r <= AGE_W'(1);
+    else last_age_r <= i_tick_count - 1'b1;
+  end
+
+  // report stage
+  logic out_valid_r;
+  logic [IDX_W-1:0] out_idx_r;
+  logic out_live;
+  logic out_kill;
+  logic report;
+  logic [DEPTH-1:0] start_hit;
+  logic [DEPTH-1:0] stop_hit;
+
+  always_comb begin
+    start_hit = '0;
+    stop_hit  = '0;
+    if (i_start_valid) start_hit[i_start_idx] = 1'b1;
+    for (int s = 0; s < STOPS; s++) begin
+      if (i_stop_valid[s]) stop_hit[i_stop_idx[s]] = 1'b1;
+    end
+    if (i_stop_all) stop_hit = '1;
+  end
+
+  assign out_kill = start_hit[out_idx_r] || stop_hit[out_idx_r];
+  assign out_live = out_valid_r && due_r[out_idx_r] && !out_kill;
+  assign report = out_live && i_expire_ready;
+
+  assign o_expire_valid = out_live;
+  assign o_expire_idx = out_idx_r;
+  assign o_expire_gen = gen_r[out_idx_r];
+  assign o_expire_flag = flag_r[out_idx_r];
+
+  // age counters
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      running_r <= '0;
+      due_r <= '0;
+      age_r <= '0;
+    end else begin
+      for (int e = 0; e < DEPTH; e++) begin
+        if (start_hit[e]) begin
+          running_r[e] <= 1'b1;
+          due_r[e] <= 1'b0;
+          age_r[e] <= '0;
+        end else if (stop_hit[e]) begin
+          running_r[e] <= 1'b0;
+          due_r[e] <= 1'b0;
+        end else if (report && (out_idx_r == IDX_W'(e))) begin
+          running_r[e] <= RESTART;
+          due_r[e] <= 1'b0;
+          age_r[e] <= '0;
+        end else if (i_tick && running_r[e] && !due_r[e]) begin
+          age_r[e] <= age_r[e] + 1'b1;
+          due_r[e] <= (age_r[e] >= last_age_r);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int e = 0; e < DEPTH; e++) begin
+      if (start_hit[e]) begin
+        gen_r[e]  <= i_start_gen;
+        flag_r[e] <= i_start_flag;
+      end
+    end
+  end
+
+  // first pick stage: one held candidate per group
+  logic [SPAN-1:0] due_span;
+  logic [GROUPS-1:0] slot_valid_r;
+  logic [GROUPS-1:0][SUB_W-1:0] slot_sub_r;
+  logic [GROUPS-1:0] slot_take;
+  logic [GROUPS-1:0] slot_load;
+  logic [GROUPS-1:0][SUB_W-1:0] slot_pick;
+  logic [GROUPS-1:0] grant;
+  logic [GRP_W-1:0] grant_idx;
+  logic out_advance;
+
+  assign out_advance = !out_valid_r || !out_live || i_expire_ready;
+
+  always_comb begin
+    due_span = '0;
+    due_span[DEPTH-1:0] = due_r;
+    for (int g = 0; g < GROUPS; g++) begin
+      logic [GROUP-1:0] cand;
+      cand = due_span[g*GROUP+:GROUP];
+      if (slot_valid_r[g]) cand[slot_sub_r[g]] = 1'b0;
+      if (out_valid_r && ((32'(out_idx_r) >> SUB_W) == g)) cand[out_idx_r[SUB_W-1:0]] = 1'b0;
+      slot_take[g] = grant[g] && out_advance;
+      slot_load[g] = (cand != '0) && (!slot_valid_r[g] || slot_take[g]);
+      slot_pick[g] = '0;
+      for (int i = GROUP - 1; i >= 0; i--) begin
+        if (cand[i]) slot_pick[g] = SUB_W'(i);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_valid_r <= '0;
+    end else begin
+      for (int g = 0; g < GROUPS; g++) begin
+        if (slot_load[g]) slot_valid_r[g] <= 1'b1;
+        else if (slot_take[g]) slot_valid_r[g] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int g = 0; g < GROUPS; g++) begin
+      if (slot_load[g]) slot_sub_r[g] <= slot_pick[g];
+    end
+  end
+
+  // second pick stage across the groups
+  dcb_rr_arb #(
+      .N(GROUPS)
+  ) u_group_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (slot_valid_r),
+      .i_advance  (out_advance),
+      .o_grant    (grant),
+      .o_grant_idx(grant_idx)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+    end else if (out_advance) begin
+      out_valid_r <= slot_valid_r != '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (out_advance && (slot_valid_r != '0)) begin
+      out_idx_r <= IDX_W'({grant_idx, slot_sub_r[grant_idx]});
+    end
+  end
+
+  assign o_busy = running_r != '0;
+
+  // assertions
+  property p_due_running;
+    @(posedge i_clk) disable iff (!i_rst_n) (due_r & ~running_r) == '0;
+  endproperty
+
+  property p_report_due;
+    @(posedge i_clk) disable iff (!i_rst_n) o_expire_valid |-> running_r[o_expire_idx];
+  endproperty
+
+  property p_count_legal;
+    @(posedge i_clk) disable iff (!i_rst_n) i_tick_count >= AGE_W'(2);
+  endproperty
+
+  property p_slot_in_range(int g);
+    @(posedge i_clk) disable iff (!i_rst_n) slot_valid_r[g] |-> ((32'(g) << SUB_W) | 32'(slot_sub_r[g])) < DEPTH;
+  endproperty
+
+  a_due_running :
+  assert property (p_due_running);
+  a_report_due :
+  assert property (p_report_due);
+  a_count_legal :
+  assert property (p_count_legal);
+
+  for (genvar g = 0; g < GROUPS; g++) begin : g_assert
+    a_slot_in_range :
+    assert property (p_slot_in_range(g));
+  end
+
+endmodule

@@ -1,0 +1,496 @@
+module dcb_filter
+  import dcb_pkg::*;
+  import dcb_filter_pkg::*;
+#(
+    parameter  int unsigned FILTER_SETS = FILTER_SETS_DEFAULT,
+    parameter  int unsigned LINE_W      = LINE_MAX_W,
+    localparam int unsigned SET_W       = $clog2(FILTER_SETS),
+    localparam int unsigned TAG_W       = LINE_W - SET_W,
+    localparam int unsigned WAY_W       = TAG_W + 2,
+    localparam int unsigned SNOOPS      = SNOOP_TRACKER_DEPTH
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // inbound tracker: far requests
+    input  logic      i_far_valid,
+    output logic      o_far_ready,
+    input  far_req_t  i_far,
+    output logic      o_far_res_valid,
+    output far_res_t  o_far_res,
+    output set_idx_t  o_pin_set,
+    input  way_mask_t i_pin_ways,
+    output logic      o_go_valid,
+    output in_idx_t   o_go_entry,
+    output logic      o_wake,
+
+    // local-home snoops
+    input  logic     i_fsnp_valid,
+    output logic     o_fsnp_ready,
+    input  fab_snp_t i_fsnp,
+
+    // conflict unit port B
+    output logic              o_cfl_req_valid,
+    input  logic              i_cfl_req_ready,
+    output cfl_req_t          o_cfl_req,
+    input  logic              i_cfl_res_valid,
+    input  cfl_res_t          i_cfl_res,
+    output logic [SNOOPS-1:0] o_cfl_freed,
+
+    // link
+    output logic     o_tx_snp_valid,
+    input  logic     i_tx_snp_ready,
+    output msg_hdr_t o_tx_snp,
+    input  logic     i_lrsp_valid,
+    output logic     o_lrsp_ready,
+    input  rx_msg_t  i_lrsp,
+    input  logic     i_ldat_valid,
+    output logic     o_ldat_ready,
+    input  rx_dat_t  i_ldat,
+
+    // local fabric
+    output logic     o_freq_valid,
+    input  logic     i_freq_ready,
+    output fab_req_t o_freq,
+    output logic     o_frsp_valid,
+    input  logic     i_frsp_ready,
+    output fab_rsp_t o_frsp,
+    output logic     o_fdat_valid,
+    input  logic     i_fdat_ready,
+    output fab_dat_t o_fdat,
+    input  logic     i_hrsp_valid,
+    output logic     o_hrsp_ready,
+    input  fab_rsp_t i_hrsp,
+    input  logic     i_hdat_valid,
+    output logic     o_hdat_ready,
+    input  fab_dat_t i_hdat,
+
+    // containment
+    input  logic              i_expire_valid,
+    input  snoop_idx_t        i_expire_idx,
+    output logic [SNOOPS-1:0] o_timer_start,
+    output logic [SNOOPS-1:0] o_timed,
+    output logic              o_lost,
+    input  logic              i_drain,
+    input  logic              i_stale_clear,
+    input  logic              i_sweep_start,
+    output logic              o_sweep_done,
+    output logic              o_idle,
+    output logic              o_err_valid,
+    output err_rec_t          o_err
+);
+
+  localparam int unsigned SET_BITS = WORDS_PER_SET * WAYS_PER_WORD * WAY_W;
+  localparam int unsigned SWEEP_DEPTH = 4;
+  localparam int unsigned SWEEP_CNT_W = $clog2(SWEEP_DEPTH + 1);
+
+  typedef logic [SET_W-1:0] set_t;
+  typedef logic [TAG_W-1:0] tag_t;
+
+  typedef struct packed {
+    flt_op_e op;
+    in_idx_t entry;
+    logic downgrade;
+    line_addr_t addr;
+  } stage_t;
+
+  typedef struct packed {
+    set_t set;
+    way_mask_t mask;
+    tag_t [FILTER_WAYS-1:0] tags;
+  } sweep_t;
+
+  // snoop tracker side of the pipeline
+  logic       snp_op_valid;
+  logic       snp_op_ready;
+  snoop_op_t  snp_op;
+  logic       snp_res_valid;
+  snoop_res_t snp_res;
+  logic       snp_join_valid;
+  snoop_idx_t snp_join_idx;
+  way_mask_t  snp_pins;
+  logic       snp_free;
+  logic       snp_spare;
+  logic       new_valid;
+  snoop_new_t new_entry;
+  logic       snp_idle;
+
+  // stage 0: sweep, then snoop tracker operations, then far requests
+  logic                   rd_room;
+  logic                   sweep_active_r;
+  set_t                   sweep_set_r;
+  logic                   sweep_done_r;
+  logic [SWEEP_CNT_W-1:0] sweep_count;
+  logic                   s1_valid_r;
+  stage_t                 s1_r;
+  logic                   s2_valid_r;
+  stage_t                 s2_r;
+  logic                   sweep_room;
+  logic                   sweep_issue;
+  logic                   snp_issue;
+  logic                   far_issue;
+  logic                   s0_valid;
+  stage_t                 s0;
+
+  assign sweep_room  = (32'(sweep_count) + 32'(s1_valid_r && (s1_r.op == OP_SWEEP))
+                        + 32'(s2_valid_r && (s2_r.op == OP_SWEEP))) < SWEEP_DEPTH;
+  assign sweep_issue = sweep_active_r && sweep_room && rd_room;
+  assign snp_op_ready = rd_room && !sweep_issue;
+  assign snp_issue   = snp_op_valid && snp_op_ready;
+  assign o_far_ready = i_rst_n && rd_room && !sweep_issue && !snp_op_valid;
+  assign far_issue   = i_far_valid && o_far_ready;
+  assign s0_valid    = sweep_issue || snp_issue || far_issue;
+
+  always_comb begin
+    if (sweep_issue) begin
+      s0 = '{op: OP_SWEEP, entry: '0, downgrade: 1'b0, addr: line_addr_t'(sweep_set_r)};
+    end else if (snp_issue) begin
+      s0 = '{
+          op: snp_op.update ? OP_SNOOP_UPDATE : OP_SNOOP_LOOKUP,
+          entry: in_idx_t'(snp_op.entry),
+          downgrade: snp_op.downgrade,
+          addr: snp_op.addr
+      };
+    end else begin
+      s0 = '{op: flt_op_e'({1'b0, i_far.op}), entry: i_far.entry, downgrade: 1'b0, addr: i_far.addr};
+    end
+  end
+
+  // sweep of every set, one a cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sweep_active_r <= 1'b0;
+      sweep_set_r    <= '0;
+    end else if (i_sweep_start) begin
+      sweep_active_r <= 1'b1;
+      sweep_set_r    <= '0;
+    end else if (sweep_issue) begin
+      sweep_set_r <= sweep_set_r + 1'b1;
+      if (sweep_set_r == '1) sweep_active_r <= 1'b0;
+    end
+  end
+
+  // banked store
+  logic [SET_BITS-1:0] word;
+  logic                wr_valid;
+  logic [SET_BITS-1:0] wr_word;
+  logic                store_idle;
+
+  dcb_filter_store #(
+      .FILTER_SETS(FILTER_SETS),
+      .WAY_W      (WAY_W)
+  ) u_store (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .o_rd_room (rd_room),
+      .i_rd_valid(s0_valid),
+      .i_rd_set  (s0.addr[SET_W-1:0]),
+      .o_word    (word),
+      .i_wr_valid(wr_valid),
+      .i_wr_set  (s2_r.addr[SET_W-1:0]),
+      .i_wr_word (wr_word),
+      .o_idle    (store_idle)
+  );
+
+  // stage 1 gathers the pinned ways of its set
+  way_mask_t s2_pins_r;
+
+  assign o_pin_set = set_idx_t'(s1_r.addr[SET_W-1:0]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r <= 1'b0;
+      s2_valid_r <= 1'b0;
+    end else begin
+      s1_valid_r <= s0_valid;
+      s2_valid_r <= s1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s1_r      <= s0;
+    s2_r      <= s1_r;
+    s2_pins_r <= i_pin_ways | snp_pins;
+  end
+
+  // a way taken by the previous result is not yet in the pin inputs
+  logic      last_pin_r;
+  set_t      last_set_r;
+  way_idx_t  last_way_r;
+  way_mask_t pins;
+
+  always_comb begin
+    pins = s2_pins_r;
+    if (last_pin_r && (last_set_r == s2_r.addr[SET_W-1:0])) pins[last_way_r] = 1'b1;
+  end
+
+  // stage 2 decides
+  logic            hit;
+  logic            held_e;
+  way_idx_t        way;
+  far_outcome_e    outcome;
+  logic            write;
+  logic            dec_new;
+  snoop_new_kind_e dec_new_kind;
+  logic            dec_new_unique;
+  logic            dec_new_held_e;
+  tag_t            dec_new_tag;
+  way_mask_t       sweep_mask;
+  logic            far_op;
+  logic            snoop_op;
+  logic            result_pin;
+  logic            dec_new_ok;
+
+  dcb_filter_decide #(
+      .WAY_W(WAY_W)
+  ) u_decide (
+      .i_op        (s2_r.op),
+      .i_tag       (s2_r.addr[LINE_W-1:SET_W]),
+      .i_word      (word),
+      .i_pins      (pins),
+      .i_spare     (snp_spare),
+      .i_free      (snp_free),
+      .i_drain     (i_drain),
+      .i_downgrade (s2_r.downgrade),
+      .o_hit       (hit),
+      .o_held_e    (held_e),
+      .o_way       (way),
+      .o_outcome   (outcome),
+      .o_write     (write),
+      .o_new_word  (wr_word),
+      .o_new_valid (dec_new),
+      .o_new_kind  (dec_new_kind),
+      .o_new_unique(dec_new_unique),
+      .o_new_held_e(dec_new_held_e),
+      .o_new_tag   (dec_new_tag),
+      .o_sweep_mask(sweep_mask)
+  );
+
+  assign far_op   = (s2_r.op == OP_READ_SHARED) || (s2_r.op == OP_READ_UNIQUE)
+                    || (s2_r.op == OP_WRITE_CHECK) || (s2_r.op == OP_REMOVE);
+  assign snoop_op = (s2_r.op == OP_SNOOP_LOOKUP) || (s2_r.op == OP_SNOOP_UPDATE);
+  assign wr_valid = s2_valid_r && write;
+
+  assign o_far_res_valid = s2_valid_r && far_op;
+  assign o_far_res = '{
+          outcome: outcome,
+          entry: s2_r.entry,
+          set: set_idx_t'(s2_r.addr[SET_W-1:0]),
+          way: way
+      };
+
+  assign snp_res_valid = s2_valid_r && snoop_op;
+  assign snp_res = '{
+          entry: snoop_idx_t'(s2_r.entry),
+          hit: hit,
+          held_e: held_e,
+          join_found: snp_join_valid,
+          join_idx: snp_join_idx,
+          set: set_idx_t'(s2_r.addr[SET_W-1:0]),
+          way: way
+      };
+
+  assign result_pin = s2_valid_r
+                      && ((far_op && ((outcome == FRES_GO) || (outcome == FRES_SNOOP)
+                                      || (outcome == FRES_HELD_E)))
+                          || ((s2_r.op == OP_SNOOP_LOOKUP) && hit && !i_drain));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) last_pin_r <= 1'b0;
+    else last_pin_r <= result_pin;
+  end
+
+  always_ff @(posedge i_clk) begin
+    last_set_r <= s2_r.addr[SET_W-1:0];
+    last_way_r <= way;
+  end
+
+  // lines held E that the sweep writes poisoned, one a cycle
+  logic                   sweep_push;
+  sweep_t                 sweep_in;
+  sweep_t                 sweep_head;
+  logic                   sweep_empty;
+  logic                   sweep_full;
+  logic                   sweep_pop;
+  logic                   sweep_loaded_r;
+  way_mask_t              sweep_left_r;
+  way_mask_t              sweep_left;
+  way_mask_t              sweep_next;
+  logic                   sweep_any;
+  way_idx_t               sweep_way;
+  logic                   sweep_alloc;
+
+  assign sweep_push = s2_valid_r && (s2_r.op == OP_SWEEP) && (sweep_mask != '0);
+
+  always_comb begin
+    sweep_in.set  = s2_r.addr[SET_W-1:0];
+    sweep_in.mask = sweep_mask;
+    for (int w = 0; w < FILTER_WAYS; w++) sweep_in.tags[w] = word[w*WAY_W+:TAG_W];
+  end
+
+  dcb_fifo #(
+      .DEPTH(SWEEP_DEPTH),
+      .WIDTH($bits(sweep_t))
+  ) u_sweep (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_push     (sweep_push),
+      .i_push_data(sweep_in),
+      .o_full     (sweep_full),
+      .i_pop      (sweep_pop),
+      .o_pop_data (sweep_head),
+      .o_empty    (sweep_empty),
+      .o_count    (sweep_count)
+  );
+
+  assign sweep_left = sweep_loaded_r ? sweep_left_r : sweep_head.mask;
+
+  dcb_filter_pick #(
+      .N(FILTER_WAYS)
+  ) u_sweep_pick (
+      .i_bits(sweep_left),
+      .o_any (sweep_any),
+      .o_idx (sweep_way)
+  );
+
+  assign sweep_alloc = !sweep_empty && sweep_any && !dec_new_ok && snp_free;
+  assign sweep_next  = sweep_left & ~(way_mask_t'(1) << sweep_way);
+  assign sweep_pop   = sweep_alloc && (sweep_next == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sweep_loaded_r <= 1'b0;
+    end else if (sweep_alloc) begin
+      sweep_loaded_r <= sweep_next != '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (sweep_alloc) sweep_left_r <= sweep_next;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) sweep_done_r <= 1'b0;
+    else if (i_sweep_start) sweep_done_r <= 1'b0;
+    else if (!sweep_active_r && !s1_valid_r && !s2_valid_r && sweep_empty) sweep_done_r <= 1'b1;
+  end
+
+  assign o_sweep_done = sweep_done_r;
+
+  // new snoop-tracker entries: back-invalidation or snoop before read, else a sweep write
+  assign dec_new_ok = s2_valid_r && dec_new && (outcome != FRES_RETRY);
+  assign new_valid  = dec_new_ok || sweep_alloc;
+
+  always_comb begin
+    if (dec_new_ok) begin
+      new_entry = '{
+          kind: dec_new_kind,
+          unique_snoop: dec_new_unique,
+          held_e: dec_new_held_e,
+          in_entry: s2_r.entry,
+          addr: (dec_new_kind == NEW_BACK_INVAL) ?
+                line_addr_t'({dec_new_tag, s2_r.addr[SET_W-1:0]}) : s2_r.addr
+      };
+    end else begin
+      new_entry = '{
+          kind: NEW_SWEEP,
+          unique_snoop: 1'b1,
+          held_e: 1'b1,
+          in_entry: '0,
+          addr: line_addr_t'({sweep_head.tags[sweep_way], sweep_head.set})
+      };
+    end
+  end
+
+  dcb_filter_snoop #(
+      .DEPTH(SNOOPS)
+  ) u_snoop (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_fsnp_valid   (i_fsnp_valid),
+      .o_fsnp_ready   (o_fsnp_ready),
+      .i_fsnp         (i_fsnp),
+      .o_free         (snp_free),
+      .o_spare        (snp_spare),
+      .i_new_valid    (new_valid),
+      .i_new          (new_entry),
+      .o_op_valid     (snp_op_valid),
+      .i_op_ready     (snp_op_ready),
+      .o_op           (snp_op),
+      .i_res_valid    (snp_res_valid),
+      .i_res          (snp_res),
+      .i_join_addr    (s2_r.addr),
+      .o_join_valid   (snp_join_valid),
+      .o_join_idx     (snp_join_idx),
+      .i_pin_set      (o_pin_set),
+      .o_pin_ways     (snp_pins),
+      .o_cfl_req_valid(o_cfl_req_valid),
+      .i_cfl_req_ready(i_cfl_req_ready),
+      .o_cfl_req      (o_cfl_req),
+      .i_cfl_res_valid(i_cfl_res_valid),
+      .i_cfl_res      (i_cfl_res),
+      .o_freed        (o_cfl_freed),
+      .o_wake         (o_wake),
+      .o_tx_snp_valid (o_tx_snp_valid),
+      .i_tx_snp_ready (i_tx_snp_ready),
+      .o_tx_snp       (o_tx_snp),
+      .i_lrsp_valid   (i_lrsp_valid),
+      .o_lrsp_ready   (o_lrsp_ready),
+      .i_lrsp         (i_lrsp),
+      .i_ldat_valid   (i_ldat_valid),
+      .o_ldat_ready   (o_ldat_ready),
+      .i_ldat         (i_ldat),
+      .o_freq_valid   (o_freq_valid),
+      .i_freq_ready   (i_freq_ready),
+      .o_freq         (o_freq),
+      .o_frsp_valid   (o_frsp_valid),
+      .i_frsp_ready   (i_frsp_ready),
+      .o_frsp         (o_frsp),
+      .o_fdat_valid   (o_fdat_valid),
+      .i_fdat_ready   (i_fdat_ready),
+      .o_fdat         (o_fdat),
+      .i_hrsp_valid   (i_hrsp_valid),
+      .o_hrsp_ready   (o_hrsp_ready),
+      .i_hrsp         (i_hrsp),
+      .i_hdat_valid   (i_hdat_valid),
+      .o_hdat_ready   (o_hdat_ready),
+      .i_hdat         (i_hdat),
+      .o_go_valid     (o_go_valid),
+      .o_go_entry     (o_go_entry),
+      .i_expire_valid (i_expire_valid),
+      .i_expire_idx   (i_expire_idx),
+      .o_timer_start  (o_timer_start),
+      .o_timed        (o_timed),
+      .o_lost         (o_lost),
+      .i_drain        (i_drain),
+      .i_stale_clear  (i_stale_clear),
+      .o_idle         (snp_idle),
+      .o_err_valid    (o_err_valid),
+      .o_err          (o_err)
+  );
+
+  assign o_idle = snp_idle && store_idle && !s1_valid_r && !s2_valid_r && sweep_empty
+                  && !sweep_active_r;
+
+  // assertions
+  property p_far_stable;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      i_far_valid && !o_far_ready |=> i_far_valid && $stable(i_far);
+  endproperty
+
+  property p_sweep_room;
+    @(posedge i_clk) disable iff (!i_rst_n) sweep_push |-> !sweep_full;
+  endproperty
+
+  property p_one_source;
+    @(posedge i_clk) disable iff (!i_rst_n) $onehot0({sweep_issue, snp_issue, far_issue});
+  endproperty
+
+  assume_far_stable :
+  assume property (p_far_stable);
+  a_sweep_room :
+  assert property (p_sweep_room);
+  a_one_source :
+  assert property (p_one_source);
+
+endmodule

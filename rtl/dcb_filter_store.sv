@@ -1,0 +1,281 @@
+module dcb_filter_store
+  import dcb_pkg::*;
+  import dcb_filter_pkg::*;
+#(
+    parameter  int unsigned FILTER_SETS = FILTER_SETS_DEFAULT,
+    parameter  int unsigned WAY_W       = 40,
+    parameter  int unsigned WQ_DEPTH    = 4,
+    localparam int unsigned SET_W       = $clog2(FILTER_SETS),
+    localparam int unsigned WORD_W      = WAYS_PER_WORD * WAY_W,
+    localparam int unsigned SET_BITS    = WORDS_PER_SET * WORD_W
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // lookup read at stage 0
+    output logic             o_rd_room,
+    input  logic             i_rd_valid,
+    input  logic [SET_W-1:0] i_rd_set,
+
+    // newest contents of the stage 2 set
+    output logic [SET_BITS-1:0] o_word,
+
+    // whole-set update from stage 2
+    input logic                i_wr_valid,
+    input logic [   SET_W-1:0] i_wr_set,
+    input logic [SET_BITS-1:0] i_wr_word,
+
+    output logic o_idle
+);
+
+  localparam int unsigned BANKS = FILTER_SETS / BANK_SETS;
+  localparam int unsigned BANK_W = $clog2(BANKS);
+  localparam int unsigned BANK_IDX_W = (BANK_W > 0) ? BANK_W : 1;
+  localparam int unsigned ROW_W = $clog2(BANK_SETS);
+  localparam int unsigned WQ_IDX_W = (WQ_DEPTH > 1) ? $clog2(WQ_DEPTH) : 1;
+  localparam int unsigned WQ_CNT_W = $clog2(WQ_DEPTH + 1);
+  localparam int unsigned TAG_W = WAY_W - 2;
+
+  typedef logic [BANK_IDX_W-1:0] bank_t;
+  typedef logic [ROW_W-1:0] row_t;
+
+  function automatic bank_t bank_of(input logic [SET_W-1:0] set);
+    return bank_t'(set & SET_W'(BANKS - 1));
+  endfunction
+
+  function automatic row_t row_of(input logic [SET_W-1:0] set);
+    return row_t'(set >> BANK_W);
+  endfunction
+
+  // a set with every way invalid needs no macro write
+  function automatic logic word_empty(input logic [SET_BITS-1:0] word);
+    logic any;
+    any = 1'b0;
+    for (int w = 0; w < FILTER_WAYS; w++) begin
+      any = any | (word[w*WAY_W+TAG_W+:2] != FST_I);
+    end
+    return !any;
+  endfunction
+
+  // write queue
+  logic [WQ_DEPTH-1:0]                wq_valid_r;
+  logic [WQ_DEPTH-1:0][   SET_W-1:0]  wq_set_r;
+  logic [WQ_DEPTH-1:0][SET_BITS-1:0]  wq_word_r;
+  logic [WQ_CNT_W-1:0]                wq_count;
+
+  always_comb begin
+    wq_count = '0;
+    for (int q = 0; q < WQ_DEPTH; q++) wq_count = wq_count + WQ_CNT_W'(wq_valid_r[q]);
+  end
+
+  // pipeline of the read
+  logic                s1_valid_r;
+  logic                s1_read_r;
+  logic [   SET_W-1:0] s1_set_r;
+  logic                s2_valid_r;
+  logic [   SET_W-1:0] s2_set_r;
+  logic [SET_BITS-1:0] word2_r;
+
+  // every lookup in flight may queue one update
+  assign o_rd_room = (32'(wq_count) + 32'(s1_valid_r) + 32'(s2_valid_r)) < WQ_DEPTH;
+
+  // queue read-through
+  logic                s0_wq_hit;
+  logic                s1_wq_hit;
+  logic [SET_BITS-1:0] s1_wq_word;
+  logic                s2_wq_hit;
+  logic [SET_BITS-1:0] s2_wq_word;
+
+  always_comb begin
+    s0_wq_hit  = 1'b0;
+    s1_wq_hit  = 1'b0;
+    s1_wq_word = '0;
+    s2_wq_hit  = 1'b0;
+    s2_wq_word = '0;
+    for (int q = 0; q < WQ_DEPTH; q++) begin
+      if (wq_valid_r[q] && (wq_set_r[q] == i_rd_set)) s0_wq_hit = 1'b1;
+      if (wq_valid_r[q] && (wq_set_r[q] == s1_set_r)) begin
+        s1_wq_hit  = 1'b1;
+        s1_wq_word = wq_word_r[q];
+      end
+      if (wq_valid_r[q] && (wq_set_r[q] == s2_set_r)) begin
+        s2_wq_hit  = 1'b1;
+        s2_wq_word = wq_word_r[q];
+      end
+    end
+  end
+
+  // set valid vector
+  logic [FILTER_SETS-1:0] set_valid_r;
+  logic                   s0_read;
+
+  assign s0_read = i_rd_valid && !s0_wq_hit && set_valid_r[i_rd_set];
+
+  // drain: one entry a cycle into a bank the lookup leaves free
+  logic              drain_valid;
+  logic [WQ_IDX_W-1:0] drain_idx;
+  logic              drain_write;
+  bank_t             drain_bank;
+  bank_t             rd_bank;
+
+  assign rd_bank = bank_of(i_rd_set);
+
+  always_comb begin
+    drain_valid = 1'b0;
+    drain_idx   = '0;
+    // an empty set only clears its valid bit, so it needs no bank
+    for (int q = WQ_DEPTH - 1; q >= 0; q--) begin
+      if (wq_valid_r[q] && (word_empty(wq_word_r[q])
+                            || !(i_rd_valid && (bank_of(wq_set_r[q]) == rd_bank)))) begin
+        drain_valid = 1'b1;
+        drain_idx   = WQ_IDX_W'(q);
+      end
+    end
+  end
+
+  assign drain_bank  = bank_of(wq_set_r[drain_idx]);
+  assign drain_write = drain_valid && !word_empty(wq_word_r[drain_idx]);
+
+  // push: merge into the entry of the same set, else a free one
+  logic                wr_match;
+  logic [WQ_IDX_W-1:0] wr_match_idx;
+  logic                wr_free;
+  logic [WQ_IDX_W-1:0] wr_free_idx;
+  logic [WQ_IDX_W-1:0] wr_idx;
+
+  always_comb begin
+    wr_match     = 1'b0;
+    wr_match_idx = '0;
+    wr_free      = 1'b0;
+    wr_free_idx  = '0;
+    for (int q = WQ_DEPTH - 1; q >= 0; q--) begin
+      if (wq_valid_r[q] && (wq_set_r[q] == i_wr_set)) begin
+        wr_match     = 1'b1;
+        wr_match_idx = WQ_IDX_W'(q);
+      end
+      if (!wq_valid_r[q]) begin
+        wr_free     = 1'b1;
+        wr_free_idx = WQ_IDX_W'(q);
+      end
+    end
+    wr_idx = wr_match ? wr_match_idx : wr_free_idx;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wq_valid_r <= '0;
+    end else begin
+      if (drain_valid) wq_valid_r[drain_idx] <= 1'b0;
+      if (i_wr_valid) wq_valid_r[wr_idx] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_wr_valid) begin
+      wq_set_r[wr_idx]  <= i_wr_set;
+      wq_word_r[wr_idx] <= i_wr_word;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) set_valid_r <= '0;
+    else if (drain_valid) set_valid_r[wq_set_r[drain_idx]] <= drain_write;
+  end
+
+  // banks of three one-port words
+  logic [BANKS-1:0][SET_BITS-1:0] bank_rd;
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    logic bank_read;
+    logic bank_write;
+    row_t bank_addr;
+
+    assign bank_read  = s0_read && (rd_bank == bank_t'(b));
+    assign bank_write = drain_write && (drain_bank == bank_t'(b));
+    assign bank_addr  = bank_write ? row_of(wq_set_r[drain_idx]) : row_of(i_rd_set);
+
+    for (genvar w = 0; w < WORDS_PER_SET; w++) begin : g_word
+      dcb_ram_1p #(
+          .DEPTH(BANK_SETS),
+          .WIDTH(WORD_W)
+      ) u_ram (
+          .i_clk    (i_clk),
+          .i_en     (bank_read || bank_write),
+          .i_wr     (bank_write),
+          .i_addr   (bank_addr),
+          .i_wr_data(wq_word_r[drain_idx][w*WORD_W+:WORD_W]),
+          .o_rd_data(bank_rd[b][w*WORD_W+:WORD_W])
+      );
+    end
+  end
+
+  // stage 1 takes the queue when it holds the set, stage 2 again
+  logic [BANK_IDX_W-1:0] s1_bank_r;
+  logic [  SET_BITS-1:0] word1;
+
+  always_comb begin
+    if (s1_wq_hit) word1 = s1_wq_word;
+    else if (s1_read_r) word1 = bank_rd[s1_bank_r];
+    else word1 = '0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r <= 1'b0;
+      s1_read_r  <= 1'b0;
+      s2_valid_r <= 1'b0;
+    end else begin
+      s1_valid_r <= i_rd_valid;
+      s1_read_r  <= s0_read;
+      s2_valid_r <= s1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s1_set_r  <= i_rd_set;
+    s1_bank_r <= rd_bank;
+    s2_set_r  <= s1_set_r;
+    word2_r   <= word1;
+  end
+
+  assign o_word = s2_wq_hit ? s2_wq_word : word2_r;
+  assign o_idle = (wq_valid_r == '0);
+
+  // assertions
+  property p_room;
+    @(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |-> o_rd_room;
+  endproperty
+
+  property p_push_slot;
+    @(posedge i_clk) disable iff (!i_rst_n) i_wr_valid |-> (wr_match || wr_free);
+  endproperty
+
+  logic wq_duplicate;
+
+  always_comb begin
+    wq_duplicate = 1'b0;
+    for (int q = 0; q < WQ_DEPTH; q++) begin
+      for (int r = q + 1; r < WQ_DEPTH; r++) begin
+        if (wq_valid_r[q] && wq_valid_r[r] && (wq_set_r[q] == wq_set_r[r])) wq_duplicate = 1'b1;
+      end
+    end
+  end
+
+  property p_one_per_set;
+    @(posedge i_clk) disable iff (!i_rst_n) !wq_duplicate;
+  endproperty
+
+  property p_push_in_flight;
+    @(posedge i_clk) disable iff (!i_rst_n) i_wr_valid |-> s2_valid_r && (i_wr_set == s2_set_r);
+  endproperty
+
+  a_room :
+  assert property (p_room);
+  a_push_slot :
+  assert property (p_push_slot);
+  a_one_per_set :
+  assert property (p_one_per_set);
+  a_push_in_flight :
+  assert property (p_push_in_flight);
+
+endmodule

@@ -1,0 +1,98 @@
+module dcb_in_tracker_queue #(
+    parameter  int unsigned DEPTH  = 8,
+    parameter  int unsigned WIDTH  = 8,
+    parameter  int unsigned PUSHES = 2,
+    localparam int unsigned PTR_W  = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int unsigned CNT_W  = $clog2(DEPTH + 1)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // pushes of one cycle enter in port order
+    input  logic [PUSHES-1:0]            i_push,
+    input  logic [PUSHES-1:0][WIDTH-1:0] i_push_data,
+    output logic [PUSHES-1:0]            o_drop,
+
+    input  logic             i_pop,
+    output logic [WIDTH-1:0] o_pop_data,
+    output logic             o_empty,
+    output logic [CNT_W-1:0] o_count
+);
+
+  localparam int unsigned SUM_W = CNT_W + 1;
+
+  logic [WIDTH-1:0] mem_r[DEPTH];
+  logic [PTR_W-1:0] wr_ptr_r;
+  logic [PTR_W-1:0] rd_ptr_r;
+  logic [CNT_W-1:0] count_r;
+
+  function automatic logic [PTR_W-1:0] ptr_add(input logic [PTR_W-1:0] ptr,
+                                               input logic [CNT_W-1:0] step);
+    logic [SUM_W-1:0] sum;
+    sum = SUM_W'(ptr) + SUM_W'(step);
+    if (32'(sum) >= DEPTH) sum = sum - SUM_W'(DEPTH);
+    return PTR_W'(sum);
+  endfunction
+
+  // slots for this cycle's pushes, each after the pushes that precede it
+  // Once one push finds no room every later one is dropped too, so the room
+  // test counts earlier pushes rather than earlier takes and stays shallow.
+  logic [PUSHES-1:0]            take;
+  logic [PUSHES-1:0][PTR_W-1:0] slot;
+  logic [PUSHES-1:0][CNT_W-1:0] earlier;
+  logic [ CNT_W-1:0]            taken;
+
+  always_comb begin
+    for (int p = 0; p < PUSHES; p++) begin
+      earlier[p] = '0;
+      for (int q = 0; q < p; q++) earlier[p] = earlier[p] + CNT_W'(i_push[q]);
+      slot[p] = ptr_add(wr_ptr_r, earlier[p]);
+      take[p] = i_push[p] && ((SUM_W'(count_r) + SUM_W'(earlier[p])) < SUM_W'(DEPTH));
+    end
+    taken = '0;
+    for (int p = 0; p < PUSHES; p++) taken = taken + CNT_W'(take[p]);
+  end
+
+  assign o_drop = i_push & ~take;
+
+  logic do_pop;
+
+  assign do_pop = i_pop && (count_r != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_ptr_r <= '0;
+      rd_ptr_r <= '0;
+      count_r  <= '0;
+    end else begin
+      wr_ptr_r <= ptr_add(wr_ptr_r, taken);
+      if (do_pop) rd_ptr_r <= ptr_add(rd_ptr_r, CNT_W'(1));
+      count_r <= count_r + taken - CNT_W'(do_pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < PUSHES; p++) begin
+      if (take[p]) mem_r[slot[p]] <= i_push_data[p];
+    end
+  end
+
+  assign o_pop_data = mem_r[rd_ptr_r];
+  assign o_empty    = (count_r == '0);
+  assign o_count    = count_r;
+
+  // assertions
+  property p_no_underflow;
+    @(posedge i_clk) disable iff (!i_rst_n) i_pop |-> !o_empty;
+  endproperty
+
+  property p_count_range;
+    @(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) <= DEPTH;
+  endproperty
+
+  a_no_underflow :
+  assert property (p_no_underflow);
+  a_count_range :
+  assert property (p_count_range);
+
+endmodule

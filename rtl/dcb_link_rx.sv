@@ -1,0 +1,371 @@
+module dcb_link_rx
+  import dcb_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_link_up,
+
+    // containment drain: received flits are ignored and unheld pool entries flushed
+    input logic i_flush,
+
+    // link
+    input  logic                 i_flit_valid,
+    input  logic [   FLIT_W-1:0] i_flit,
+    input  logic                 i_flit_err,
+    output logic [CRD_RET_W-1:0] o_crd_ret,
+
+    // the far pool sizes are for transmit
+    // verilator lint_off UNUSEDSIGNAL
+    input pool_cfg_t i_pool_cfg,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // header messages
+    output logic    o_req_valid,
+    input  logic    i_req_ready,
+    output rx_msg_t o_req,
+    output logic    o_snp_valid,
+    input  logic    i_snp_ready,
+    output rx_msg_t o_snp,
+    output logic    o_rsp_out_valid,
+    input  logic    i_rsp_out_ready,
+    output rx_msg_t o_rsp_out,
+    output logic    o_rsp_snp_valid,
+    input  logic    i_rsp_snp_ready,
+    output rx_msg_t o_rsp_snp,
+
+    // data messages
+    output logic    o_dat_out_valid,
+    input  logic    i_dat_out_ready,
+    output rx_dat_t o_dat_out,
+    output logic    o_dat_in_valid,
+    input  logic    i_dat_in_ready,
+    output rx_dat_t o_dat_in,
+    output logic    o_dat_snp_valid,
+    input  logic    i_dat_snp_ready,
+    output rx_dat_t o_dat_snp,
+
+    // response-arrived marks
+    output logic  [NUM_MARKS-1:0] o_mark_valid,
+    output mark_t [NUM_MARKS-1:0] o_mark,
+
+    output logic     o_err_valid,
+    output err_rec_t o_err
+);
+
+  localparam int unsigned SUM_W = 5;
+  localparam int unsigned KIDX_W = 5;
+  localparam int unsigned LINE_IDX_W = 3;
+  localparam int unsigned NUM_HDR_TYPES = NUM_HDR_CLASSES + 1;
+  localparam int unsigned HDR_RANK_W = $clog2(NUM_SLOTS + 1);
+  localparam int unsigned HDR_REL_W = 2;
+
+  // a drain looks like link down to every stage
+  logic link_up;
+
+  assign link_up = i_link_up && !i_flush;
+
+  // pool sizes per credit type
+  pool_cnt_t [NUM_CREDIT_TYPES-1:0] cap;
+  logic      [        POOL_CNT_W:0] floor_sum;
+
+  assign floor_sum = (POOL_CNT_W + 1)'(i_pool_cfg.req_floor) + (POOL_CNT_W + 1)'(i_pool_cfg.snp_floor)
+      + (POOL_CNT_W + 1)'(i_pool_cfg.rsp_floor);
+
+  always_comb begin
+    cap[CRD_REQ] = i_pool_cfg.req_floor;
+    cap[CRD_SNP] = i_pool_cfg.snp_floor;
+    cap[CRD_RSP] = i_pool_cfg.rsp_floor;
+    cap[CRD_SHARED] = (32'(floor_sum) < HDR_POOL_DEPTH)
+        ? POOL_CNT_W'(HDR_POOL_DEPTH - 32'(floor_sum)) : '0;
+    cap[CRD_DAT] = POOL_CNT_W'(DAT_POOL_DEPTH);
+  end
+
+  // input register and checks
+  logic                       chk_valid;
+  logic                       chk_err;
+  hdr_flit_t                  chk_hdr;
+  line_data_t                 chk_data;
+  logic                       chk_sync_ok;
+  logic                       chk_ctrl_ok;
+  logic       [NUM_SLOTS-1:0] chk_slot_ok;
+  logic                       chk_group_ok;
+  logic                       chk_strict;
+  logic       [  CHECK_W-1:0] chk_check;
+  logic       [    SUM_W-1:0] chk_sum;
+
+  dcb_link_rx_check u_check (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_link_up   (link_up),
+      .i_flit_valid(i_flit_valid),
+      .i_flit      (i_flit),
+      .i_flit_err  (i_flit_err),
+      .o_valid     (chk_valid),
+      .o_err       (chk_err),
+      .o_hdr       (chk_hdr),
+      .o_data      (chk_data),
+      .o_sync_ok   (chk_sync_ok),
+      .o_ctrl_ok   (chk_ctrl_ok),
+      .o_slot_ok   (chk_slot_ok),
+      .o_group_ok  (chk_group_ok),
+      .o_strict    (chk_strict),
+      .o_check     (chk_check),
+      .o_sum       (chk_sum)
+  );
+
+  // classification and decode
+  logic                                           hdr_valid;
+  logic                                           new_burst;
+  flit_num_t                                      hdr_flit_num;
+  logic                                           cut;
+  credit_type_e                                   rc_type;
+  logic          [RC_COUNT_W-1:0]                 rc_count;
+  logic          [ NUM_SLOTS-1:0]                 msg_valid;
+  msg_hdr_t      [ NUM_SLOTS-1:0]                 msg;
+  logic          [ NUM_SLOTS-1:0]                 grp_kept;
+  logic          [ NUM_SLOTS-1:0][LINE_IDX_W-1:0] grp_count;
+  dat_op_e       [ NUM_SLOTS-1:0]                 grp_op;
+  compact_line_t [ NUM_SLOTS-1:0]                 grp_line0;
+  logic                                           dline_valid;
+  logic          [    KIDX_W-1:0]                 dline_kidx;
+  dat_hdr_t                                       dline_hdr;
+  flit_num_t                                      dline_flit_num;
+  line_data_t                                     dline_data;
+  logic                                           fline_valid;
+  logic          [    KIDX_W-1:0]                 fline_kidx;
+  dat_hdr_t                                       fline_hdr;
+  flit_num_t                                      fline_flit_num;
+  logic          [ NUM_SLOTS-1:0]                 slot_err_valid;
+  err_rec_t      [ NUM_SLOTS-1:0]                 slot_err;
+  logic                                           flit_err_valid;
+  err_rec_t                                       flit_err;
+
+  dcb_link_rx_classify u_classify (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_link_up       (link_up),
+      .i_valid         (chk_valid),
+      .i_err           (chk_err),
+      .i_hdr           (chk_hdr),
+      .i_data          (chk_data),
+      .i_sync_ok       (chk_sync_ok),
+      .i_ctrl_ok       (chk_ctrl_ok),
+      .i_slot_ok       (chk_slot_ok),
+      .i_group_ok      (chk_group_ok),
+      .i_strict        (chk_strict),
+      .i_check         (chk_check),
+      .i_sum           (chk_sum),
+      .o_hdr_valid     (hdr_valid),
+      .o_new_burst     (new_burst),
+      .o_hdr_flit_num  (hdr_flit_num),
+      .o_cut           (cut),
+      .o_rc_type       (rc_type),
+      .o_rc_count      (rc_count),
+      .o_msg_valid     (msg_valid),
+      .o_msg           (msg),
+      .o_grp_kept      (grp_kept),
+      .o_grp_count     (grp_count),
+      .o_grp_op        (grp_op),
+      .o_grp_line0     (grp_line0),
+      .o_dline_valid   (dline_valid),
+      .o_dline_kidx    (dline_kidx),
+      .o_dline_hdr     (dline_hdr),
+      .o_dline_flit_num(dline_flit_num),
+      .o_dline_data    (dline_data),
+      .o_fline_valid   (fline_valid),
+      .o_fline_kidx    (fline_kidx),
+      .o_fline_hdr     (fline_hdr),
+      .o_fline_flit_num(fline_flit_num),
+      .o_slot_err_valid(slot_err_valid),
+      .o_slot_err      (slot_err),
+      .o_flit_err_valid(flit_err_valid),
+      .o_flit_err      (flit_err)
+  );
+
+  // header pool
+  logic      [    NUM_SLOTS-1:0]                 admit;
+  logic      [    NUM_SLOTS-1:0]                 hdr_overrun;
+  logic      [NUM_HDR_TYPES-1:0][HDR_RANK_W-1:0] hdr_parsed;
+  logic      [NUM_HDR_TYPES-1:0][ HDR_REL_W-1:0] hdr_release;
+  pool_cnt_t [NUM_HDR_TYPES-1:0]                 hdr_free;
+  logic                                          hdr_empty;
+
+  dcb_link_rx_hdr_pool u_hdr_pool (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_link_up      (link_up),
+      .i_cap          (cap[NUM_HDR_TYPES-1:0]),
+      .i_msg_valid    (msg_valid),
+      .i_msg          (msg),
+      .i_flit_num     (hdr_flit_num),
+      .o_admit        (admit),
+      .o_overrun      (hdr_overrun),
+      .o_parsed       (hdr_parsed),
+      .o_release      (hdr_release),
+      .o_free         (hdr_free),
+      .o_empty        (hdr_empty),
+      .o_req_valid    (o_req_valid),
+      .i_req_ready    (i_req_ready),
+      .o_req          (o_req),
+      .o_snp_valid    (o_snp_valid),
+      .i_snp_ready    (i_snp_ready),
+      .o_snp          (o_snp),
+      .o_rsp_out_valid(o_rsp_out_valid),
+      .i_rsp_out_ready(i_rsp_out_ready),
+      .o_rsp_out      (o_rsp_out),
+      .o_rsp_snp_valid(o_rsp_snp_valid),
+      .i_rsp_snp_ready(i_rsp_snp_ready),
+      .o_rsp_snp      (o_rsp_snp)
+  );
+
+  // data pool
+  logic      [NUM_SLOTS-1:0] grp_overrun;
+  logic                      dline_mark;
+  logic      [   KIDX_W-1:0] dat_parsed;
+  logic      [   KIDX_W-1:0] dat_release;
+  pool_cnt_t                 dat_free;
+  logic                      dat_empty;
+
+  dcb_link_rx_dat_pool u_dat_pool (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_link_up       (link_up),
+      .i_hdr_valid     (hdr_valid),
+      .i_new_burst     (new_burst),
+      .i_cut           (cut),
+      .i_grp_kept      (grp_kept),
+      .i_grp_count     (grp_count),
+      .o_grp_overrun   (grp_overrun),
+      .i_dline_valid   (dline_valid),
+      .i_dline_kidx    (dline_kidx),
+      .i_dline_hdr     (dline_hdr),
+      .i_dline_flit_num(dline_flit_num),
+      .i_dline_data    (dline_data),
+      .o_dline_mark    (dline_mark),
+      .i_fline_valid   (fline_valid),
+      .i_fline_kidx    (fline_kidx),
+      .i_fline_hdr     (fline_hdr),
+      .i_fline_flit_num(fline_flit_num),
+      .o_parsed        (dat_parsed),
+      .o_release       (dat_release),
+      .o_free          (dat_free),
+      .o_empty         (dat_empty),
+      .o_dat_out_valid (o_dat_out_valid),
+      .i_dat_out_ready (i_dat_out_ready),
+      .o_dat_out       (o_dat_out),
+      .o_dat_in_valid  (o_dat_in_valid),
+      .i_dat_in_ready  (i_dat_in_ready),
+      .o_dat_in        (o_dat_in),
+      .o_dat_snp_valid (o_dat_snp_valid),
+      .i_dat_snp_ready (i_dat_snp_ready),
+      .o_dat_snp       (o_dat_snp)
+  );
+
+  // credits
+  pool_cnt_t [NUM_CREDIT_TYPES-1:0]             crd_free;
+  logic      [NUM_CREDIT_TYPES-1:0][KIDX_W-1:0] crd_release;
+  logic      [NUM_CREDIT_TYPES-1:0][KIDX_W-1:0] crd_parsed;
+
+  always_comb begin
+    for (int t = 0; t < NUM_HDR_TYPES; t++) begin
+      crd_free[t]    = hdr_free[t];
+      crd_release[t] = KIDX_W'(hdr_release[t]);
+      crd_parsed[t]  = KIDX_W'(hdr_parsed[t]);
+    end
+    crd_free[CRD_DAT]    = dat_free;
+    crd_release[CRD_DAT] = dat_release;
+    crd_parsed[CRD_DAT]  = dat_parsed;
+  end
+
+  dcb_link_rx_credit u_credit (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_link_up (link_up),
+      .i_cap     (cap),
+      .i_free    (crd_free),
+      .i_release (crd_release),
+      .i_parsed  (crd_parsed),
+      .i_empty   (hdr_empty && dat_empty),
+      .i_rc_valid(hdr_valid),
+      .i_rc_type (rc_type),
+      .i_rc_count(rc_count),
+      .o_crd_ret (o_crd_ret)
+  );
+
+  // error records, one lane per slot and one per flit
+  logic     [NUM_SLOTS:0] lane_valid;
+  err_rec_t [NUM_SLOTS:0] lane_rec;
+
+  always_comb begin
+    for (int i = 0; i < NUM_SLOTS; i++) begin
+      lane_valid[i] = slot_err_valid[i] || hdr_overrun[i] || grp_overrun[i];
+      lane_rec[i]   = slot_err[i];
+      if (hdr_overrun[i]) begin
+        lane_rec[i] = '{
+            cause: ERR_POOL_OVERRUN,
+            cls: msg_class_e'(msg[i].opcode[LINK_OP_W-1-:2]),
+            opcode: msg[i].opcode,
+            tag: msg[i].tag,
+            gen: msg[i].gen,
+            flit_num: hdr_flit_num
+        };
+      end else if (grp_overrun[i]) begin
+        lane_rec[i] = '{
+            cause: ERR_POOL_OVERRUN,
+            cls: CLS_DAT,
+            opcode: LINK_OP_W'(grp_op[i]),
+            tag: grp_line0[i].tag,
+            gen: grp_line0[i].gen,
+            flit_num: hdr_flit_num
+        };
+      end
+    end
+    lane_valid[NUM_SLOTS] = flit_err_valid;
+    lane_rec[NUM_SLOTS]   = flit_err;
+  end
+
+  dcb_link_rx_err u_err (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_valid    (lane_valid),
+      .i_rec      (lane_rec),
+      .o_err_valid(o_err_valid),
+      .o_err      (o_err)
+  );
+
+  // marks, at most in the cycle the message can leave
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_mark_valid <= '0;
+    end else begin
+      for (int k = 0; k < NUM_SLOTS; k++) begin
+        o_mark_valid[k] <= admit[k] && ((msg[k].opcode == LOP_COMP)
+            || (msg[k].opcode == LOP_COMP_DBID) || (msg[k].opcode == LOP_ERR_RESP));
+      end
+      o_mark_valid[NUM_SLOTS] <= dline_mark;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < NUM_SLOTS; k++) begin
+      if (admit[k]) o_mark[k] <= '{tag: msg[k].tag, gen: msg[k].gen};
+    end
+    if (dline_mark) o_mark[NUM_SLOTS] <= '{tag: dline_hdr.tag, gen: dline_hdr.gen};
+  end
+
+  // assertions
+  property p_overrun_exclusive;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        (slot_err_valid & (hdr_overrun | grp_overrun)) == '0 && (hdr_overrun & grp_overrun) == '0;
+  endproperty
+
+  property p_floors_fit;
+    @(posedge i_clk) disable iff (!i_rst_n) 32'(floor_sum) <= HDR_POOL_DEPTH;
+  endproperty
+
+  a_overrun_exclusive :
+  assert property (p_overrun_exclusive);
+  a_floors_fit :
+  assert property (p_floors_fit);
+
+endmodule

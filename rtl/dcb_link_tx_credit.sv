@@ -1,0 +1,161 @@
+module dcb_link_tx_credit
+  import dcb_pkg::*;
+#(
+    parameter  int unsigned AGE_W       = 8,
+    localparam int unsigned NUM_CLASSES = NUM_HDR_CLASSES + 1,
+    localparam int unsigned RUN_W       = 3
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_link_up,
+
+    // timebase shared with the entry timers
+    input logic             i_tick,
+    input logic [AGE_W-1:0] i_tick_count,
+
+    input logic [CRD_RET_W-1:0] i_crd_ret,
+    // verilator lint_off UNUSEDSIGNAL
+    // the local pool floors belong to link receive
+    input pool_cfg_t i_pool_cfg,
+    // verilator lint_on UNUSEDSIGNAL
+
+    input  logic [NUM_CREDIT_TYPES-1:0][DCOUNT_W-1:0] i_used,
+    output logic [NUM_CREDIT_TYPES-1:0][DCOUNT_W-1:0] o_avail,
+    output logic [NUM_CREDIT_TYPES-1:0]               o_excess,
+    output logic [           RUN_W-1:0]               o_group_max,
+
+    input  logic [NUM_CLASSES-1:0] i_wait,
+    output logic [NUM_CLASSES-1:0] o_timeout
+);
+
+  localparam int unsigned SUM_W = POOL_CNT_W + 1;
+
+  logic [NUM_CREDIT_TYPES-1:0][CRD_CNT_W-1:0] ret_r;
+  pool_cnt_t [NUM_CREDIT_TYPES-1:0] count_r;
+  pool_cnt_t [NUM_CREDIT_TYPES-1:0] count_nxt;
+  pool_cnt_t [NUM_CREDIT_TYPES-1:0] size;
+  logic [NUM_CREDIT_TYPES-1:0] excess_nxt;
+
+  assign size[CRD_REQ] = i_pool_cfg.far_req_floor;
+  assign size[CRD_SNP] = i_pool_cfg.far_snp_floor;
+  assign size[CRD_RSP] = i_pool_cfg.far_rsp_floor;
+  assign size[CRD_SHARED] = i_pool_cfg.far_shared;
+  assign size[CRD_DAT] = i_pool_cfg.far_dat;
+
+  // returns are registered at the port
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ret_r <= '0;
+    end else begin
+      for (int t = 0; t < NUM_CREDIT_TYPES; t++) begin
+        ret_r[t] <= i_link_up ? i_crd_ret[t*CRD_CNT_W+:CRD_CNT_W] : '0;
+      end
+    end
+  end
+
+  // a return is refused above the far pool size; this cycle's spend is not yet on the
+  // link, so it cannot make room for a return
+  pool_cnt_t [NUM_CREDIT_TYPES-1:0] capped;
+  pool_cnt_t [NUM_CREDIT_TYPES-1:0][NUM_SLOTS:0] after_spend;
+
+  always_comb begin
+    for (int t = 0; t < NUM_CREDIT_TYPES; t++) begin
+      logic [SUM_W-1:0] sum;
+      sum = SUM_W'(count_r[t]) + SUM_W'(ret_r[t]);
+      excess_nxt[t] = sum > SUM_W'(size[t]);
+      capped[t] = excess_nxt[t] ? size[t] : sum[POOL_CNT_W-1:0];
+    end
+  end
+
+  // the header spend arrives late in the cycle, so every possible result is formed
+  // ahead and the spend only selects one
+  always_comb begin
+    for (int t = 0; t < NUM_CREDIT_TYPES; t++) begin
+      for (int u = 0; u <= NUM_SLOTS; u++) begin
+        after_spend[t][u] = (capped[t] > POOL_CNT_W'(u)) ? capped[t] - POOL_CNT_W'(u) : '0;
+      end
+      if (t == int'(CRD_DAT)) begin
+        count_nxt[t] = (capped[t] > POOL_CNT_W'(i_used[t])) ? capped[t] - POOL_CNT_W'(i_used[t])
+            : '0;
+      end else begin
+        count_nxt[t] = '0;
+        for (int u = 0; u <= NUM_SLOTS; u++) begin
+          if (i_used[t] == DCOUNT_W'(u)) count_nxt[t] = after_spend[t][u];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_link_up) begin
+      count_r  <= '0;
+      o_excess <= '0;
+    end else begin
+      count_r  <= count_nxt;
+      o_excess <= excess_nxt;
+    end
+  end
+
+  // spendable credits as the packer sees them
+  always_comb begin
+    for (int t = 0; t < NUM_CREDIT_TYPES; t++) begin
+      if (t == int'(CRD_DAT)) begin
+        o_avail[t] = (count_r[t] > POOL_CNT_W'(MAX_DATA_PER_HDR)) ? DCOUNT_W'(MAX_DATA_PER_HDR)
+            : DCOUNT_W'(count_r[t]);
+      end else begin
+        o_avail[t] = (count_r[t] > POOL_CNT_W'(NUM_SLOTS)) ? DCOUNT_W'(NUM_SLOTS)
+            : DCOUNT_W'(count_r[t]);
+      end
+    end
+  end
+
+  // a group never needs more data credits than the far pool holds
+  always_comb begin
+    if (i_pool_cfg.far_dat >= POOL_CNT_W'(COMPACT_PER_SLOT)) o_group_max = RUN_W'(COMPACT_PER_SLOT);
+    else if (i_pool_cfg.far_dat == '0) o_group_max = RUN_W'(1);
+    else o_group_max = RUN_W'(i_pool_cfg.far_dat);
+  end
+
+  // credit wait timers in ticks, as long as an entry timeout, one report per wait
+  logic [NUM_CLASSES-1:0][AGE_W-1:0] age_r;
+  logic [NUM_CLASSES-1:0] expired_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_link_up) begin
+      age_r     <= '0;
+      expired_r <= '0;
+      o_timeout <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        o_timeout[c] <= 1'b0;
+        if (!i_wait[c]) begin
+          age_r[c]     <= '0;
+          expired_r[c] <= 1'b0;
+        end else if (i_tick && !expired_r[c]) begin
+          age_r[c] <= age_r[c] + 1'b1;
+          if (age_r[c] >= i_tick_count - 1'b1) begin
+            expired_r[c] <= 1'b1;
+            o_timeout[c] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // assertions
+  property p_spend_covered(int t);
+    @(posedge i_clk) disable iff (!i_rst_n) i_used[t] <= o_avail[t];
+  endproperty
+
+  property p_within_size(int t);
+    @(posedge i_clk) disable iff (!i_rst_n) count_r[t] <= size[t];
+  endproperty
+
+  for (genvar t = 0; t < NUM_CREDIT_TYPES; t++) begin : g_assert
+    a_spend_covered :
+    assert property (p_spend_covered(t));
+    a_within_size :
+    assert property (p_within_size(t));
+  end
+
+endmodule
