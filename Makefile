@@ -15,7 +15,7 @@ BUILDS := default small large
 TB_FILES := $(shell cat dv/tb/tb.f 2>/dev/null)
 TB_TESTS := $(shell cat dv/tests/tests.list 2>/dev/null | grep -v '^\#')
 
-.PHONY: ci lint test-regs lint-verilator lint-slang elab test test-unit test-top model synth clean
+.PHONY: ci lint test-regs top-one mutants lint-verilator lint-slang elab test test-unit test-top model synth clean
 
 ci: lint elab test
 
@@ -74,6 +74,13 @@ test-top:
 	  -Mdir $(BUILD)/tb -f rtl/dcb_top.f $(TB_FILES) > $(BUILD)/tb/build.log
 	@scripts/run_tests.sh $(BUILD)/tb/Vtb_top dv/tests/tests.list
 
+# one top-level test by name, as listed in dv/tests/tests.list
+top-one:
+	@mkdir -p $(BUILD)/tb
+	$(VERILATOR) --binary --timing $(VFLAGS) -Wno-fatal -j $(JOBS) -Idv/tb --top-module tb_top \
+	  -Mdir $(BUILD)/tb -f rtl/dcb_top.f $(TB_FILES) > $(BUILD)/tb/build.log
+	$(BUILD)/tb/Vtb_top $$(grep "^$(TEST) " dv/tests/tests.list | cut -d' ' -f2-)
+
 model:
 	@set -e; for m in dcb_messages dcb_pipeline; do \
 	  mkdir -p $(BUILD)/model_$$m; \
@@ -84,3 +91,17 @@ model:
 
 clean:
 	rm -rf $(BUILD)
+
+# full-size synthesis with the stock OpenROAD flow, then slow-corner timing of the netlist
+SYNTH_WORK := $(CURDIR)/$(BUILD)/synth
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(SYNTH_WORK)
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYNTH_WORK) \
+	  FLOW_VARIANT=base synth
+	NETLIST=$(SYNTH_WORK)/results/asap7/dcb/base/1_synth.v SDC_FILE=$(CURDIR)/syn/constraint.sdc \
+	  PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 openroad -no_init -exit syn/sta.tcl \
+	  | tee $(SYNTH_WORK)/sta.log
+	grep -A2 "^Cell type report" $(SYNTH_WORK)/reports/asap7/dcb/base/synth_stat.txt | tail -1 || true
+
+include formal/formal.mk

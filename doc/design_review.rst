@@ -4,8 +4,14 @@ Design review
 The architecture was reviewed twice before its RTL was written, by reviewers
 who had only the requirements and the plan and worked concrete cases through
 it. Findings DR-1 to DR-13 come from the first review and R2-1 to R2-6 from
-the second, which reviewed the revised plan. Every fix below is part of the
-interface specification and the microarchitecture.
+the second, which reviewed the revised plan. Findings M1 to M4 are
+counterexamples of the message model and P1 to P7 of the pipeline model, and
+every one of them except P7 is now a directed case. Every fix below is part of the interface specification
+and the microarchitecture.
+
+Each covering test is named as in the top-level test list. A test marked as a
+known failure is in the known-issues list with its reason, and a model run
+that was stopped unfinished covers nothing yet.
 
 .. list-table::
    :header-rows: 1
@@ -25,7 +31,8 @@ interface specification and the microarchitecture.
      - No CompAck on the link. The home side frees a read entry when its
        CompData flit leaves. A tag live under another generation waits, and
        only the same generation is a duplicate.
-     - not yet written
+     - ``throughput`` (passes) reuses tags at full rate with 128 reads
+       outstanding.
    * - DR-2
      - A back-invalidation of line Y gets dirty data and queues its WriteBack
        to the home. The home has already ordered a core's ReadUnique of Y and
@@ -37,8 +44,8 @@ interface specification and the microarchitecture.
        answered from its result, and the back-invalidation skips its write.
        Local-home snoops take the conflict lookup before a filter miss is
        answered.
-     - pipeline model, local configuration (not run yet). Directed test not
-       yet written.
+     - ``case_filter_victim_pinned`` (known failure). Pipeline model, local
+       start (passes).
    * - DR-3
      - A far read stream needs a filter lookup and an allocation write per
        read. With one-port macros and writes only in idle cycles, the home
@@ -48,7 +55,8 @@ interface specification and the microarchitecture.
      - The filter is split into set-interleaved banks of 256-set one-port
        macros with six ways per word. A lookup and an update proceed in one
        cycle in different banks.
-     - throughput measurement, not yet written
+     - ``throughput`` (passes), a far read stream with one filter allocation
+       per read
    * - DR-4
      - A far ReadUnique of Y is at the home when a back-invalidation of Y
        proceeds because the home has not answered. The CompData passes the
@@ -59,8 +67,8 @@ interface specification and the microarchitecture.
        always grants S to ReadShared. A back-invalidation never meets a live
        far request of its line, because the victim is never such a line
        (R2-3).
-     - pipeline model, local configuration (not run yet). Directed test not
-       yet written.
+     - ``model_home_snoop_past_far_read`` and ``model_snoop_keeps_grant``
+       (known failures). Pipeline model, local start (passes).
    * - DR-5
      - A read stream larger than the filter costs a back-invalidation per
        read, taking a header slot and a snoop-tracker entry, and data flits
@@ -70,7 +78,7 @@ interface specification and the microarchitecture.
        the far filter and also reports the figure with the filter full.
        Back-invalidations have 8 reserved snoop-tracker entries, and Evict
        sends no link message.
-     - throughput measurement with a full filter, not yet written
+     - not yet written (throughput with a full filter)
    * - DR-6
      - A flagged header flit loses a CompData. The outbound entry times out
        and its generation is marked stale, but no late response comes to
@@ -79,13 +87,13 @@ interface specification and the microarchitecture.
      - high
      - Cancel and SnpCancel name the timed-out tag and generation, and the
        far side answers CancelAck after every message it had queued for that
-       transaction. The mark clears at CancelAck, at the late response or at
-       link down. A Cancel is resent after a further timeout, and exhausted
-       generations take the link down.
-     - ``tb_flag_data.case`` (flagged flits carrying a CompData) and
-       ``tb_drop_data.case`` (a lost CompData), each followed by a read of a
-       new line. Exhaustion of all generations is not yet written. Message
-       model with drops and timeouts (not run yet).
+       transaction. The mark clears only at CancelAck or at link down, and a
+       late response leaves it in place. A Cancel is resent after a further
+       timeout, and exhausted generations take the link down.
+     - ``tb_flag_data`` and ``tb_drop_data`` (known failures), each followed
+       by a read of a new line. ``late_cancel`` (passes). Exhaustion of all
+       generations is not yet written. Message model with faults and
+       timeouts stopped unfinished.
    * - DR-7
      - Sixteen requests to one remote line queue behind the first. Timers ran
        only while waiting on the far socket, so with a silent far home the
@@ -94,7 +102,7 @@ interface specification and the microarchitecture.
      - Outbound and snoop-tracker timers start at acceptance and run in every
        state. An entry that expires before its message leaves is answered
        without sending it.
-     - not yet written
+     - ``silent_home`` (passes)
    * - DR-8
      - With strict class priority and a full data stream, every header flit
        fills all four slots with compact data headers. A waiting request or
@@ -102,7 +110,8 @@ interface specification and the microarchitecture.
      - high
      - After an SNP or REQ message has waited through two header flits, the
        next header flit gives one slot to the class that has waited longest.
-     - not yet written
+     - not yet written (a saturated data stream with requests and snoops
+       waiting)
    * - DR-9
      - A far erratum announces three data flits and sends two. The receiver
        trusts the count and delivers the next header flit to a core as good
@@ -112,7 +121,8 @@ interface specification and the microarchitecture.
      - Data flits are scrambled. Every flit is classified by sync and CRCs,
        also where data is expected, and a mismatch is logged as a wrong beat
        count with the orphaned lines delivered poisoned.
-     - not yet written
+     - ``case_data_beat_check`` and ``faults`` (known failures),
+       ``faults_s2`` and ``codec`` (pass)
    * - DR-10
      - One bridge is reset while the link stays up. Its fresh entries accept
        late responses from before the reset whose generation matches, and
@@ -124,7 +134,8 @@ interface specification and the microarchitecture.
        link controller holds the link down while it is low. Credits start at
        zero at link up and each receiver returns its whole capacity. Link
        down flushes only entries that no consumer holds.
-     - not yet written
+     - ``reset_mid`` and ``first_cycle`` (known failures),
+       ``reset_first_access`` (passes)
    * - DR-11
      - A read needs an allocation and two entry updates (far CompData, local
        CompAck), but each tracker took one response per cycle, which caps
@@ -133,7 +144,7 @@ interface specification and the microarchitecture.
      - Each tracker has three update ports of one event per cycle
        (allocation, link responses, fabric responses), with a fixed outcome
        when two name one entry.
-     - throughput measurement, not yet written
+     - ``throughput`` (passes)
    * - DR-12
      - The closed loop of 128 reads settles near 94 %. At 95 % data flits the
        far transmitter's header batching adds about 19 cycles, and entries
@@ -143,7 +154,7 @@ interface specification and the microarchitecture.
        into the CompAck table at data delivery, no CompAck crosses the link,
        and freed entries go straight to waiting allocations. The bridge's own
        latencies together must stay within 15 cycles.
-     - throughput measurement, not yet written
+     - ``throughput`` and ``latency`` (pass)
    * - DR-13
      - The receive pool was sized per data flit, but a read stream puts
        header-only messages into the home side's pool. With a longer link the
@@ -152,7 +163,8 @@ interface specification and the microarchitecture.
      - Separate header pool (shared by REQ, SNP and RSP with floors) and
        data pool (DAT). The credit loop each pool covers, and the link
        latency that allows, are stated.
-     - flood of one class down to its floor, not yet written
+     - ``class_floor`` (passes) floods the header pool down to the REQ
+       floor. The read rate with a longer link is not yet measured.
    * - R2-1
      - Core A of the far socket holds a local line E through the bridge. Core
        B of that socket issues ReadShared, which its bridge forwards because
@@ -166,8 +178,10 @@ interface specification and the microarchitecture.
        the local home and then issues the local read. Evict never crosses the
        link, and the filter keeps the S entry until a snoop or
        back-invalidation removes it.
-     - ``tb_remote_evict.case`` covers the Evict form. The E form is not yet
-       written. Message model (not run yet).
+     - ``tb_remote_evict`` (passes) covers the Evict form,
+       ``case_far_sharers_upgrade`` and ``model_far_read_dirty_shared``
+       (known failures) the E form. Message model without faults or
+       timeouts (passes).
    * - R2-2
      - A far erratum sends the data flits of one header flit in swapped order
        with the right count. Each line passes every check and reaches the
@@ -177,7 +191,7 @@ interface specification and the microarchitecture.
        and the compact groups of a header flit share a group CRC. A mismatch
        poisons that line and every later line of the burst and logs a wrong
        beat count. A slot holds at most 5 lines and a header flit 20.
-     - not yet written
+     - ``case_data_beat_check`` (known failure), ``codec`` (passes)
    * - R2-3
      - A far ReadShared of Y is live at the home with its S entry written. A
        far ReadUnique of X falls in Y's full set and takes Y's way as victim.
@@ -189,8 +203,9 @@ interface specification and the microarchitecture.
      - The victim is never a way whose line has a far-request entry, live or
        waiting. When every way of the set is pinned, the new allocation waits
        until one frees.
-     - pipeline model, local configuration (not run yet). Directed test not
-       yet written.
+     - ``case_filter_victim_pinned`` (known failure). Pipeline model, local
+       start (passes), in which the wait with every way pinned is not
+       reached.
    * - R2-4
      - The far bridge stops returning credits for its data pool. An inbound
        read entry holding the home's data never sends its CompData, so it
@@ -201,7 +216,7 @@ interface specification and the microarchitecture.
      - The head of each send queue has a timer that runs while it waits for
        a credit. On expiry a credit timeout is logged and the link is taken
        down, and the drain finishes the inbound entries on the local fabric.
-     - not yet written
+     - ``case_credit_starvation`` (known failure)
    * - R2-5
      - The link goes down, and the far drain clears the far filter while this
        socket's caches keep far lines in S or E. When the link comes up, the
@@ -212,9 +227,9 @@ interface specification and the microarchitecture.
        handshake, to invalidate every remote line in the local caches,
        discarding dirty data. Quiesced is reported, and link enable accepted,
        only after the flush and the filter sweep have finished.
-     - ``tb_linkdown.case`` (link down with reads in flight from both
-       sockets, then link up and a new read). Message model with link down
-       (not run yet).
+     - ``tb_linkdown`` and ``case_linkdown_flush`` (known failures),
+       ``linkdown_busy`` (passes). Message model with link down stopped
+       unfinished.
    * - R2-6
      - A local-home SnpUnique times out because the far answer was lost. The
        bridge answers SnpResp_I and drops the filter entry while a far core
@@ -225,8 +240,129 @@ interface specification and the microarchitecture.
        old one is cancelled. When that also expires, the home is answered
        poisoned data for a line held E and SnpResp_I for a line held S, and
        the link is taken down so the far drain flushes its copies (R2-5).
-     - message model with timeouts (not run yet). Directed test not yet
-       written.
+     - ``case_snoop_unanswered`` (known failure). Message model with
+       timeouts stopped unfinished.
+   * - M1
+     - Far core A holds a local line E and dirty, and far core B reads it
+       shared. The home side snoops the far socket with SnpShared, A answers
+       with data and keeps S, and the data is written home with a WriteBack,
+       after which the home no longer counts the bridge as a holder. A local
+       ReadUnique is then granted without a snoop while A still holds S.
+     - high
+     - The snoop before a far read is always SnpUnique, so the far socket
+       keeps no copy once its data has been written home.
+     - ``model_far_read_dirty_shared`` (known failure). Message model without
+       faults or timeouts (passes).
+   * - M2
+     - The home side snoops the far socket before a far ReadUnique and gets
+       dirty data. Before its WriteBack reaches the home, the home orders a
+       local read of the line first and snoops the bridge. The snoop waits on
+       the snoop-tracker entry, whose WriteBack waits at the home behind the
+       local read, and both hang.
+     - high
+     - The local-home snoop joins the snoop-tracker entry and is answered
+       from its result. The entry skips its own write, and the far request
+       goes on to the local home.
+     - ``model_home_snoop_joins_far_read_snoop`` (known failure). Message
+       model without faults or timeouts (passes).
+   * - M3
+     - Far core B holds a line E and dirty, and far core A asks for it
+       unique. B's WriteBack waits in its bridge's outbound tracker behind
+       A's ReadUnique. The snoop before A's read takes B's data, and A's read
+       completes. B's WriteBack is then sent, finds the line held E for A,
+       writes B's old data home and removes the filter entry, so A's dirty
+       copy is no longer tracked.
+     - high
+     - A WriteBack that waits unsent while a far snoop takes its data is
+       answered Comp, and its entry frees without sending it.
+     - ``model_writeback_queued_behind_far_read`` (known failure). Message
+       model without faults or timeouts (passes).
+   * - M4
+     - The home orders a local-home SnpUnique ahead of a far ReadShared of the
+       same line that has already written S into the filter. The snoop
+       completes with an I result and removes the entry. The home then grants
+       the far read, and the far socket holds S with no filter entry, so a
+       later local write does not snoop it.
+     - high
+     - A local-home snoop that proceeds while a far ReadShared or ReadUnique
+       of its line is live leaves the filter as that request wrote it.
+     - ``model_home_snoop_past_far_read`` (known failure). Message model
+       without faults or timeouts (passes).
+   * - P1
+     - Two local requests of one remote line wait behind a third. When it
+       frees, both wake and repeat their lookups, each finds the other still
+       in the lookup pipeline, and each waits for the other. Neither
+       proceeds until its timer ends it with an error.
+     - high
+     - Only entries whose own lookup has proceeded block. Stage 1 compares
+       with every allocated entry, and stage 2 qualifies each candidate by
+       its state at stage 2.
+     - ``model_rewake_order`` (passes). Pipeline model, remote start
+       (passes).
+   * - P2
+     - A lookup picks as its blocker an entry that frees in the same cycle.
+       The wake-up of that cycle reaches only entries already waiting, so the
+       new waiter is never woken.
+     - high
+     - A lookup whose blocker frees in its stage-2 cycle goes straight to
+       woken and repeats its lookup.
+     - ``model_rewake_order`` (passes). Pipeline model, remote start
+       (passes).
+   * - P3
+     - A far snoop is in the lookup pipeline with a match on an outbound read
+       when the read's data is delivered and the read moves to the CompAck
+       table. The match on the old entry is lost, and the snoop reaches the
+       requester between its data and its CompAck.
+     - high
+     - The move to the CompAck table carries the match bit into every lookup
+       in stage 1 or stage 2, and the response-arrived mark is read at
+       stage 2.
+     - ``model_snoop_at_delivery`` and ``snoop_ack`` (pass). Pipeline model,
+       remote start (passes).
+   * - P4
+     - Two far reads of lines in one filter set arrive a cycle apart. The
+       second reads the RAM before the first update is queued and merges only
+       what was queued at its read, so its write drops the first line. The
+       far socket then holds a line the filter does not record.
+     - high
+     - The write-queue read-through happens at the result stage, a newer
+       update to a queued set replaces the queued word, and lookups win the
+       bank over the drain.
+     - ``model_filter_same_set`` (passes), which cannot force the one-cycle
+       gap from a case file. Pipeline model, local start (passes).
+   * - P5
+     - A local-home snoop proceeds past a far ReadUnique that the home has not
+       answered. Its completion removes the E entry that the ReadUnique
+       wrote, the home grants the ReadUnique, and a second writer is later
+       granted locally without a snoop of the far socket.
+     - high
+     - As M4, at cycle level.
+     - ``model_snoop_keeps_grant`` (known failure). Pipeline model, local
+       start (passes).
+   * - P6
+     - A full filter set needs a victim while a local-home snoop of the line
+       in one way is still at the far socket. The back-invalidation sends a
+       second snoop of that line, and the local-home snoop's completion,
+       which updates the filter by its stored way, writes over the new line.
+     - high
+     - The victim also skips ways whose line has a snoop-tracker entry, and
+       the allocation retries when only such ways remain. Filter updates at
+       snoop completion match by tag.
+     - ``model_victim_under_snoop`` (passes). Pipeline model, local start
+       (passes).
+   * - P7
+     - A local-home snoop joins a back-invalidation that has not yet sent its
+       snoop. A far request of the line that reached the lookup after the
+       victim was chosen then holds the back-invalidation, and the far
+       request waits at the home behind the transaction that issued the
+       snoop, so all three wait. A snoop that joins after the
+       back-invalidation's write was issued waits for a result that has
+       already been used.
+     - high
+     - A local-home snoop joins a back-invalidation only after it has sent
+       its snoop, and is answered at once with the data when the write is
+       already issued.
+     - Pipeline model, local start (passes). No directed case yet.
    * - note
      - When a far snoop or its answer is lost and expires, the filter entry
        is removed while the far socket may still hold the line in S. This

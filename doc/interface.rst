@@ -53,8 +53,9 @@ While ``i_rst_n`` is low the block behaves as follows.
      - low
 
 Reset clears every tracker, pool, queue, filter set and counter, and every
-register takes its reset value. Because ``o_link_en`` is low during reset and
-``CTRL.LINK_EN`` resets to 0, the link controller takes the link down, and the
+register takes its reset value. Because ``o_link_en`` is low in every cycle in
+which ``i_rst_n`` is low and ``CTRL.LINK_EN`` resets to 0, the link controller
+takes the link down, and the
 far bridge sees link down and drains as described under
 `Link down and drain`_. A reset of one bridge therefore never meets messages
 of the far bridge from before the reset.
@@ -419,6 +420,11 @@ Flush, link and APB
      - 1
      - level interrupt, high while an unmasked bit of ``IRQ_STATUS`` is set
 
+The link controller delivers flits in the order the far transmitter sent
+them. It can lose a flit or flag it with ``i_link_rx_err``, but it never
+reorders flits, so one class can be held back only inside the far transmitter,
+before its messages are packed.
+
 Both credit return ports hold a 3-bit count per credit type. Type *t* sits at
 bits [3\ *t*\ +2 : 3\ *t*] and carries 0 to 7 credits of that type in the
 cycle.
@@ -519,15 +525,21 @@ These flows serve a local request for a line homed in the far socket.
      - data CompData_E with the same ids, or ErrResp
      - after CompData, CompAck (id = that idx)
    * - WriteBack
-     - response CompDBID (id = requester id, idx = bridge id of unit 0), or Comp when the far home no longer records this socket as owner, or ErrResp
+     - response CompDBID (id = requester id, idx = bridge id of unit 0), or Comp, or ErrResp
      - after CompDBID, data WriteData (id = that idx)
    * - Evict
      - response Comp, at once and without a link message
      - nothing
 
-Data from the far home is delivered with the poison bits it arrived with, or
-poisoned as stated under `Flit classification`_. After Comp or ErrResp to a
-WriteBack the requester drops its write.
+Data from the far home is delivered with the opcode and poison bits it arrived
+with, or poisoned as stated under `Flit classification`_. A CompData_E that
+answers a ReadShared therefore reaches the requester as CompData_E.
+
+A WriteBack is answered Comp when the far home no longer records this socket
+as owner. It is also answered Comp, and its entry frees without sending it,
+when a far snoop of the line is answered with data by the local caches while
+the WriteBack still waits unsent in the outbound tracker. After Comp or
+ErrResp to a WriteBack the requester drops its write.
 
 A far home snoops the lines of this socket's caches through the bridge.
 
@@ -576,7 +588,7 @@ filter and what the request leaves in it.
    * - ReadShared
      - E, then S
      - snoop of the far socket first (`Snoop before read`_), then ReadShared
-     - SnpShared, then CompData_S
+     - SnpUnique, then CompData_S
      - A
    * - ReadUnique
      - absent, then E
@@ -641,7 +653,9 @@ A local home snoops the far socket through the bridge.
      - the far result (SnpResp_I or SnpRespData_I). The line is removed.
 
 Snoop data goes to the local home on the data channel with the snoop's id and
-its poison bits.
+its poison bits. The filter changes in this table are not made while a far
+ReadShared or ReadUnique of the line is live, as stated under
+`Remote filter`_.
 
 Fabric rules
 ~~~~~~~~~~~~
@@ -655,9 +669,10 @@ behavioural agents implement them.
 - Local caches answer snoops whatever requests they have outstanding.
 - A local home serializes transactions per line, and does not snoop the
   requester of a line it has granted until it has that requester's CompAck.
-- A requester with a WriteBack outstanding answers a snoop of that line with
-  the data, and drops the write when the home answers Comp instead of
-  CompDBID.
+- A caching agent with a WriteBack outstanding neither reads nor writes that
+  line again until the WriteBack has completed. It gives the data only to a
+  snoop of that line, and drops the write when the home answers Comp instead
+  of CompDBID.
 - A home answers Comp to a WriteBack from a requester it no longer records as
   owner.
 - Local caching agents report every eviction of a remote line held E with
@@ -957,8 +972,9 @@ is present, and the data count equals the sum of the compact counts. Such a
 header flit with data count 0 is a legal interleaved header flit and the data
 stays expected. Such a header flit with data count above 0 means the earlier
 burst was cut short. Every data message still expected is then delivered
-poisoned with zero data, one wrong beat count is logged, and the new header
-flit is decoded normally.
+poisoned with zero data, one per cycle after that header flit, and none of
+them sets a response-arrived mark. One wrong beat count is logged, and the
+new header flit is decoded normally.
 
 Any other flit, while data is expected, is the next data flit. It is
 descrambled and its CRC-7 is compared with the check of its compact header.
@@ -970,7 +986,8 @@ delivered poisoned while still taking its flit.
 A flit received with ``i_link_rx_err`` high is logged as a flagged flit. When
 no data is expected, or when it passes the header test above while data is
 expected, it is dropped whole. Otherwise it is taken as the next data flit and
-delivered poisoned. A poisoned delivery sets both poison bits.
+delivered poisoned, and the rest of its burst is not affected. A poisoned
+delivery sets both poison bits.
 
 Within a header flit the slots are decoded in order 0 to 3, and that order is
 the arrival order of their messages.
@@ -1044,7 +1061,8 @@ difference between rc_count and the receiver's count for rc_type, modulo 256
 and after the flit's own messages, is the number of messages lost unparsed.
 Their credits are returned, clamped to the credits of that type that are
 outstanding (granted and not yet consumed), and the receiver's count is set
-to rc_count. A header flit with rc_type 5 to 7 carries no running count.
+to rc_count. A header flit with rc_type 5 to 7 carries no running count and
+raises no record.
 
 A credit is away for one credit loop, from the cycle its message leaves the
 far transmitter to the cycle its return reaches that transmitter. A read
@@ -1095,12 +1113,15 @@ wait too. The order between classes is free.
 The transmitter has a send queue per class. It keeps the order of messages
 within each class. A header flit fills its slots from slot 0 upward with RSP
 messages first, then compact DAT groups, then SNP, then REQ. A compact group
-holds lines of one opcode. A message enqueued into RSP before a DAT message is
-never sent after it. When the head of SNP or REQ has waited through two header
-flits without a slot, the next header flit reserves one slot for the class
-that has waited longest. The transmitter never waits to fill a flit, and sends
-a header flit with data count 0 between the data flits of a burst when a
-header-only message is waiting.
+holds lines of one opcode, at most 5, and at most ``POOL_FAR_SHARED.DAT``
+lines when that is below 5. A message enqueued into RSP before a DAT message
+is never sent after it. When the head of SNP or REQ has waited through two
+header flits without a slot, the next header flit reserves one slot for the
+class that has waited longest. When that class has no credit of its own, one
+SHARED credit is also kept back for the reserved slot. The transmitter never
+waits to fill a flit. While data flits of a burst are pending and a
+header-only message waits, it sends a header flit with data count 0 between
+them, at most every other cycle.
 
 Conflicts and ordering
 ----------------------
@@ -1109,14 +1130,18 @@ Lines homed in the far socket are tracked in outbound entries, CompAck-table
 entries and far-snoop entries of the inbound tracker. Lines homed in this
 socket are tracked in far-request entries of the inbound tracker and in
 snoop-tracker entries. A new entry is compared with every tracked transaction
-of its own domain, including those still entering the lookup. A waiting entry
-records the entry it waits for and repeats the lookup when that entry frees.
-At most one transaction per line crosses the bridge in each direction.
+of its own domain, including those still entering the lookup. Only a
+transaction whose own lookup has proceeded blocks another. An entry that
+waits, or that repeats its lookup after a wake-up, blocks nothing. A waiting
+entry records the entry it waits for and repeats the lookup when that entry
+frees. The order in which waiting entries of one line proceed is therefore
+free, and a new entry may proceed ahead of them. At most one transaction per
+line crosses the bridge in each direction.
 
 An outbound entry is *sent* once its request has left on the link. It is
 marked *response arrived* when its Comp, CompDBID or ErrResp is decoded, or
-when the data flit of its CompData arrives, in link arrival order. A snoop
-decoded after that point sees the mark.
+when the data flit of its CompData arrives. A snoop decoded after that point
+sees the mark.
 
 .. list-table:: Conflict outcomes
    :header-rows: 1
@@ -1159,20 +1184,21 @@ decoded after that point sees the mark.
      - far-request entry that the local home has answered
      - deferred until it frees
    * - local-home snoop
-     - back-invalidation entry
-     - joins it and is answered from its result, and the back-invalidation skips its own write
+     - back-invalidation or snoop before read
+     - joins it and is answered from its result, and that entry skips its own write of the far data. When the entry has already issued its write, the snoop is answered at once with that data.
    * - local-home snoop
      - other snoop-tracker entry
      - waits for it to free
    * - back-invalidation
      - far-request entry
-     - cannot occur, because a victim is never chosen among such lines
+     - waits for it to free. This arises only for a far request that reached the lookup after the victim was chosen.
 
 A local request takes no notice of far-snoop entries, and a far request no
 notice of local-home snoops it does not find in the snoop tracker. Their order
 is the order the home gives them. Local-home snoops take the lookup before a
-filter miss is answered, and a line on its way out of the filter is
-therefore still found.
+filter miss is answered, and a local-home snoop that misses the filter joins a
+back-invalidation of its line, so a line on its way out of the filter is still
+found.
 
 A far request and a local-home snoop of one line that reach the lookup in the
 same cycle may be taken in either order. Each then finds the other as the
@@ -1185,8 +1211,10 @@ The remote filter is inclusive. It records every local line the far socket
 may hold, in state S or E, and may record a line the far socket no longer
 holds, never the reverse. A filter entry is written when a far request reaches
 the filter, with the state the request will grant (S for ReadShared, E for
-ReadUnique). No snoop result removes or downgrades that entry while the far
-request is live.
+ReadUnique). A local-home snoop that proceeds while a far ReadShared or
+ReadUnique of its line is live leaves the filter unchanged when it completes,
+so the entry keeps the state that request wrote. The snoop's own result sets
+the filter only when no such request is live.
 
 When a new line needs a way and the set is full, an invalid way is taken
 first, then a way chosen round robin among the ways whose line has no
@@ -1202,8 +1230,10 @@ it is answered Comp and its data is never taken.
 Operations on one filter set take effect in the order they leave the lookup,
 and a lookup sees every earlier update of its set. Operations on different
 sets are independent and their relative order is free. A lookup and an update
-proceed in the same cycle when their sets lie in different banks. A far read
-stream spread across banks takes one filter allocation per cycle.
+proceed in the same cycle when their sets lie in different banks, so a far
+read stream spread across banks takes one filter allocation per cycle. With
+``FILTER_SETS`` at 256 there is one bank, and each far allocation takes two
+cycles.
 
 Snoop before read
 ~~~~~~~~~~~~~~~~~
@@ -1211,13 +1241,16 @@ Snoop before read
 The requester-side bridge does not know which of its cores hold a remote line,
 so the home-side bridge records it in the filter. When a far ReadShared finds
 the line held E, or a far ReadUnique finds it held S or E, the bridge first
-snoops the far socket through a snoop-tracker entry, with SnpShared for a
-ReadShared and SnpUnique for a ReadUnique. Data returned by that snoop is
-written to the local home (WriteBack under the snoop-tracker id, then
-WriteData). The local read is issued only after the local home has accepted
-that data or answered Comp, or after a snoop result without data. The far
-bridge handles the snoop as a far snoop that finds its own outbound entry not
-answered, and it proceeds.
+snoops the far socket with SnpUnique through a snoop-tracker entry. Data
+returned by that snoop is written to the local home with a WriteBack under the
+snoop-tracker id, followed by WriteData. The local read is issued only after
+the local home has accepted that data or answered Comp, or after a snoop
+result without data. The far bridge handles the snoop as a far snoop that
+finds its own outbound entry not answered, and it proceeds.
+
+When a local-home snoop joins the entry, as stated under
+`Conflicts and ordering`_, the far request goes on to the local home once
+that snoop has been answered.
 
 Tracker update ports
 ~~~~~~~~~~~~~~~~~~~~
@@ -1242,6 +1275,9 @@ them name one entry in one cycle the outcome is fixed.
        duplicate response.
    * - link response and timer expiry
      - the response is taken and the expiry is ignored
+   * - ErrResp and CompData for one outbound read
+     - the CompData is taken, and the ErrResp is logged as a duplicate
+       response
    * - Cancel and a local answer to the named far request
      - the local answer is taken first, and the Cancel then applies
 
@@ -1254,17 +1290,22 @@ Timeouts
 The timeout is ``TIMEOUT.TICK_PERIOD`` cycles per tick times
 ``TIMEOUT.TICK_COUNT`` ticks. An entry expires after more than (``TICK_COUNT``
 - 1) times ``TICK_PERIOD`` cycles and at most ``TICK_COUNT`` times
-``TICK_PERIOD`` cycles, and its answer is presented on the fabric output
-within 16 further cycles when the output is ready.
+``TICK_PERIOD`` cycles. Expiries are reported one per cycle in each tracker,
+so of *N* entries that expire in one cycle the last is reported *N* - 1
+cycles after the first. Each answer is presented on the fabric output within
+16 cycles of its report when the output is ready. A local request is
+therefore answered within ``TICK_COUNT`` times ``TICK_PERIOD`` plus
+``TRACKER_DEPTH`` + 15 cycles of its acceptance, unless its far response
+has been decoded by then.
 
 The timer of an outbound entry starts when its request is accepted at the
 fabric port and runs in every state, while it waits on another entry, in a
-send queue, or for the far response. It stops once the entry has given its
-response to the local requester. The timer of a snoop-tracker entry starts
-when its snoop is accepted or its back-invalidation created, and runs in every
-state. Far-request entries time only their wait for far WriteData.
-CompAck-table entries and far-snoop entries wait only on the local fabric and
-are not timed.
+send queue, or for the far response. It stops when the far response has been
+decoded. The timer of a snoop-tracker entry starts when its snoop is accepted
+or its back-invalidation created, runs in every state, and stops when the far
+snoop response has been decoded. Far-request entries time only their wait for
+far WriteData. CompAck-table entries and far-snoop entries wait only on the
+local fabric and are not timed.
 
 .. list-table::
    :header-rows: 1
@@ -1273,8 +1314,11 @@ are not timed.
    * - entry waiting for
      - on expiry
    * - a far response to a local request, or anything before it
-     - ErrResp to the local requester. A Cancel follows when the request had
-       left on the link.
+     - ErrResp to the local requester. A Cancel follows when a ReadShared or
+       ReadUnique had left on the link.
+   * - a far response to a local WriteBack that had left on the link
+     - ErrResp to the local requester, and the link is taken down. The far
+       bridge's drain then writes the line poisoned at its home.
    * - far WriteData
      - a poisoned line is written to the local home and the filter entry is
        removed
@@ -1293,11 +1337,17 @@ Generations
 Every outbound and snoop-tracker entry carries a 3-bit generation that
 advances on each allocation. When an entry expires after its message has
 left, its generation is marked stale in a mask per entry, and allocation
-skips stale generations. A response whose generation is marked stale is
-dropped and logged as a late response. The stale mark clears at the CancelAck
-or SnpCancelAck, at the late response, or at link down. When an entry frees
-and all of its generations are marked stale, generations exhausted is
+skips stale generations. A stale mark clears only at the matching CancelAck or
+SnpCancelAck, or at link down. A response whose generation is marked stale is
+dropped and logged as a late response, and the mark stays. When an entry
+frees and all of its generations are marked stale, generations exhausted is
 logged and the link is taken down.
+
+Response-arrived marks, the judgement of responses below and the clearing of
+stale marks all follow link arrival order across every class. A CancelAck or
+SnpCancelAck therefore clears its mark only after every data message that
+arrived before it has been judged, and a late CompData never meets a reused
+generation.
 
 A link response to the outbound tracker or the snoop tracker is judged as
 follows, in this order.
@@ -1311,7 +1361,7 @@ follows, in this order.
    * - tag at or above the tracker's size
      - orphan response
    * - generation marked stale for that entry
-     - late response, mark cleared
+     - late response, mark kept
    * - entry live with this generation, and the response expected in its state
      - taken
    * - entry live with this generation, response not expected
@@ -1327,6 +1377,13 @@ orphan response when no live entry has its tag and generation, and a duplicate
 response when that entry is not waiting for its data. Every response that is
 not taken is dropped without stalling its class.
 
+One late message is used rather than dropped. A SnpRespData of a stale
+generation, arriving while the same snoop-tracker entry waits on the snoop it
+resent for that line, is logged as a late response, and its data is taken as
+the entry's result and answers the local home. The entry then frees when the
+resent snoop is answered, and that answer is not passed on. A second expiry
+still takes the link down, without a further answer to the local home.
+
 Cancel
 ~~~~~~
 
@@ -1340,7 +1397,9 @@ result is discarded. The CancelAck or SnpCancelAck echoes the tag and
 generation and is sent after every message already queued for that
 transaction has left. A Cancel that names no live transaction is answered at
 once, after any such queued message. A Cancel without an answer is sent again
-after a further timeout, until it is answered or the link goes down.
+after a further timeout, until it is answered or the link goes down. The
+resend timer is kept per entry and restarts whenever the entry gets a new
+stale mark.
 
 Poisoning
 ~~~~~~~~~
@@ -1354,11 +1413,11 @@ that the bridge creates carries zero data.
 Credit wait
 ~~~~~~~~~~~
 
-Each send queue has a timer that runs in every cycle in which the queue holds
-a message and the credit it needs is not available, and clears when the queue
-sends. It has the same length as the entry timeout. On expiry a credit timeout
-is logged and the link is taken down. The drain then finishes the inbound
-entries on the local fabric.
+Each send queue has a timer that runs in every cycle in which the message at
+its head waits for a credit, and clears when that credit becomes available. It
+has the same length as the entry timeout. On expiry a credit timeout is logged
+and the link is taken down. The drain then finishes the inbound entries on the
+local fabric.
 
 Unanswered snoops
 ~~~~~~~~~~~~~~~~~
@@ -1382,22 +1441,31 @@ before the link can come up again.
      - poisoned WriteBack to the local home
      - nothing written
 
-In every case the filter entry is removed and a SnpCancel is queued.
+A SnpCancel is queued in every case. The filter entry is removed, except after
+a snoop before read, whose filter entry already holds the grant of the live
+far request and is kept. Note that the far socket can read a stale shared copy
+of the line between the local answer and the end of its own drain flush.
 
 Link down and drain
 ~~~~~~~~~~~~~~~~~~~
 
 The link goes down when ``i_link_up`` falls, or when the bridge takes it down
-by clearing ``CTRL.LINK_EN`` and driving ``o_link_en`` low (generations
-exhausted, credit timeout, second snoop expiry). Either way a drain starts,
-and the bridge clears ``CTRL.LINK_EN`` at its start. ``o_link_en`` follows
-``CTRL.LINK_EN`` and stays low until software sets it again. A write of 1 to
-``CTRL.LINK_EN`` before the drain has finished is ignored.
+by clearing ``CTRL.LINK_EN`` and driving ``o_link_en`` low. The bridge does so
+when generations are exhausted, on a credit timeout, on a second snoop expiry,
+and when a WriteBack that had left on the link times out. Either way a drain
+starts, and the bridge clears ``CTRL.LINK_EN`` at its start. ``o_link_en``
+follows ``CTRL.LINK_EN`` and stays low until software sets it again. A write
+of 1 to ``CTRL.LINK_EN`` before the drain has finished is ignored, and the
+bridge's own clear wins over a write of 1 in the same cycle.
+
+The transmitter keeps its queued messages while the link is down, and only
+the drain discards them. A message queued while ``CTRL.LINK_EN`` is 1 and the
+link is not yet up is sent once the link is up and its credit has returned.
 
 The drain runs these steps:
 
-1. The transmitter stops, and a message or data burst partly sent is dropped.
-   Received flits are ignored.
+1. The transmitter stops. Every queued message is discarded, and a message or
+   data burst partly sent is dropped. Received flits are ignored.
 2. Receive-pool entries that no consumer holds are flushed, and held entries
    are released by their consumers.
 3. Outbound ReadShared and ReadUnique entries answer ErrResp. An outbound
@@ -1407,20 +1475,21 @@ The drain runs these steps:
 4. Inbound entries finish their local side, writing poisoned lines where far
    data was due.
 5. The filter is swept one set per cycle. A poisoned WriteBack is issued for
-   every line held E, and every entry is cleared. A local-home snoop during
-   the drain is answered without a far snoop, with poisoned SnpRespData_I for
-   a line held E not yet written by the sweep and SnpResp_I otherwise. Every
-   line held E is written poisoned exactly once, by the sweep or as snoop
-   data.
+   every line held E, and every entry is cleared. The sweep skips a line held
+   E that has a live far-request or snoop-tracker entry, because that entry
+   writes the poisoned line itself. A local-home snoop during the drain is
+   answered without a far snoop, with poisoned SnpRespData_I for a line held E
+   not yet written by the sweep and SnpResp_I otherwise. Every line held E is
+   written poisoned exactly once, by the sweep, by its entry or as snoop data.
 6. ``o_flush_req`` is raised, and the drain waits for ``i_flush_done``.
 7. Stale marks clear, transmit credit counters clear, and the scrambler
    returns to its seed.
 
-When the flush is done and the sweep has finished, ``STATUS.QUIESCED`` is set,
-and link enable can be set again. While ``CTRL.LINK_EN`` is 0, a local
-ReadShared, ReadUnique or WriteBack is answered ErrResp at once without an
-entry. While it is 1 and the link is not yet up, local requests are accepted
-and wait, each bounded by its timer.
+When the flush is done, the sweep has finished and ``i_link_up`` is low,
+``STATUS.QUIESCED`` is set and link enable can be set again. While
+``CTRL.LINK_EN`` is 0, a local ReadShared, ReadUnique or WriteBack is answered
+ErrResp at once without an entry. While it is 1 and the link is not yet up,
+local requests are accepted and wait, each bounded by its timer.
 
 Quiesce
 ~~~~~~~
@@ -1435,13 +1504,19 @@ snoop tracker. Clearing ``CTRL.QUIESCE`` resumes service.
 Error causes
 ------------
 
-Every detected fault produces one record, and every record increments the
-counter of its cause. The record carries the cause, the message class, the
-opcode, the tag, the generation and the receive flit number, which counts the
-flits received with valid since link up, modulo 65,536, starting at 0. For a
-message the flit number is that of the header flit that carried it. For a
-fault found in a flit it is that flit's number. Fields that do not apply are
-zero. A field taken from a slot that failed its CRC is recorded as received.
+Every detected fault produces one record. The record carries the cause, the
+message class, the opcode, the tag, the generation and the receive flit
+number, which counts the flits received with valid since link up, modulo
+65,536, starting at 0. A record about a message, data messages included,
+carries the number of the header flit that carried it. A fault found in a data
+flit (check mismatch, flagged or unannounced data flit) carries that data
+flit's own number. Fields that do not apply are zero. A field taken from a
+slot that failed its CRC is recorded as received.
+
+Every record that reaches the log increments the counter of its cause, also
+when the log is full and the record is lost. A unit can find faults faster
+than the log takes them, and a record lost in the unit's own queue before the
+log counts only in ``ERR_LOG_STATUS.OVERFLOW``.
 
 .. list-table::
    :header-rows: 1
@@ -1486,7 +1561,7 @@ zero. A field taken from a slot that failed its CRC is recorded as received.
    * - 9
      - excess credit
      - a credit return is refused
-     - opcode holds the credit type
+     - opcode holds the credit type (0 to 4), class is REQ for a SHARED credit and the class of the type otherwise, tag, generation and flit number zero
    * - 10
      - pool overrun
      - a message arrives when its credit type has no room
@@ -1526,7 +1601,9 @@ Registers
 The registers are 32 bits wide at word-aligned byte addresses. Every access
 completes in its access phase without wait states. An access to an unmapped
 or unaligned address answers ``o_apb_pslverr`` high, reads zero and writes
-nothing. Writes to read-only fields are ignored.
+nothing. A write to a read-only register or field has no effect and answers no
+error, and a write to ``ERR_LOG_HEAD1`` pops nothing. Reserved bits read 0 and
+ignore writes.
 
 .. list-table:: Register map
    :header-rows: 1
@@ -1632,7 +1709,7 @@ WC (any write clears) and RP (read pops).
      - ``REQ``, ``SNP``, ``RSP``
      - RW
      - 8 each
-     - floors of this bridge's header pool, each at least 1, sum at most 128
+     - floors of this bridge's header pool, each at least 1, sum at most 128. Other values give undefined behaviour.
    * - ``POOL_FAR_CLASS``
      - [7:0], [15:8], [23:16]
      - ``REQ``, ``SNP``, ``RSP``
@@ -1710,7 +1787,7 @@ WC (any write clears) and RP (read pops).
      - ``OVERFLOW``
      - WC
      - 0
-     - records lost because the log was full, saturating
+     - records lost because the log or a unit's queue before it was full, saturating
    * - ``ERR_LOG_HEAD0``
      - [4:0], [9:8], [20:16], [31]
      - ``CAUSE``, ``CLASS``, ``OPCODE``, ``VALID``
@@ -1740,7 +1817,7 @@ WC (any write clears) and RP (read pops).
      - ``LINK_DOWN``
      - W1C
      - 0
-     - the link went down
+     - ``i_link_up`` fell
    * - ``IRQ_STATUS``
      - [3]
      - ``QUIESCED``
@@ -1752,7 +1829,7 @@ WC (any write clears) and RP (read pops).
      - ``LINK_UP``
      - W1C
      - 0
-     - the link came up
+     - ``i_link_up`` rose
    * - ``IRQ_MASK``
      - [4:0]
      - ``MASK``
@@ -1778,11 +1855,20 @@ WC (any write clears) and RP (read pops).
      - 0
      - messages of class *k* parsed from the link, wrapping
 
-The pool registers are sampled when ``i_link_up`` rises. A write while the
-link is up takes effect at the next link up. The far values must match the
-far bridge's ``POOL_LOCAL`` and pool sizes. An APB read that pops a record in
-the same cycle as a new record arrives keeps both. A read of ``ERR_LOG_HEAD1``
-while the log is empty returns zero and removes nothing.
+``TIMEOUT`` and the three pool registers are guarded. They are sampled when
+``i_link_up`` rises. A write while the link is up is read back at once, takes
+effect at the next link up and answers no error. The far values must match
+the far bridge's ``POOL_LOCAL`` and pool sizes.
+
+An APB read that pops a record in the same cycle as a new record arrives keeps
+both. A read of ``ERR_LOG_HEAD1`` while the log is empty returns zero and
+removes nothing. A W1C write that meets a new event of the same bit leaves the
+bit set, and a clearing write that meets a counted event leaves the counter at
+1. Reset raises no interrupt.
+
+Status and occupancy fields show the state of the previous cycle, and a
+counter counts in the cycle after its event. ``TX_COUNT[DAT]`` and
+``RX_COUNT[DAT]`` count a data message at its data flit.
 
 Latency and throughput
 ----------------------
@@ -1833,33 +1919,86 @@ more tightly than the latency targets.
 Protocol model results
 ----------------------
 
-Two rumur models cover the protocol at the smallest sizes at which requests
-collide. The message model has two sockets, one line homed in socket 0 and
-two cores per socket, with link classes as independent ordered channels and
-faults as drops, duplicates and poison. The pipeline model runs the conflict
-unit and the remote filter cycle by cycle with their tables and the stalls
-and bypasses stated in this document. The properties of both are ownership,
-data, order and deadlock. No result is entered below until the model has run
-to completion, and a model cut down to finish within five minutes states what
-it leaves out.
+Two rumur models check the cross-socket protocol at the smallest sizes at
+which requests collide. ``make model`` translates each with rumur, compiles it
+with ``-O2 -mcx16`` and runs it with a limit of five minutes.
+
+The message model has two sockets with two cores each and one line homed in
+socket 0. Bridge 0 acts only as home side and bridge 1 only as requester side.
+Each link class is an ordered queue two messages deep, generations are 2 bits
+wide, and a back-invalidation is an eviction that may occur in any state. The
+model contains the conflict outcomes with deferral and the snoop before read.
+A message that a state does not expect is an error. It checks single writer,
+data value and one transaction per line in each direction as invariants,
+freedom from deadlock, and as a liveness property that every request
+completes.
+
+The pipeline model runs the conflict unit and the remote filter cycle by
+cycle, with their tables and the stalls and bypasses stated in this document
+and in the microarchitecture. It explores two independent start states. The
+remote start has one remote-homed line, 2 outbound entries, a CompAck table of
+2 entries, 2 far-snoop entries and the two-stage lookups of ports A and B. The
+local start has three local lines in one set, 3 far-request entries, a snoop
+tracker of 2 entries with 1 reserved for back-invalidations, a filter of
+2 banks of 1 set of 2 ways with the per-set valid vector, a write queue of one
+merged word per set, and the victim choice of `Remote filter`_. It checks one
+transaction per line in each direction, that stage 2 gives the result of a
+full compare against the whole table, that no far snoop is issued after a
+response arrived and before the CompAck, that no back-invalidation passes a
+far request, that the write queue and RAM together equal a reference copy of
+the filter, inclusion, that no pinned way is chosen as victim, that every wait
+names a live blocker, and freedom from deadlock.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 40 20 20
+   :widths: 16 34 12 12 26
 
    * - model
      - configuration
      - states
+     - time
      - result
    * - messages
-     - 2 outbound, 2 inbound, 2 snoop-tracker entries, 4 generations
+     - no link faults, no timeouts
+     - 2,721,252
+     - 161 s
+     - 11.1 million rules fired. Every invariant holds, no deadlock, every
+       request completes.
+   * - messages
+     - timeouts, Cancel and SnpCancel, link down with drain and flush
+     - over 13.7 million
+     - over 5 min
+     - stopped unfinished, no error found up to then
+   * - messages
+     - drop, duplicate and poison faults
+     - over 6.5 million
+     - over 2 min
+     - stopped unfinished, no error found up to then
+   * - pipeline
+     - both start states, invariants and deadlock
+     - 559,114
+     - 105 to 173 s
+     - 2.7 million rules fired. Every invariant holds, no deadlock.
+   * - pipeline
+     - liveness
      -
-     - not run
-   * - pipeline, remote lines
-     - 2 outbound, 2 CompAck-table, 2 far-snoop entries, one line
-     -
-     - not run
-   * - pipeline, local lines
-     - 3 inbound, 2 snoop-tracker entries (1 reserved), 3 lines, 2 sets of 2 ways
-     -
-     - not run
+     - over 5 min
+     - not checked
+
+Times were taken on 8 threads of a loaded machine and vary with its load. Only the finished runs
+count as checked. Timeouts, Cancel, link down, drain and flush, and link
+faults are therefore written in the message model but not verified.
+
+The message model leaves out a second line, credits and receive pools, Evict,
+the flit format and data check, victim pinning, the credit-wait timeout, link
+down on exhausted generations, and resets. It classifies a duplicate that
+arrives after its entry has freed as orphan, where `Generations`_ calls it a
+duplicate when the entry's last generation matches.
+
+The pipeline model accepts at most two far requests or local-home snoops
+between two idle points, so the wait for a filter way when every way is
+pinned, which needs three, is not reached. Every local line lies in set 0,
+so the second bank is unused and a lookup and an update in different banks in
+one cycle are not exercised. It leaves out the snoop before read, the reverse
+tag maps, timeouts, Cancel, the drain and the floor of inbound entries for far
+snoops.

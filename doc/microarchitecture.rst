@@ -264,21 +264,37 @@ per cycle on ``o_link_crd_ret``, keeping the remainder for later cycles. At
 link up the whole capacity enters this counter once the pools are empty. The
 running-count recovery adds its clamped count to the same counter.
 
+Arrival order across the classes is kept here, because only link receive sees
+it. Each RSP message is stamped with the number of data messages that arrived
+before it, and a CancelAck or SnpCancelAck is held at the RSP head until every
+one of those data messages has left the data pool. The consuming tracker then
+holds it once more until the data message in its own input register has been
+judged. A late CompData or SnpRespData therefore always meets its stale mark.
+
 Link transmit
 -------------
 
-Each class has a send queue. The RSP queue and the DAT header queue share one
-sequence number so that an RSP message is never placed behind a DAT message
-enqueued after it. The DAT arbiter alternates between the outbound tracker
-(WriteData) and the inbound tracker (CompData, SnpRespData) and writes each
-line into the transmit data buffer, 32 lines in a 1R1W RAM, with its header in
-a flop queue. The packer builds one header flit per cycle from the heads of
-the queues, in the slot order and with the anti-starvation slot of the
-interface specification, and checks credits for each slot before it commits
-the flit. A burst of announced lines then streams from the transmit data
-buffer, one flit per cycle, with header flits placed between data flits when
-header-only messages wait. CRCs and the scrambler mask are computed in the
-stage after packing, and the flit is registered at the output.
+Each class has a send queue eight messages deep. The RSP queue and the DAT
+header queue share one sequence number so that an RSP message is never placed
+behind a DAT message enqueued after it. The DAT arbiter alternates between the
+outbound tracker (WriteData) and the inbound tracker (CompData, SnpRespData)
+and writes each line into the transmit data buffer, 32 lines in a 1R1W RAM,
+with its header in a flop queue. The packer builds one header flit per cycle
+from the heads of the queues, in the slot order and with the anti-starvation
+slot of the interface specification, and checks credits for each slot before
+it commits the flit. A burst of announced lines then streams from the
+transmit data buffer, one flit per cycle. CRCs and the scrambler mask are
+computed in the stage after packing, and the flit is registered at the
+output. A data line's header leaves on the link 5 cycles after the line is
+accepted, and its data flit 6 cycles after.
+
+Credit returns on ``i_link_crd_ret`` are registered at the port, which adds
+one cycle to the credit loop.
+
+While the link is down, messages stay in their queues. Only a drain discards
+them, paced as on a live link, and every discarded data message is reported
+on the data-flit-sent stream (``o_sent``) so that its tracker entry finishes
+as if the flit had left.
 
 Trackers
 --------
@@ -294,6 +310,11 @@ the entry. The CompAck table has 32 entries with their own free list. A read
 entry moves to it when its data is accepted by the fabric output stage, and
 the outbound entry can be allocated again in the next cycle.
 
+A far snoop that proceeds past an outbound WriteBack not yet sent keeps that
+entry's index from its stage-2 result. When the local caches answer the snoop
+with data, the inbound tracker names the entry to the outbound tracker, which
+answers the WriteBack Comp and frees the entry without sending it.
+
 The inbound tracker holds far requests and far snoops. A count of free entries
 keeps eight of them for far snoops. A reverse map of 256 entries, indexed by
 the far outbound tag, holds live, generation and entry index for far requests,
@@ -308,16 +329,35 @@ Conflict unit
 Port A serves the outbound tracker, whose lines are homed in the far socket.
 Port B is shared by the inbound tracker and the filter, whose far-snoop
 lookups compare with remote-homed entries and whose far-request and
-local-home snoop lookups compare with local-homed entries. Stage 1 compares
-the low bits of the line address with every tracked entry and registers a
-candidate vector. Stage 2 compares the remaining bits for the candidates,
-qualifies them by entry state (sent, response arrived, answered by the home,
-back-invalidation) and reduces the result to one blocker index. A lookup
-also compares with the allocations in the stage ahead of it and in the same
-stage on the other port, and two new entries of one line never both proceed.
+local-home snoop lookups compare with local-homed entries. An entry is written
+into the table at stage 1 and is visible to lookups from the next cycle.
+
+Stage 1 compares the low bits of the line address with every allocated entry
+and registers a candidate vector. Stage 2 compares the remaining bits for the
+candidates, qualifies each candidate by its state at stage 2 (sent, response
+arrived, answered by the home, back-invalidation) and reduces the result to
+one blocker index. A lookup is blocked only by entries whose own lookup has
+completed and proceeded. Entries that are waiting, woken or still in the
+lookup pipeline never block. A lookup also compares with the allocations in
+the stage ahead of it and in the same stage on the other port, and two new
+entries of one line never both proceed.
+
 A waiting entry stores its blocker's kind and index. When an entry frees,
-every entry waiting on it is woken in the same cycle and repeats its lookup,
-with woken entries ahead of new ones on the port.
+every entry waiting on it is woken in the same cycle and repeats its lookup.
+A lookup whose chosen blocker frees in its own stage-2 cycle goes straight to
+woken and repeats its lookup, because the wake-up of that cycle has already
+passed it.
+
+A move from outbound entry *i* to CompAck-table entry *j* sets match bit *j*
+in every lookup in stage 1 or stage 2 that holds match bit *i*, including the
+lookup entering stage 1 in that cycle. The response-arrived mark is read at
+stage 2.
+
+Port B picks queued back-invalidations first, then woken snoop-tracker
+entries, then woken inbound entries, and then new local-home snoops and new
+far requests in turn. A stage-2 result on port A waits while link transmit
+stalls. Port B never stalls, because its callers start a lookup only when
+their fabric queue has room.
 
 Remote filter
 -------------
@@ -331,23 +371,46 @@ never been written, and a lookup of such a set reads all ways invalid without
 reading the macros. This makes the filter usable in the first cycle after
 reset without a clearing pass.
 
+The filter takes one access per bank and cycle. It picks snoop updates first,
+then WriteBack removals, then snoop lookups, then far allocations, and
+lookups win the bank over the write-queue drain. With a single bank (256 sets)
+the lookup and the write of one far allocation cannot share the bank's one
+port, and the write takes the next cycle.
+
 A lookup reads the three words of its set in one cycle and registers them.
-The next stage merges any update waiting in the write queue for the same set,
-decides hit, miss and victim, and places the whole updated set in the write
-queue, because the macros have no write mask. The write queue drains into a
-bank in a cycle when that bank has no lookup. Lookups of a set with a queued
-update read that update from the queue, and no update to a set is lost.
+The next stage is the result stage. It reads through the write queue for the
+same set, one cycle after the RAM read, so an update queued in between is
+still seen. It then decides hit, miss and victim, and places the whole
+updated set in the write queue, because the macros have no write mask. A new
+update to a set already queued replaces the queued word and is merged from
+that newest word. A drain and an enqueue to the same set in one cycle leave
+the new word queued. No update to a set is lost.
+
 Victim choice takes an invalid way when there is one. Otherwise it removes the
 ways whose line is pinned by a far-request entry or a snoop-tracker entry, and
 applies the round-robin pointer of the set to the rest. The pinned ways come
 from a compare of the set index with the set and way recorded in every
-far-request and snoop-tracker entry, made in the lookup's read cycle.
+far-request and snoop-tracker entry, made in the lookup's read cycle. When
+only ways pinned by snoop-tracker entries remain, the allocation retries. When
+every way is pinned by far-request entries, the far request waits for one to
+free and then repeats only the filter access. A far allocation whose victim
+needs a back-invalidation while no snoop-tracker entry is free for it also
+retries. Filter updates at snoop completion find their way by tag, never by a
+stored way.
 
 The snoop tracker has 32 entries, of which 8 are reserved for
 back-invalidations. It issues far snoops into the SNP send queue, answers the
 local home, and issues WriteBack and WriteData under its own bridge ids. A
-local-home snoop that joins a back-invalidation is linked to that entry and
-answered from its result.
+back-invalidation wins a snoop-tracker entry over a new local-home snoop in
+the same cycle.
+
+A local-home snoop joins a back-invalidation only after the
+back-invalidation has sent its snoop. If the back-invalidation's write is
+already issued, the joining snoop is answered at once with its data. A
+local-home snoop that misses the filter is compared by line with every
+back-invalidation entry and joins the one it finds. A local-home snoop that
+finds a snoop before read of its line joins it in the same way, and the
+snoop-tracker entry is linked to the joiner and answers it from its result.
 
 Containment
 -----------
@@ -358,10 +421,12 @@ has an age counter of 8 bits that advances on a tick and is compared with
 are picked one per cycle per tracker and scheduled as ErrResp, Cancel,
 resend or poisoned write. The error log is a 32-entry FIFO fed by a
 round-robin merge of the unit fault streams, with a per-cause saturating
-counter that counts every record, including records lost to a full log. The
-drain sequencer stops the transmitter, asks the trackers to finish their
-entries, sweeps the filter one set per cycle through the write queue, raises
-the fabric flush, and reports quiesced when all steps have finished.
+counter that counts every record that reaches the merge, including records
+lost to a full log. A record lost in a unit's own queue before the merge
+counts only in the overflow count. The drain sequencer stops the transmitter,
+asks the trackers to finish their entries, sweeps the filter one set per cycle
+through the write queue, raises the fabric flush, and reports quiesced when
+all steps have finished and link up is low.
 
 RAM mapping
 -----------
@@ -420,11 +485,13 @@ is always accepted or at a timer. The rules below give that for every wait.
 - A local-home snoop waits only on another snoop-tracker entry, or on a far
   request the home has already answered. The answered request finishes on the
   link and sends CompAck, which the home always accepts. A snoop that meets a
-  back-invalidation joins it rather than waiting. The home then never waits
-  on a write that waits on the home.
+  back-invalidation or a snoop before read joins it rather than waiting. The
+  home then never waits on a write that waits on the home.
 - Back-invalidations have reserved snoop-tracker entries, write their data
   under their own ids without an inbound entry, and never choose a line with
-  a far-request entry.
+  a far-request entry. A back-invalidation waits only on a far request that
+  reached the lookup after its victim was chosen, which ends at the local
+  home.
 - The snoop before a far read uses the snoop tracker, and the far bridge lets
   it pass its own waiting request because the home ordered the snoop first.
 - The transmitter gives responses priority but reserves a slot for a request

@@ -1,4 +1,3 @@
-// whole link receive at the package sizes, pool and credit state brought out for the checker
 module dcb_link_rx_harness
   import dcb_pkg::*;
 #(

@@ -1,4 +1,3 @@
-// header pool at a reduced depth, internals brought out for the checker
 module dcb_link_rx_hdr_pool_harness
   import dcb_pkg::*;
 #(
@@ -48,6 +47,8 @@ module dcb_link_rx_hdr_pool_harness
       .i_msg_valid    (i_msg_valid),
       .i_msg          (msg),
       .i_flit_num     (i_flit_num),
+      .i_stamp        ('0),
+      .o_rsp_stamp    (),
       .o_admit        (),
       .o_overrun      (),
       .o_parsed       (),

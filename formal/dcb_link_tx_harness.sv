@@ -1,4 +1,3 @@
-// link transmit at small queue and buffer sizes, credit state brought out for the checker
 module dcb_link_tx_harness
   import dcb_pkg::*;
 #(

@@ -1,4 +1,3 @@
-// outbound tracker at the smallest depth, entry events brought out for the checker
 module dcb_out_tracker_harness
   import dcb_pkg::*;
 #(
@@ -40,18 +39,25 @@ module dcb_out_tracker_harness
     input logic [IDX_W-1:0]   i_look_res_entry,
     input logic               i_look_res_proceed,
     input logic [LINE_W-1:0]  i_look_res_addr,
+    input logic               i_link_en,
+    input logic               i_hold_new,
+    input logic               i_drain,
+    input logic               i_clear_stale,
+    input logic               i_expire_valid,
+    input logic [IDX_W-1:0]   i_expire_idx,
+    input logic [GEN_W-1:0]   i_expire_gen,
+    input logic               i_cancel_valid,
+    input logic [IDX_W-1:0]   i_cancel_idx,
+    input logic [GEN_W-1:0]   i_cancel_gen,
+    input logic               i_wb_taken_valid,
+    input logic [IDX_W-1:0]   i_wb_taken_idx,
 
     output logic                 o_look_valid,
     output logic                 o_look_hold,
     output logic [IDX_W-1:0]     o_look_entry,
     output logic                 o_alloc,
     output logic [IDX_W-1:0]     o_alloc_idx,
-    output logic                 o_free_rsp,
-    output logic [IDX_W-1:0]     o_free_rsp_idx,
-    output logic                 o_free_dat,
-    output logic [IDX_W-1:0]     o_free_dat_idx,
-    output logic                 o_free_sent,
-    output logic [IDX_W-1:0]     o_free_sent_idx,
+    output logic [DEPTH-1:0]     o_free,
     output logic [DEPTH-1:0]     o_live,
     output logic                 o_ack_alloc,
     output logic [ACK_IDX_W-1:0] o_ack_alloc_idx,
@@ -106,34 +112,50 @@ module dcb_out_tracker_harness
       .i_look_res_entry  (i_look_res_entry),
       .i_look_res_proceed(i_look_res_proceed),
       .i_look_res_addr   (i_look_res_addr),
-      .o_look_free       (),
+      .o_look_free       (o_free),
       .o_look_arrived    (),
-      .o_ack_alloc_valid (),
-      .o_ack_alloc_entry (),
+      .o_ack_alloc_valid (o_ack_alloc),
+      .o_ack_alloc_entry (o_ack_alloc_idx),
       .o_ack_alloc_from  (),
-      .o_ack_free_valid  (),
-      .o_ack_free_entry  (),
+      .o_ack_free_valid  (o_ack_free),
+      .o_ack_free_entry  (o_ack_free_idx),
       .o_err_valid       (),
-      .o_err             ()
+      .o_err             (),
+      .i_link_en          (i_link_en),
+      .i_hold_new         (i_hold_new),
+      .i_drain            (i_drain),
+      .i_clear_stale      (i_clear_stale),
+      .o_drained          (),
+      .o_idle             (),
+      .o_start_valid      (),
+      .o_start_idx        (),
+      .o_start_gen        (),
+      .o_stop_valid       (),
+      .o_stop_idx         (),
+      .i_expire_valid     (i_expire_valid),
+      .i_expire_idx       (i_expire_idx),
+      .i_expire_gen       (i_expire_gen),
+      .o_stale_set_valid  (),
+      .o_stale_set_idx    (),
+      .o_stale_set_gen    (),
+      .o_stale_clear_valid(),
+      .o_stale_clear_idx  (),
+      .o_stale_clear_gen  (),
+      .i_cancel_valid     (i_cancel_valid),
+      .o_cancel_ready     (),
+      .i_cancel_idx       (i_cancel_idx),
+      .i_cancel_gen       (i_cancel_gen),
+      .i_wb_taken_valid   (i_wb_taken_valid),
+      .i_wb_taken_idx     (i_wb_taken_idx),
+      .o_occ              (),
+      .o_occ_ack          ()
   );
 
-  // an entry frees when a response, delivered read data or sent write data ends it
   always_comb begin
-    o_alloc         = u_dut.alloc_fire;
-    o_alloc_idx     = u_dut.next_idx;
-    o_free_rsp      = u_dut.lrsp_take && (u_dut.lrsp_r.hdr.opcode != LOP_COMP_DBID)
-        && !u_dut.lrsp_cancel_ack;
-    o_free_rsp_idx  = u_dut.lrsp_idx;
-    o_free_dat      = u_dut.dat_taken;
-    o_free_dat_idx  = u_dut.dat_idx_r;
-    o_free_sent     = u_dut.sent_free;
-    o_free_sent_idx = u_dut.sent_idx;
-    o_live          = u_dut.live;
-    o_ack_alloc     = u_dut.ldat_take;
-    o_ack_alloc_idx = u_dut.ack_next_idx;
-    o_ack_free      = u_dut.ack_free;
-    o_ack_free_idx  = u_dut.ack_idx;
-    o_ack_live      = u_dut.ack_live;
+    o_alloc     = u_dut.alloc_fire;
+    o_alloc_idx = u_dut.next_idx;
+    o_live      = u_dut.live;
+    o_ack_live  = u_dut.ack_live;
   end
 
 endmodule

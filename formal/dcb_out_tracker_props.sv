@@ -38,7 +38,19 @@ module dcb_out_tracker_props
     input logic               i_look_res_valid,
     input logic [IDX_W-1:0]   i_look_res_entry,
     input logic               i_look_res_proceed,
-    input logic [LINE_W-1:0]  i_look_res_addr
+    input logic [LINE_W-1:0]  i_look_res_addr,
+    input logic               i_link_en,
+    input logic               i_hold_new,
+    input logic               i_drain,
+    input logic               i_clear_stale,
+    input logic               i_expire_valid,
+    input logic [IDX_W-1:0]   i_expire_idx,
+    input logic [GEN_W-1:0]   i_expire_gen,
+    input logic               i_cancel_valid,
+    input logic [IDX_W-1:0]   i_cancel_idx,
+    input logic [GEN_W-1:0]   i_cancel_gen,
+    input logic               i_wb_taken_valid,
+    input logic [IDX_W-1:0]   i_wb_taken_idx
 );
 
   logic                     look_valid;
@@ -46,12 +58,7 @@ module dcb_out_tracker_props
   logic [IDX_W-1:0]         look_entry;
   logic                     alloc;
   logic [IDX_W-1:0]         alloc_idx;
-  logic                     free_rsp;
-  logic [IDX_W-1:0]         free_rsp_idx;
-  logic                     free_dat;
-  logic [IDX_W-1:0]         free_dat_idx;
-  logic                     free_sent;
-  logic [IDX_W-1:0]         free_sent_idx;
+  logic [DEPTH-1:0]         free;
   logic [DEPTH-1:0]         live;
   logic                     ack_alloc;
   logic [ACK_IDX_W-1:0]     ack_alloc_idx;
@@ -85,17 +92,24 @@ module dcb_out_tracker_props
       .i_look_res_entry  (i_look_res_entry),
       .i_look_res_proceed(i_look_res_proceed),
       .i_look_res_addr   (i_look_res_addr),
+      .i_link_en         (i_link_en),
+      .i_hold_new        (i_hold_new),
+      .i_drain           (i_drain),
+      .i_clear_stale     (i_clear_stale),
+      .i_expire_valid    (i_expire_valid),
+      .i_expire_idx      (i_expire_idx),
+      .i_expire_gen      (i_expire_gen),
+      .i_cancel_valid    (i_cancel_valid),
+      .i_cancel_idx      (i_cancel_idx),
+      .i_cancel_gen      (i_cancel_gen),
+      .i_wb_taken_valid  (i_wb_taken_valid),
+      .i_wb_taken_idx    (i_wb_taken_idx),
       .o_look_valid      (look_valid),
       .o_look_hold       (look_hold),
       .o_look_entry      (look_entry),
       .o_alloc           (alloc),
       .o_alloc_idx       (alloc_idx),
-      .o_free_rsp        (free_rsp),
-      .o_free_rsp_idx    (free_rsp_idx),
-      .o_free_dat        (free_dat),
-      .o_free_dat_idx    (free_dat_idx),
-      .o_free_sent       (free_sent),
-      .o_free_sent_idx   (free_sent_idx),
+      .o_free            (free),
       .o_live            (live),
       .o_ack_alloc       (ack_alloc),
       .o_ack_alloc_idx   (ack_alloc_idx),
@@ -136,32 +150,26 @@ module dcb_out_tracker_props
       busy_r     <= '0;
       ack_busy_r <= '0;
     end else begin
-      if (free_rsp) busy_r[free_rsp_idx] <= 1'b0;
-      if (free_dat) busy_r[free_dat_idx] <= 1'b0;
-      if (free_sent) busy_r[free_sent_idx] <= 1'b0;
+      busy_r <= busy_r & ~free;
       if (alloc) busy_r[alloc_idx] <= 1'b1;
       if (ack_free) ack_busy_r[ack_free_idx] <= 1'b0;
       if (ack_alloc) ack_busy_r[ack_alloc_idx] <= 1'b1;
     end
   end
 
+  // an entry frees, as reported to the conflict unit, only while allocated, never in the
+  // cycle it is allocated, and it is live exactly from its allocation to its free
   logic alloc_ok;
   logic free_ok;
-  logic free_once;
+  logic free_apart;
   logic ack_alloc_ok;
   logic ack_free_ok;
   logic ack_once;
 
   always_comb begin
     alloc_ok = !alloc || !busy_r[alloc_idx];
-    free_ok = (!free_rsp || busy_r[free_rsp_idx]) && (!free_dat || busy_r[free_dat_idx])
-        && (!free_sent || busy_r[free_sent_idx]);
-    free_once = !(free_rsp && free_dat && (free_rsp_idx == free_dat_idx))
-        && !(free_rsp && free_sent && (free_rsp_idx == free_sent_idx))
-        && !(free_dat && free_sent && (free_dat_idx == free_sent_idx))
-        && !(alloc && free_rsp && (alloc_idx == free_rsp_idx))
-        && !(alloc && free_dat && (alloc_idx == free_dat_idx))
-        && !(alloc && free_sent && (alloc_idx == free_sent_idx));
+    free_ok = (free & ~busy_r) == '0;
+    free_apart = !(alloc && free[alloc_idx]);
     ack_alloc_ok = !ack_alloc || !ack_busy_r[ack_alloc_idx];
     ack_free_ok = !ack_free || ack_busy_r[ack_free_idx];
     ack_once = !(ack_alloc && ack_free && (ack_alloc_idx == ack_free_idx));
@@ -174,15 +182,10 @@ module dcb_out_tracker_props
 
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!checking_r) alloc |-> !busy_r[alloc_idx]);
-  a_free_rsp_live :
-  assert property (@(posedge i_clk) disable iff (!checking_r) free_rsp |-> busy_r[free_rsp_idx]);
-  a_free_dat_live :
-  assert property (@(posedge i_clk) disable iff (!checking_r) free_dat |-> busy_r[free_dat_idx]);
-  a_free_sent_live :
-  assert property (@(posedge i_clk) disable iff (!checking_r)
-        free_sent |-> busy_r[free_sent_idx]);
-  a_free_once :
-  assert property (@(posedge i_clk) disable iff (!checking_r) free_once);
+  a_free_live :
+  assert property (@(posedge i_clk) disable iff (!checking_r) (free & ~busy_r) == '0);
+  a_free_apart :
+  assert property (@(posedge i_clk) disable iff (!checking_r) alloc |-> !free[alloc_idx]);
   a_live_shadow :
   assert property (@(posedge i_clk) disable iff (!checking_r) live == busy_r);
   a_ack_alloc_free :
@@ -202,15 +205,15 @@ module dcb_out_tracker_props
     if (checking_r) begin
       a_alloc_free : assert (alloc_ok);
       a_free_live : assert (free_ok);
-      a_free_once : assert (free_once);
+      a_free_apart : assert (free_apart);
       a_live_shadow : assert (live == busy_r);
       a_ack_alloc_free : assert (ack_alloc_ok);
       a_ack_free_live : assert (ack_free_ok);
       a_ack_once : assert (ack_once);
       a_ack_shadow : assert (ack_live == ack_busy_r);
-      c_free_rsp : cover (free_rsp);
-      c_free_dat : cover (free_dat);
-      c_free_sent : cover (free_sent);
+      c_free : cover (free != '0);
+      c_free_drain : cover (i_drain && (free != '0));
+      c_expire_live : cover (i_expire_valid && live[i_expire_idx]);
       c_ack_free : cover (ack_free);
     end
   end

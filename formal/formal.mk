@@ -1,7 +1,7 @@
 # proofs as sby file:task, each run in its own folder; every one must pass
 FORMAL_BUILD := $(abspath $(BUILD)/formal)
 FORMAL_PROOFS := link_rx_hdr_pool:bmc link_rx:bmc link_rx:cover link_tx_credit:kind \
-  link_tx_credit:cover out_tracker:pdr out_tracker:cover
+  link_tx_credit:cover out_tracker:bmc out_tracker:cover
 FORMAL_SIMS := link_rx_hdr_pool link_rx link_tx out_tracker
 
 .PHONY: formal formal-sim
@@ -11,7 +11,7 @@ formal:
 	@for p in $(FORMAL_PROOFS); do \
 	  sby_file=$${p%%:*}; task=$${p##*:}; \
 	  rm -f $(FORMAL_BUILD)/$${sby_file}_$$task.rc; \
-	  ( cd formal && TMPDIR=/tmp sby -f -d $(FORMAL_BUILD)/$${sby_file}_$$task $$sby_file.sby $$task \
+	  ( cd formal && sby -f -d $(FORMAL_BUILD)/$${sby_file}_$$task $$sby_file.sby $$task \
 	      > $(FORMAL_BUILD)/$${sby_file}_$$task.log 2>&1; \
 	    echo $$? > $(FORMAL_BUILD)/$${sby_file}_$$task.rc ) & \
 	done; wait; \

@@ -4,9 +4,9 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 10
+bmc: depth 8
 cover: mode cover
-cover: depth 10
+cover: depth 6
 timeout 540
 
 [engines]

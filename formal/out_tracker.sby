@@ -1,26 +1,32 @@
 [tasks]
 pdr
 cover
+bmc
 
 [options]
 cover: mode cover
 cover: depth 12
+bmc: mode bmc
+bmc: depth 18
 pdr: mode prove
 timeout 540
 
 [engines]
 cover: smtbmc yices
+bmc: abc bmc3
 pdr: abc pdr
 
 [script]
-read_slang --ignore-assertions dcb_pkg.sv dcb_out_tracker_alloc.sv dcb_out_tracker_check.sv dcb_out_tracker_ack.sv dcb_out_tracker_err.sv dcb_fifo.sv dcb_out_tracker.sv dcb_out_tracker_harness.sv --top dcb_out_tracker_harness
+read_slang --ignore-assertions dcb_pkg.sv dcb_fifo.sv dcb_rr_arb.sv dcb_out_tracker_alloc.sv dcb_out_tracker_answer.sv dcb_out_tracker_check.sv dcb_out_tracker_ack.sv dcb_out_tracker_err.sv dcb_out_tracker.sv dcb_out_tracker_harness.sv --top dcb_out_tracker_harness
 read_slang dcb_pkg.sv dcb_out_tracker_props.sv --top dcb_out_tracker_props
 hierarchy -top dcb_out_tracker_props
 prep -top dcb_out_tracker_props
 
 [files]
 ../rtl/dcb_pkg.sv
+../rtl/dcb_rr_arb.sv
 ../rtl/dcb_out_tracker_alloc.sv
+../rtl/dcb_out_tracker_answer.sv
 ../rtl/dcb_out_tracker_check.sv
 ../rtl/dcb_out_tracker_ack.sv
 ../rtl/dcb_out_tracker_err.sv

@@ -26,6 +26,10 @@ module tb_out_tracker;
   logic look_res_valid;
   logic [IDX_W-1:0] look_res_entry;
   logic look_res_proceed;
+  logic drain = 1'b0;
+  logic expire_valid = 1'b0;
+  logic [IDX_W-1:0] expire_idx = '0;
+  gen_t expire_gen = '0;
 
   dcb_out_tracker_props u_props (
       .i_clk             (clk),
@@ -52,7 +56,19 @@ module tb_out_tracker;
       .i_look_res_valid  (look_res_valid),
       .i_look_res_entry  (look_res_entry),
       .i_look_res_proceed(look_res_proceed),
-      .i_look_res_addr   (8'h5a)
+      .i_look_res_addr   (8'h5a),
+      .i_link_en         (1'b1),
+      .i_hold_new        (1'b0),
+      .i_drain           (drain),
+      .i_clear_stale     (1'b0),
+      .i_expire_valid    (expire_valid),
+      .i_expire_idx      (expire_idx),
+      .i_expire_gen      (expire_gen),
+      .i_cancel_valid    (1'b0),
+      .i_cancel_idx      ('0),
+      .i_cancel_gen      ('0),
+      .i_wb_taken_valid  (1'b0),
+      .i_wb_taken_idx    ('0)
   );
 
   always #5 clk = !clk;
@@ -62,7 +78,7 @@ module tb_out_tracker;
 
   always @(posedge clk) begin
     if (u_props.alloc) alloc_count++;
-    if (u_props.free_rsp || u_props.free_dat || u_props.free_sent) free_count++;
+    free_count += $countones(u_props.free);
   end
 
   int first;
@@ -200,6 +216,10 @@ ldat_valid = $urandom_range(3) == 0;
         mark[m].gen = gen_t'($urandom);
       end
       look_ready = $urandom_range(3) != 0;
+      if ($urandom_range(999) == 0) drain = !drain;
+      expire_valid = $urandom_range(49) == 0;
+      expire_idx = IDX_W'($urandom);
+      expire_gen = u_props.u_harness.u_dut.gen_r[expire_idx];
 
       // a lookup result only for an entry whose lookup is open
       look_res_valid = 1'b0;

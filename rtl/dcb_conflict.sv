@@ -54,11 +54,16 @@ module dcb_conflict
     output logic       [ENTRY_W-1:0] o_b_res_entry,
     output outcome_e                 o_b_res_outcome,
     output logic       [   ST_W-1:0] o_b_res_join,
+    output logic                     o_b_res_keep,
     output logic       [ LINE_W-1:0] o_b_res_addr,
 
     // inbound entries
     input logic [TRACKER_DEPTH-1:0] i_in_free,
     input logic [TRACKER_DEPTH-1:0] i_in_answered,
+
+    // lines of inbound entries
+    input  logic [1:0][ENTRY_W-1:0] i_in_rd_entry,
+    output logic [1:0][ LINE_W-1:0] o_in_rd_addr,
 
     // snoop-tracker entries live without a lookup (snoop before read), and frees
     input logic                           i_st_alloc_valid,
@@ -97,6 +102,7 @@ module dcb_conflict
   addr_t    [    DEPTH-1:0] in_addr_r;
   logic     [ ST_DEPTH-1:0] st_valid_r;
   logic     [ ST_DEPTH-1:0] st_back_inv_r;
+  logic     [ ST_DEPTH-1:0] st_join_r;
   logic     [ ST_DEPTH-1:0] st_done_r;
   logic     [ ST_DEPTH-1:0] st_wait_r;
   logic     [ ST_DEPTH-1:0] st_woken_r;
@@ -188,6 +194,9 @@ module dcb_conflict
       .o_wake_valid(wake_valid[TBL_ST]),
       .o_wake_idx  (st_wake_idx)
   );
+
+  assign o_in_rd_addr[0] = in_addr_r[i_in_rd_entry[0]];
+  assign o_in_rd_addr[1] = in_addr_r[i_in_rd_entry[1]];
 
   assign wake_idx[TBL_ACK] = ENTRY_W'(ack_wake_idx);
   assign wake_idx[TBL_ST]  = ENTRY_W'(st_wake_idx);
@@ -606,8 +615,8 @@ module dcb_conflict
       end
       LOOK_HOME_SNP: begin
         q_in   = in_valid_r & ~in_snoop_r & i_in_answered;
-        q_st   = st_valid_r & ~st_back_inv_r & st_done_r;
-        q_join = st_valid_r & st_back_inv_r & st_done_r;
+        q_st   = st_valid_r & ~st_join_r & st_done_r;
+        q_join = st_valid_r & st_join_r & st_done_r;
       end
       default: q_in = in_valid_r & ~in_snoop_r;
     endcase
@@ -619,14 +628,18 @@ module dcb_conflict
   logic [ ST_DEPTH-1:0] s2b_st_hit;
   logic [ ST_DEPTH-1:0] s2b_join_hit;
   logic [ ST_DEPTH-1:0] s2b_st_line;
+  logic [    DEPTH-1:0] s2b_in_line;
+  logic [    DEPTH-1:0] s2b_keep_hit;
 
   always_comb begin
     for (int k = 0; k < DEPTH; k++) begin
       s2b_out_hit[k] = s2b_out_r[k] && q_out[k]
                        && (out_addr_r[k][LINE_W-1:PARTIAL_W] == s2b_addr_r[LINE_W-1:PARTIAL_W]);
-      s2b_in_hit[k] = s2b_in_r[k] && q_in[k]
-                      && (in_addr_r[k][LINE_W-1:PARTIAL_W] == s2b_addr_r[LINE_W-1:PARTIAL_W]);
+      s2b_in_line[k] = s2b_in_r[k]
+                       && (in_addr_r[k][LINE_W-1:PARTIAL_W] == s2b_addr_r[LINE_W-1:PARTIAL_W]);
     end
+    s2b_in_hit   = s2b_in_line & q_in;
+    s2b_keep_hit = s2b_in_line & in_valid_r & ~in_snoop_r & ~i_in_answered;
     for (int j = 0; j < ACK_DEPTH; j++) begin
       s2b_ack_hit[j] = s2b_ack_r[j] && q_ack[j]
                        && (ack_addr_r[j][LINE_W-1:PARTIAL_W] == s2b_addr_r[LINE_W-1:PARTIAL_W]);
@@ -720,6 +733,7 @@ module dcb_conflict
   assign o_b_res_entry   = s2b_entry_r;
   assign o_b_res_outcome = b_outcome;
   assign o_b_res_join    = b_join_first;
+  assign o_b_res_keep    = (s2b_kind_r == LOOK_HOME_SNP) && (s2b_keep_hit != '0);
   assign o_b_res_addr    = s2b_addr_r;
 
   // outbound table
@@ -876,14 +890,17 @@ module dcb_conflict
     end
   end
 
+  // back-invalidations and snoops before a far read are joined by local-home snoops
   always_ff @(posedge i_clk) begin
     if (bf_alloc) begin
       st_addr_r[i_bf_entry]     <= i_bf_addr;
       st_back_inv_r[i_bf_entry] <= i_bf_back_inv;
+      st_join_r[i_bf_entry]     <= i_bf_back_inv;
     end
     if (i_st_alloc_valid) begin
       st_addr_r[i_st_alloc_entry]     <= i_st_alloc_addr;
       st_back_inv_r[i_st_alloc_entry] <= 1'b0;
+      st_join_r[i_st_alloc_entry]     <= 1'b1;
     end
     if (b_mark && (s2b_tbl_r == TBL_ST)) st_blk_r[s2b_st_entry] <= b_blocker;
   end

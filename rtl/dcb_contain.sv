@@ -51,14 +51,15 @@ module dcb_contain
     input  logic i_filter_idle,
 
     // outbound entry timers
-    input  logic                   i_out_start_valid,
-    input  logic [      IDX_W-1:0] i_out_start_idx,
-    input  gen_t                   i_out_start_gen,
-    input  logic [      STOPS-1:0] i_out_stop_valid,
+    input  logic                        i_out_start_valid,
+    input  logic [IDX_W-1:0]            i_out_start_idx,
+    input  gen_t                        i_out_start_gen,
+    input  logic [STOPS-1:0]            i_out_stop_valid,
     input  logic [STOPS-1:0][IDX_W-1:0] i_out_stop_idx,
-    output logic                   o_out_expire_valid,
-    output logic [      IDX_W-1:0] o_out_expire_idx,
-    output gen_t                   o_out_expire_gen,
+    output logic                        o_out_expire_valid,
+    output logic [IDX_W-1:0]            o_out_expire_idx,
+    output gen_t                        o_out_expire_gen,
+    input  logic                        i_out_write_lost,
 
     // outbound stale marks and cancels
     input  logic             i_out_stale_set_valid,
@@ -73,16 +74,16 @@ module dcb_contain
     output gen_t             o_out_cancel_gen,
 
     // snoop-tracker entry timers; a resent snoop starts with the resend flag
-    input  logic                       i_snp_start_valid,
-    input  logic [      SNP_IDX_W-1:0] i_snp_start_idx,
-    input  gen_t                       i_snp_start_gen,
-    input  logic                       i_snp_start_resend,
-    input  logic [          STOPS-1:0] i_snp_stop_valid,
-    input  logic [STOPS-1:0][SNP_IDX_W-1:0] i_snp_stop_idx,
-    output logic                       o_snp_expire_valid,
-    output logic [      SNP_IDX_W-1:0] o_snp_expire_idx,
-    output gen_t                       o_snp_expire_gen,
-    output logic                       o_snp_expire_final,
+    input  logic                                i_snp_start_valid,
+    input  logic [SNP_IDX_W-1:0]                i_snp_start_idx,
+    input  gen_t                                i_snp_start_gen,
+    input  logic                                i_snp_start_resend,
+    input  logic [    STOPS-1:0]                i_snp_stop_valid,
+    input  logic [    STOPS-1:0][SNP_IDX_W-1:0] i_snp_stop_idx,
+    output logic                                o_snp_expire_valid,
+    output logic [SNP_IDX_W-1:0]                o_snp_expire_idx,
+    output gen_t                                o_snp_expire_gen,
+    output logic                                o_snp_expire_final,
 
     // snoop-tracker stale marks and snoop cancels
     input  logic                 i_snp_stale_set_valid,
@@ -98,11 +99,11 @@ module dcb_contain
 
     // inbound waits for far data
     input  logic                        i_in_start_valid,
-    input  logic [           IDX_W-1:0] i_in_start_idx,
-    input  logic [           STOPS-1:0] i_in_stop_valid,
+    input  logic [IDX_W-1:0]            i_in_start_idx,
+    input  logic [STOPS-1:0]            i_in_stop_valid,
     input  logic [STOPS-1:0][IDX_W-1:0] i_in_stop_idx,
     output logic                        o_in_expire_valid,
-    output logic [           IDX_W-1:0] o_in_expire_idx,
+    output logic [IDX_W-1:0]            o_in_expire_idx,
 
     // fault streams
     input logic     i_rx_err_valid,
@@ -117,17 +118,17 @@ module dcb_contain
     input err_rec_t i_filter_err,
 
     // records for the cause counters, and the log
-    output logic                   o_rec_valid,
-    output err_rec_t               o_rec,
-    output logic                   o_rec_logged,
-    output logic                   o_rec_lost,
-    output logic                   o_log_valid,
-    output err_rec_t               o_log_head,
-    input  logic                   i_log_pop,
-    output logic [LOG_COUNT_W-1:0] o_log_count,
-    output logic [     LOST_W-1:0] o_log_lost,
-    input  logic                   i_log_lost_clear,
-    output logic                   o_link_down_event
+    output logic                       o_rec_valid,
+    output err_rec_t                   o_rec,
+    output logic                       o_rec_logged,
+    output logic                       o_rec_lost,
+    output logic                       o_log_valid,
+    output err_rec_t                   o_log_head,
+    input  logic                       i_log_pop,
+    output logic     [LOG_COUNT_W-1:0] o_log_count,
+    output logic     [     LOST_W-1:0] o_log_lost,
+    input  logic                       i_log_lost_clear,
+    output logic                       o_link_down_event
 );
 
   localparam int unsigned SOURCES = 8;
@@ -348,7 +349,7 @@ module dcb_contain
       take_down_r <= 1'b0;
     end else begin
       take_down_r <= out_exhausted_valid || snp_exhausted_valid || credit_timeout
-          || (o_snp_expire_valid && o_snp_expire_final);
+          || (o_snp_expire_valid && o_snp_expire_final) || i_out_write_lost;
     end
   end
 
@@ -374,9 +375,9 @@ module dcb_contain
       .LOG_DEPTH(LOG_DEPTH),
       .LOST_W   (LOST_W)
   ) u_log (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_valid     ({
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid({
         link_fell,
         snp_exhausted_valid,
         out_exhausted_valid,
@@ -386,7 +387,7 @@ module dcb_contain
         i_tx_err_valid,
         i_rx_err_valid
       }),
-      .i_rec       ({
+      .i_rec({
         link_down_rec,
         snp_exhausted_rec,
         out_exhausted_rec,
@@ -396,14 +397,14 @@ module dcb_contain
         i_tx_err,
         i_rx_err
       }),
-      .o_rec_valid (o_rec_valid),
-      .o_rec       (o_rec),
+      .o_rec_valid(o_rec_valid),
+      .o_rec(o_rec),
       .o_rec_logged(o_rec_logged),
-      .o_rec_lost  (o_rec_lost),
-      .o_log_valid (o_log_valid),
-      .o_log_head  (o_log_head),
-      .i_log_pop   (i_log_pop),
-      .o_log_count (o_log_count),
+      .o_rec_lost(o_rec_lost),
+      .o_log_valid(o_log_valid),
+      .o_log_head(o_log_head),
+      .i_log_pop(i_log_pop),
+      .o_log_count(o_log_count),
       .o_lost_count(o_log_lost),
       .i_lost_clear(i_log_lost_clear)
   );

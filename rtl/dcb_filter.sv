@@ -7,7 +7,8 @@ module dcb_filter
     localparam int unsigned SET_W       = $clog2(FILTER_SETS),
     localparam int unsigned TAG_W       = LINE_W - SET_W,
     localparam int unsigned WAY_W       = TAG_W + 2,
-    localparam int unsigned SNOOPS      = SNOOP_TRACKER_DEPTH
+    localparam int unsigned SNOOPS      = SNOOP_TRACKER_DEPTH,
+    localparam int unsigned BUSY_W      = $clog2(SNOOPS + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -76,6 +77,7 @@ module dcb_filter
     input  logic              i_sweep_start,
     output logic              o_sweep_done,
     output logic              o_idle,
+    output logic [BUSY_W-1:0] o_busy,
     output logic              o_err_valid,
     output err_rec_t          o_err
 );
@@ -465,6 +467,7 @@ module dcb_filter
       .i_drain        (i_drain),
       .i_stale_clear  (i_stale_clear),
       .o_idle         (snp_idle),
+      .o_busy         (o_busy),
       .o_err_valid    (o_err_valid),
       .o_err          (o_err)
   );

@@ -2,7 +2,8 @@ module dcb_filter_snoop
   import dcb_pkg::*;
   import dcb_filter_pkg::*;
 #(
-    parameter int unsigned DEPTH = SNOOP_TRACKER_DEPTH
+    parameter  int unsigned DEPTH   = SNOOP_TRACKER_DEPTH,
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -80,6 +81,7 @@ module dcb_filter_snoop
     input  logic             i_drain,
     input  logic             i_stale_clear,
     output logic             o_idle,
+    output logic [COUNT_W-1:0] o_busy,
     output logic             o_err_valid,
     output err_rec_t         o_err
 );
@@ -89,7 +91,6 @@ module dcb_filter_snoop
   localparam int unsigned ERR_DEPTH = 2;
   localparam int unsigned ERR_CNT_W = $clog2(ERR_DEPTH + 1);
   localparam int unsigned NUM_ERR_SRC = 4;
-  localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
   localparam int unsigned SNOOP_FREE_MIN = SNOOP_BACKINV_FLOOR + 2;
   localparam int unsigned BUF_W = DATA_W;
 
@@ -176,10 +177,12 @@ module dcb_filter_snoop
 
   always_comb begin
     free_count = '0;
+    o_busy     = '0;
     for (int e = 0; e < DEPTH; e++) begin
       free_vec[e]   = ent_r[e].state == ST_FREE;
       usable_vec[e] = free_vec[e] && (stale_r[e] != '1);
       free_count    = free_count + COUNT_W'(usable_vec[e]);
+      o_busy        = o_busy + COUNT_W'(!free_vec[e]);
     end
   end
 
@@ -234,7 +237,8 @@ module dcb_filter_snoop
       dat_due[e]    = (ent_r[e].state == ST_DAT_DUE) || (ent_r[e].state == ST_WD_DUE);
       wb_due[e]     = (ent_r[e].state == ST_WB_REQ) && !ent_r[e].hold;
       go_due[e]     = ent_r[e].state == ST_GO_DUE;
-      cancel_any[e] = (cancel_r[e] != '0) && !i_drain;
+      // a resent snoop leaves ahead of the SnpCancel for its old generation
+      cancel_any[e] = (cancel_r[e] != '0) && !i_drain && (ent_r[e].state != ST_SEND);
     end
   end
 
@@ -595,7 +599,7 @@ module dcb_filter_snoop
 
   // far data is kept in the slot of the entry that answers with it
   assign buf_wr     = ldat_fire && ldat_take;
-  assign buf_wr_idx = ((ent_r[ldat_idx].kind == KIND_BACK_INVAL) && ent_r[ldat_idx].has_joiner) ?
+  assign buf_wr_idx = ((ent_r[ldat_idx].kind != KIND_HOME) && ent_r[ldat_idx].has_joiner) ?
                       ent_r[ldat_idx].joiner : ldat_idx;
 
   // home answers to writes
@@ -753,14 +757,15 @@ module dcb_filter_snoop
         ent_nxt[i_cfl_res.entry].state = ST_FLT_Q;
         if (i_cfl_res.outcome == CRES_JOIN) begin
           j    = i_cfl_res.join_entry;
-          if ((ent_r[j].kind == KIND_BACK_INVAL) && !ent_r[j].has_joiner) begin
+          if (((ent_r[j].kind == KIND_BACK_INVAL) || (ent_r[j].kind == KIND_BEFORE_READ))
+              && !ent_r[j].has_joiner) begin
             if ((ent_r[j].state == ST_CFL_Q) || (ent_r[j].state == ST_CFL_WAIT) || (ent_r[j].state == ST_SEND)
                 || (ent_r[j].state == ST_SENT)) begin
               ent_nxt[i_cfl_res.entry].state = ST_JOINED;
               ent_nxt[j].has_joiner = 1'b1;
               ent_nxt[j].joiner = i_cfl_res.entry;
-            end else if ((ent_r[j].state == ST_WB_REQ) || (ent_r[j].state == ST_WB_WAIT)
-                         || (ent_r[j].state == ST_WD_DUE)) begin
+            end else if ((ent_r[j].kind == KIND_BACK_INVAL) && ((ent_r[j].state == ST_WB_REQ)
+                         || (ent_r[j].state == ST_WB_WAIT) || (ent_r[j].state == ST_WD_DUE))) begin
               // the write already holds the data: answer from it at once
               ent_nxt[i_cfl_res.entry].state      = ST_DAT_DUE;
               ent_nxt[i_cfl_res.entry].src        = j;
@@ -819,7 +824,14 @@ module dcb_filter_snoop
           end
           ent_nxt[lrsp_idx].state = ST_FREE;
         end
-        default: ent_nxt[lrsp_idx].state = ST_GO_DUE;
+        default: begin
+          if (ent_r[lrsp_idx].has_joiner) begin
+            ent_nxt[ent_r[lrsp_idx].joiner].res_shared = 1'b0;
+            ent_nxt[ent_r[lrsp_idx].joiner].res_data   = 1'b0;
+            ent_nxt[ent_r[lrsp_idx].joiner].state      = ST_RSP_DUE;
+          end
+          ent_nxt[lrsp_idx].state = ST_GO_DUE;
+        end
       endcase
     end
     if (lrsp_fire && lrsp_ack) stale_nxt[lrsp_idx][i_lrsp.hdr.gen] = 1'b0;
@@ -845,7 +857,18 @@ module dcb_filter_snoop
             ent_nxt[ldat_idx].state = ST_WB_REQ;
           end
         end
-        default: ent_nxt[ldat_idx].state = ST_WB_REQ;
+        default: begin
+          // the joined local-home snoop takes the data, and the read goes on without a write
+          if (ent_r[ldat_idx].has_joiner) begin
+            ent_nxt[ent_r[ldat_idx].joiner].res_shared = 1'b0;
+            ent_nxt[ent_r[ldat_idx].joiner].res_data   = 1'b1;
+            ent_nxt[ent_r[ldat_idx].joiner].res_poison = i_ldat.hdr.poison;
+            ent_nxt[ent_r[ldat_idx].joiner].state      = ST_DAT_DUE;
+            ent_nxt[ldat_idx].state                    = ST_GO_DUE;
+          end else begin
+            ent_nxt[ldat_idx].state = ST_WB_REQ;
+          end
+        end
       endcase
     end
 
@@ -870,7 +893,7 @@ module dcb_filter_snoop
         cancel_nxt[i_expire_idx][gen_r[i_expire_idx]] = 1'b1;
       end
       lost_ent = ent_nxt[i_expire_idx];
-      if ((lost_ent.kind == KIND_BACK_INVAL) && lost_ent.has_joiner) begin
+      if ((lost_ent.kind != KIND_HOME) && lost_ent.has_joiner) begin
         ent_nxt[lost_ent.joiner] = lost_joiner(lost_ent.held_e, ent_nxt[lost_ent.joiner], lost_ent.joiner);
       end
       ent_nxt[i_expire_idx] = lost_self(lost_ent, i_expire_idx);
@@ -884,7 +907,7 @@ module dcb_filter_snoop
       for (int e = 0; e < DEPTH; e++) begin
         if ((ent_nxt[e].state == ST_SEND) || (ent_nxt[e].state == ST_SENT)) begin
           lost_ent = ent_nxt[e];
-          if ((lost_ent.kind == KIND_BACK_INVAL) && lost_ent.has_joiner) begin
+          if ((lost_ent.kind != KIND_HOME) && lost_ent.has_joiner) begin
             ent_nxt[lost_ent.joiner] = lost_joiner(lost_ent.held_e, ent_nxt[lost_ent.joiner],
                                                    lost_ent.joiner);
           end

@@ -1,6 +1,7 @@
 module dcb_in_tracker
   import dcb_pkg::*;
   import dcb_conflict_pkg::*;
+  import dcb_filter_pkg::*;
 #(
     parameter  int unsigned TRACKER_DEPTH = TRACKER_DEPTH_DEFAULT,
     parameter  int unsigned LINE_W        = LINE_MAX_W,
@@ -70,6 +71,35 @@ module dcb_in_tracker
     output logic       [TRACKER_DEPTH-1:0] o_look_free,
     output logic       [TRACKER_DEPTH-1:0] o_look_answered,
 
+    // lines of entries, kept by the conflict unit
+    output logic [1:0][ENTRY_W-1:0] o_line_rd_entry,
+    input  logic [1:0][ LINE_W-1:0] i_line_rd_addr,
+
+    // remote filter
+    output logic      o_far_valid,
+    input  logic      i_far_ready,
+    output far_req_t  o_far,
+    input  logic      i_far_res_valid,
+    input  far_res_t  i_far_res,
+    input  set_idx_t  i_pin_set,
+    output way_mask_t o_pin_ways,
+    input  logic      i_go_valid,
+    input  in_idx_t   i_go_entry,
+    input  logic      i_wake,
+
+    // containment
+    output logic                      o_start_valid,
+    output logic        [ENTRY_W-1:0] o_start_idx,
+    output logic        [        1:0] o_stop_valid,
+    output logic [1:0]  [ENTRY_W-1:0] o_stop_idx,
+    input  logic                      i_expire_valid,
+    input  logic        [ENTRY_W-1:0] i_expire_idx,
+    input  logic                      i_drain,
+    input  logic                      i_hold,
+    output logic                      o_drained,
+    output logic                      o_idle,
+    output logic        [COUNT_W-1:0] o_busy,
+
     output logic     o_err_valid,
     output err_rec_t o_err
 );
@@ -85,7 +115,7 @@ module dcb_in_tracker
   localparam int unsigned RSP_CNT_W = $clog2(RSP_DEPTH + 1);
   localparam int unsigned ERR_CNT_W = $clog2(ERR_DEPTH + 1);
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     ST_FREE,
     ST_LOOKUP,
     ST_LOCAL,
@@ -94,7 +124,15 @@ module dcb_in_tracker
     ST_WRITING,
     ST_COMPACK,
     ST_POISON,
-    ST_CANCEL_ACK
+    ST_CANCEL_ACK,
+    ST_FILTER,
+    ST_FILTER_WAIT,
+    ST_RETRY,
+    ST_SNOOP_WAIT,
+    ST_ISSUE,
+    ST_STALE_COMP,
+    ST_REMOVE,
+    ST_REMOVE_WAIT
   } entry_state_e;
 
   typedef enum logic [2:0] {
@@ -152,7 +190,8 @@ module dcb_in_tracker
   always_comb begin
     for (int e = 0; e < TRACKER_DEPTH; e++) begin
       free_vec[e] = state_r[e] == ST_FREE;
-      due_vec[e]  = (state_r[e] == ST_POISON) || (state_r[e] == ST_CANCEL_ACK);
+      due_vec[e]  = (state_r[e] == ST_POISON) || (state_r[e] == ST_CANCEL_ACK)
+                    || (state_r[e] == ST_STALE_COMP);
     end
   end
 
@@ -194,11 +233,17 @@ module dcb_in_tracker
   msg_hdr_t     svc_msg;
   fdat_slot_t   svc_fdat;
 
+  // a far WriteBack of a line not held E is answered Comp, or CancelAck once cancelled
+  logic svc_comp;
+
   assign svc_state = state_r[svc_idx];
-  assign svc_ack = svc_valid && (svc_state == ST_CANCEL_ACK) && !rsp_full;
+  assign svc_comp = (svc_state == ST_STALE_COMP) && !cancel_r[svc_idx];
+  assign svc_ack = svc_valid && ((svc_state == ST_CANCEL_ACK) || (svc_state == ST_STALE_COMP))
+                   && !rsp_full;
   assign svc_poison = svc_valid && (svc_state == ST_POISON) && !fdat_full;
   assign svc_msg = '{
-          opcode: kind_snoop(kind_r[svc_idx]) ? LOP_SNP_CANCEL_ACK : LOP_CANCEL_ACK,
+          opcode: svc_comp ? LOP_COMP :
+                  (kind_snoop(kind_r[svc_idx]) ? LOP_SNP_CANCEL_ACK : LOP_CANCEL_ACK),
           shared: 1'b0,
           tag: tag_r[svc_idx],
           gen: gen_r[svc_idx],
@@ -236,11 +281,15 @@ module dcb_in_tracker
   logic                                      alloc_err_valid;
   err_rec_t                                  alloc_err;
   logic                                      issue;
-  logic                                      issue_req;
+  logic                                      issue_far;
   logic                                      issue_snp;
   logic        [   ENTRY_W-1:0]              issue_idx;
   entry_kind_e                               issue_kind;
-  fab_req_op_e                               issue_req_op;
+  logic                                      iq_pop;
+  logic        [   ENTRY_W-1:0]              iq_head;
+  fab_req_op_e                               iq_op;
+  logic                                      room_req;
+  logic                                      alloc_idle;
 
   dcb_in_tracker_alloc #(
       .TRACKER_DEPTH(TRACKER_DEPTH),
@@ -257,6 +306,7 @@ module dcb_in_tracker
       .i_lsnp_valid     (i_lsnp_valid),
       .o_lsnp_ready     (o_lsnp_ready),
       .i_lsnp           (i_lsnp),
+      .i_hold           (i_hold),
       .o_freq_valid     (o_freq_valid),
       .i_freq_ready     (i_freq_ready),
       .o_freq           (o_freq),
@@ -274,14 +324,17 @@ module dcb_in_tracker
       .i_look_ready     (i_look_ready),
       .o_look_snoop     (o_look_snoop),
       .o_look_addr      (o_look_addr),
-      .i_issue_req_valid(issue_req),
-      .i_issue_req_op   (issue_req_op),
+      .i_issue_req_valid(iq_pop),
+      .i_issue_req_op   (iq_op),
+      .i_issue_req_entry(iq_head),
+      .i_issue_req_addr (i_line_rd_addr[1]),
       .i_issue_snp_valid(issue_snp),
       .i_issue_snp_op   ((issue_kind == KIND_SNP_UNIQUE) ? FSNP_UNIQUE : FSNP_SHARED),
-      .i_issue_entry    (issue_idx),
-      .i_issue_addr     (i_look_res_addr),
-      .o_room_req       (o_look_room_req),
+      .i_issue_snp_entry(issue_idx),
+      .i_issue_snp_addr (i_look_res_addr),
+      .o_room_req       (room_req),
       .o_room_snp       (o_look_room_snp),
+      .o_idle           (alloc_idle),
       .o_mark_valid     (mark_valid),
       .o_mark_entry     (mark_entry),
       .i_ack_room       (!rsp_full && !svc_ack),
@@ -303,19 +356,109 @@ module dcb_in_tracker
 
   assign o_look_entry = free_idx;
 
-  // lookup result: a clear line is issued, a waiting entry stays in lookup
+  // far requests wait for the filter, not for room in the request queue
+  assign o_look_room_req = 1'b1;
+
+  // lookup result: a clear snoop is issued, a clear request goes to the filter,
+  // and a waiting entry stays in lookup
   assign issue      = i_look_res_valid && (i_look_res_outcome == OUTCOME_PROCEED)
                       && ((i_look_res_kind == LOOK_FAR_REQ) || (i_look_res_kind == LOOK_FAR_SNP));
   assign issue_idx = i_look_res_entry;
   assign issue_kind = kind_r[issue_idx];
-  assign issue_req = issue && !kind_snoop(issue_kind);
+  assign issue_far = issue && !kind_snoop(issue_kind);
   assign issue_snp = issue && kind_snoop(issue_kind);
 
+  // filter requests and results, and local requests in filter order
+  logic                                   flt_load;
+  logic                     [ENTRY_W-1:0] flt_idx;
+  logic                                   fres_valid;
+  logic                     [ENTRY_W-1:0] fres_idx;
+  far_outcome_e                           fres_outcome;
+  entry_state_e                           fres_next;
+  logic                                   go_take;
+  logic                     [ENTRY_W-1:0] go_idx;
+  logic                                   retry_wake_r;
+  logic                                   freed_any;
+  logic                                   flt_idle;
+  logic               [TRACKER_DEPTH-1:0] held_r;
+  logic               [TRACKER_DEPTH-1:0] flt_due_vec;
+  logic               [TRACKER_DEPTH-1:0] flt_wait_vec;
+  logic               [TRACKER_DEPTH-1:0] snoop_wait_vec;
+  logic               [TRACKER_DEPTH-1:0] freeing_vec;
+  far_op_e            [TRACKER_DEPTH-1:0] flt_op_vec;
+
   always_comb begin
-    case (issue_kind)
-      KIND_READ_UNIQUE: issue_req_op = FREQ_READ_UNIQUE;
-      KIND_WRITE_BACK:  issue_req_op = FREQ_WRITE_BACK;
-      default:          issue_req_op = FREQ_READ_SHARED;
+    for (int e = 0; e < TRACKER_DEPTH; e++) begin
+      flt_due_vec[e]    = (state_r[e] == ST_FILTER) || (state_r[e] == ST_REMOVE);
+      flt_wait_vec[e]   = (state_r[e] == ST_FILTER_WAIT) || (state_r[e] == ST_REMOVE_WAIT);
+      snoop_wait_vec[e] = state_r[e] == ST_SNOOP_WAIT;
+      if (state_r[e] == ST_REMOVE) flt_op_vec[e] = FOP_REMOVE;
+      else if (kind_r[e] == KIND_READ_SHARED) flt_op_vec[e] = FOP_READ_SHARED;
+      else if (kind_r[e] == KIND_READ_UNIQUE) flt_op_vec[e] = FOP_READ_UNIQUE;
+      else flt_op_vec[e] = FOP_WRITE_CHECK;
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < TRACKER_DEPTH; e++) freeing_vec[e] = state_nxt[e] == ST_FREE;
+  end
+
+  dcb_in_tracker_filter #(
+      .TRACKER_DEPTH(TRACKER_DEPTH),
+      .LINE_W       (LINE_W)
+  ) u_filter (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_due          (flt_due_vec),
+      .i_op           (flt_op_vec),
+      .i_waiting      (flt_wait_vec),
+      .i_snooping     (snoop_wait_vec),
+      .i_freeing      (freeing_vec),
+      .i_freed_any    (freed_any),
+      .o_line_rd_entry(o_line_rd_entry[0]),
+      .i_line_rd_addr (i_line_rd_addr[0]),
+      .o_far_valid    (o_far_valid),
+      .i_far_ready    (i_far_ready),
+      .o_far          (o_far),
+      .i_far_res_valid(i_far_res_valid),
+      .i_far_res      (i_far_res),
+      .i_pin_set      (i_pin_set),
+      .o_pin_ways     (o_pin_ways),
+      .i_go_valid     (i_go_valid),
+      .i_go_entry     (i_go_entry),
+      .i_wake         (i_wake),
+      .o_load         (flt_load),
+      .o_load_idx     (flt_idx),
+      .o_res_valid    (fres_valid),
+      .o_res_idx      (fres_idx),
+      .o_res_outcome  (fres_outcome),
+      .o_go_take      (go_take),
+      .o_go_idx       (go_idx),
+      .o_retry_wake   (retry_wake_r),
+      .o_held         (held_r),
+      .i_issue_room   (room_req),
+      .o_issue_valid  (iq_pop),
+      .o_issue_idx    (iq_head),
+      .o_idle         (flt_idle)
+  );
+
+  assign o_line_rd_entry[1] = iq_head;
+
+  always_comb begin
+    case (fres_outcome)
+      FRES_GO, FRES_HELD_E: fres_next = ST_ISSUE;
+      FRES_SNOOP:           fres_next = ST_SNOOP_WAIT;
+      FRES_NOT_E:           fres_next = ST_STALE_COMP;
+      FRES_REMOVED:         fres_next = ST_FREE;
+      default: fres_next = (state_r[fres_idx] == ST_REMOVE_WAIT) ? ST_REMOVE : ST_RETRY;
+    endcase
+  end
+
+  always_comb begin
+    case (kind_r[iq_head])
+      KIND_READ_UNIQUE: iq_op = FREQ_READ_UNIQUE;
+      KIND_WRITE_BACK:  iq_op = FREQ_WRITE_BACK;
+      default:          iq_op = FREQ_READ_SHARED;
     endcase
   end
 
@@ -334,6 +477,7 @@ module dcb_in_tracker
   entry_state_e               hrsp_next;
   logic                       hrsp_upd;
   logic                       hrsp_free;
+  logic                       hrsp_end;
   msg_hdr_t                   hrsp_msg;
 
   assign hrsp_id       = bridge_id_t'(i_hrsp.id);
@@ -381,10 +525,13 @@ module dcb_in_tracker
         default: hrsp_take = 1'b0;
       endcase
     end
+    // a WriteBack that held the line E removes it from the filter before it frees
+    if ((hrsp_next == ST_FREE) && held_r[hrsp_idx]) hrsp_next = ST_REMOVE;
   end
 
   assign hrsp_upd = hrsp_fire && hrsp_take;
   assign hrsp_free = hrsp_upd && (hrsp_next == ST_FREE);
+  assign hrsp_end = hrsp_upd && ((hrsp_next == ST_FREE) || (hrsp_next == ST_REMOVE));
   assign hrsp_msg = '{
           opcode: hrsp_op,
           shared: 1'b0,
@@ -583,7 +730,11 @@ module dcb_in_tracker
   assign o_fdat       = fdat_head.dat;
   assign fdat_accept  = o_fdat_valid && i_fdat_ready;
   assign fdat_idx     = fdat_head.entry;
-  assign fdat_next    = cancel_r[fdat_idx] ? ST_CANCEL_ACK : ST_FREE;
+  always_comb begin
+    if (cancel_r[fdat_idx]) fdat_next = ST_CANCEL_ACK;
+    else if (held_r[fdat_idx]) fdat_next = ST_REMOVE;
+    else fdat_next = ST_FREE;
+  end
 
   // link data out
   logic                 dat_empty;
@@ -645,7 +796,7 @@ module dcb_in_tracker
   assign fdat_clear = fdat_accept && !cancel_r[fdat_idx] && mapped_r[fdat_idx];
 
   assign clear_valid = {
-    svc_ack && mapped_r[svc_idx], fdat_clear, sent_clear, hrsp_free && mapped_r[hrsp_idx]
+    svc_ack && mapped_r[svc_idx], fdat_clear, sent_clear, hrsp_end && mapped_r[hrsp_idx]
   };
   assign clear_snoop = {
     kind_snoop(kind_r[svc_idx]),
@@ -657,17 +808,35 @@ module dcb_in_tracker
   assign end_valid = {fdat_clear, sent_clear};
   assign end_entry = {fdat_idx, sent_idx};
 
-  // local and link side updates, which never meet an entry in its lookup
+  // far data that is overdue is replaced by poison, unless it arrives in that cycle
+  logic         exp_take;
+  entry_state_e svc_next;
+
+  assign exp_take = i_expire_valid && (state_r[i_expire_idx] == ST_WDATA)
+                    && !(ldat_upd && (wdat_entry == i_expire_idx));
+  assign svc_next = ((svc_state == ST_CANCEL_ACK) && held_r[svc_idx]) ? ST_REMOVE : ST_FREE;
+
+  // local, link and filter side updates, which never meet an entry in its lookup
   always_comb begin
     state_done = state_r;
+    for (int e = 0; e < TRACKER_DEPTH; e++) begin
+      if ((state_r[e] == ST_RETRY) && retry_wake_r) state_done[e] = ST_FILTER;
+    end
     if (hrsp_upd) state_done[hrsp_idx] = hrsp_next;
     if (hdat_upd) state_done[hdat_idx] = hdat_next;
     if (ldat_upd) state_done[wdat_entry] = ST_WRITING;
     if (sent_take) state_done[sent_idx] = sent_next;
     if (cack_pop) state_done[cack_head] = frsp_next;
     if (fdat_accept) state_done[fdat_idx] = fdat_next;
-    if (svc_ack) state_done[svc_idx] = ST_FREE;
+    if (svc_ack) state_done[svc_idx] = svc_next;
     if (svc_poison) state_done[svc_idx] = ST_WRITING;
+    if (exp_take) state_done[i_expire_idx] = ST_POISON;
+    if (flt_load) begin
+      state_done[flt_idx] = (state_r[flt_idx] == ST_REMOVE) ? ST_REMOVE_WAIT : ST_FILTER_WAIT;
+    end
+    if (fres_valid) state_done[fres_idx] = fres_next;
+    if (go_take) state_done[go_idx] = ST_ISSUE;
+    if (iq_pop) state_done[iq_head] = ST_LOCAL;
   end
 
   // entry updates
@@ -680,7 +849,7 @@ module dcb_in_tracker
       cancel_nxt[free_idx] = 1'b0;
       mapped_nxt[free_idx] = 1'b1;
     end
-    if (issue) state_nxt[issue_idx] = ST_LOCAL;
+    if (issue) state_nxt[issue_idx] = issue_far ? ST_FILTER : ST_LOCAL;
     if (mark_valid) cancel_nxt[mark_entry] = 1'b1;
     if (clear_valid[0]) mapped_nxt[hrsp_idx] = 1'b0;
     if (clear_valid[1]) mapped_nxt[sent_idx] = 1'b0;
@@ -688,9 +857,10 @@ module dcb_in_tracker
     if (clear_valid[3]) mapped_nxt[svc_idx] = 1'b0;
 
     // write data that a cancelled write will never get is replaced by poison
+    // and so is write data still due when the link goes down
     for (int e = 0; e < TRACKER_DEPTH; e++) begin
       if (state_nxt[e] == ST_FREE) cancel_nxt[e] = 1'b0;
-      if (cancel_nxt[e] && (state_nxt[e] == ST_WDATA)) state_nxt[e] = ST_POISON;
+      if ((cancel_nxt[e] || i_drain) && (state_nxt[e] == ST_WDATA)) state_nxt[e] = ST_POISON;
     end
   end
 
@@ -698,8 +868,11 @@ module dcb_in_tracker
   always_comb begin
     for (int e = 0; e < TRACKER_DEPTH; e++) begin
       o_look_free[e] = (state_r[e] != ST_FREE) && (state_done[e] == ST_FREE);
-      o_look_answered[e] = !kind_snoop(kind_r[e]) && (state_r[e] != ST_FREE) &&
-          (state_r[e] != ST_LOOKUP) && (state_r[e] != ST_LOCAL);
+      o_look_answered[e] = !kind_snoop(kind_r[e]) && (state_r[e] != ST_FREE)
+                           && (state_r[e] != ST_LOOKUP) && (state_r[e] != ST_LOCAL)
+                           && (state_r[e] != ST_FILTER) && (state_r[e] != ST_FILTER_WAIT)
+                           && (state_r[e] != ST_RETRY) && (state_r[e] != ST_SNOOP_WAIT)
+                           && (state_r[e] != ST_ISSUE);
     end
   end
 
@@ -709,7 +882,21 @@ module dcb_in_tracker
                    + 3'(sent_take && (sent_next == ST_FREE))
                    + 3'(cack_pop && (frsp_next == ST_FREE))
                    + 3'(fdat_accept && (fdat_next == ST_FREE))
-                   + 3'(svc_ack);
+                   + 3'(svc_ack && (svc_next == ST_FREE))
+                   + 3'(fres_valid && (fres_next == ST_FREE));
+
+  assign freed_any = free_gain != '0;
+
+  // containment: timers of waits for far write data, drain and occupancy
+  assign o_start_valid = hrsp_upd && (hrsp_next == ST_WDATA);
+  assign o_start_idx   = hrsp_idx;
+  assign o_stop_valid  = {mark_valid && (state_r[mark_entry] == ST_WDATA), ldat_upd};
+  assign o_stop_idx    = {mark_entry, wdat_entry};
+  assign o_idle        = (free_count_r == COUNT_W'(TRACKER_DEPTH)) && fdat_empty && dat_empty
+                         && rsp_empty && cack_empty && !frsp_valid_r && flt_idle
+                         && alloc_idle;
+  assign o_drained     = i_drain && o_idle;
+  assign o_busy        = COUNT_W'(TRACKER_DEPTH) - free_count_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

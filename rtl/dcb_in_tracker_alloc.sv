@@ -19,6 +19,7 @@ module dcb_in_tracker_alloc
     input  logic    i_lsnp_valid,
     output logic    o_lsnp_ready,
     input  rx_msg_t i_lsnp,
+    input  logic    i_hold,
 
     // requests to local homes, snoops of local caches
     output logic     o_freq_valid,
@@ -48,12 +49,15 @@ module dcb_in_tracker_alloc
     // entries whose line is clear, issued to the local fabric
     input  logic                      i_issue_req_valid,
     input  fab_req_op_e               i_issue_req_op,
+    input  logic        [ENTRY_W-1:0] i_issue_req_entry,
+    input  logic        [ LINE_W-1:0] i_issue_req_addr,
     input  logic                      i_issue_snp_valid,
     input  fab_snp_op_e               i_issue_snp_op,
-    input  logic        [ENTRY_W-1:0] i_issue_entry,
-    input  logic        [ LINE_W-1:0] i_issue_addr,
+    input  logic        [ENTRY_W-1:0] i_issue_snp_entry,
+    input  logic        [ LINE_W-1:0] i_issue_snp_addr,
     output logic                      o_room_req,
     output logic                      o_room_snp,
+    output logic                      o_idle,
 
     // cancel of a live transaction
     output logic               o_mark_valid,
@@ -106,8 +110,8 @@ module dcb_in_tracker_alloc
   /* verilator lint_off UNUSEDSIGNAL */
   logic [ IN_CNT_W-1:0] req_count;
   logic [ IN_CNT_W-1:0] snp_count;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [OUT_CNT_W-1:0] freq_count;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [OUT_CNT_W-1:0] fsnp_count;
 
   assign o_lreq_ready = i_rst_n && !req_full;
@@ -233,8 +237,8 @@ module dcb_in_tracker_alloc
   assign req_is_cancel = req_hdr.opcode == LOP_CANCEL;
   assign req_same = rmap_live[0] && (rmap_gen[0] == req_hdr.gen);
   assign req_other = rmap_live[0] && (rmap_gen[0] != req_hdr.gen);
-  assign req_room = i_free_valid && (i_free_count > COUNT_W'(SNOOP_FLOOR)) && o_room_req
-                    && i_look_ready;
+  assign req_room = i_free_valid && (i_free_count > COUNT_W'(SNOOP_FLOOR)) && i_look_ready
+                    && !i_hold;
 
   // a tag live under another generation waits for that transaction to end
   always_comb begin
@@ -341,17 +345,27 @@ module dcb_in_tracker_alloc
   assign o_look_addr = win_hdr.addr[LINE_W-1:0];
 
   // fabric requests and snoops, issued once the line is clear
-  fab_id_t    issue_id;
-  line_addr_t issue_addr;
+  fab_id_t req_id;
+  fab_id_t snp_id;
 
-  assign issue_id = fab_id_t'(bridge_id_t'{unit: BID_IN, entry: BID_ENTRY_W'(i_issue_entry)});
-  assign issue_addr = line_addr_t'(i_issue_addr);
-  assign freq_push_data = '{opcode: i_issue_req_op, id: issue_id, addr: issue_addr};
-  assign fsnp_push_data = '{opcode: i_issue_snp_op, id: issue_id, addr: issue_addr};
+  assign req_id = fab_id_t'(bridge_id_t'{unit: BID_IN, entry: BID_ENTRY_W'(i_issue_req_entry)});
+  assign snp_id = fab_id_t'(bridge_id_t'{unit: BID_IN, entry: BID_ENTRY_W'(i_issue_snp_entry)});
+  assign freq_push_data = '{
+          opcode: i_issue_req_op,
+          id: req_id,
+          addr: line_addr_t'(i_issue_req_addr)
+      };
+  assign fsnp_push_data = '{
+          opcode: i_issue_snp_op,
+          id: snp_id,
+          addr: line_addr_t'(i_issue_snp_addr)
+      };
 
-  // a lookup started now issues in the next cycle, behind the one in stage 2
-  assign o_room_req = 32'(freq_count) + 2 <= OUT_DEPTH;
+  // requests issue from the tracker's own queue, snoops straight from a lookup,
+  // which started a cycle earlier behind the one in stage 2
+  assign o_room_req = !freq_full;
   assign o_room_snp = 32'(fsnp_count) + 2 <= OUT_DEPTH;
+  assign o_idle     = freq_empty && fsnp_empty;
 
   dcb_fifo #(
       .DEPTH(OUT_DEPTH),

@@ -1,6 +1,8 @@
 module dcb_link_rx
   import dcb_pkg::*;
-(
+#(
+    localparam int unsigned COUNT_W = $clog2(NUM_SLOTS + 1)
+) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_link_up,
@@ -48,6 +50,9 @@ module dcb_link_rx
     output logic  [NUM_MARKS-1:0] o_mark_valid,
     output mark_t [NUM_MARKS-1:0] o_mark,
 
+    // messages parsed per class, REQ, SNP, RSP and DAT
+    output logic [NUM_HDR_CLASSES:0][COUNT_W-1:0] o_count,
+
     output logic     o_err_valid,
     output err_rec_t o_err
 );
@@ -58,6 +63,7 @@ module dcb_link_rx
   localparam int unsigned NUM_HDR_TYPES = NUM_HDR_CLASSES + 1;
   localparam int unsigned HDR_RANK_W = $clog2(NUM_SLOTS + 1);
   localparam int unsigned HDR_REL_W = 2;
+  localparam int unsigned STAMP_W = 16;
 
   // a drain looks like link down to every stage
   logic link_up;
@@ -182,6 +188,33 @@ module dcb_link_rx
       .o_flit_err      (flit_err)
   );
 
+  // arrival order of data messages against responses
+  logic [ KIDX_W-1:0] dat_admitted;
+  logic [STAMP_W-1:0] dat_arrived_r;
+  logic [STAMP_W-1:0] dat_popped_r;
+  logic [STAMP_W-1:0] rsp_stamp;
+  logic [STAMP_W-1:0] rsp_stamp_ahead;
+  logic               rsp_out_valid;
+  logic               rsp_head_taken;
+  logic               rsp_order_ok_r;
+  logic               cancel_ack_hold;
+
+  // A CancelAck is held at the response head until every data message announced
+  // before it, or in its own header flit, has left the data pool or been abandoned. Order is kept here rather than in the trackers
+  // because only link receive sees arrival order across the classes. Once released,
+  // the head stays released, so a stamp that the pop count has lapped never holds it.
+  assign rsp_stamp_ahead = rsp_stamp - dat_popped_r;
+  assign cancel_ack_hold = link_up && (o_rsp_out.hdr.opcode == LOP_CANCEL_ACK) && !rsp_order_ok_r
+      && (rsp_stamp_ahead != '0) && !rsp_stamp_ahead[STAMP_W-1];
+  assign o_rsp_out_valid = rsp_out_valid && !cancel_ack_hold;
+  assign rsp_head_taken = (o_rsp_out_valid && i_rsp_out_ready)
+      || (o_rsp_snp_valid && i_rsp_snp_ready);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !link_up || rsp_head_taken) rsp_order_ok_r <= 1'b0;
+    else if (rsp_out_valid && !cancel_ack_hold) rsp_order_ok_r <= 1'b1;
+  end
+
   // header pool
   logic      [    NUM_SLOTS-1:0]                 admit;
   logic      [    NUM_SLOTS-1:0]                 hdr_overrun;
@@ -190,7 +223,9 @@ module dcb_link_rx
   pool_cnt_t [NUM_HDR_TYPES-1:0]                 hdr_free;
   logic                                          hdr_empty;
 
-  dcb_link_rx_hdr_pool u_hdr_pool (
+  dcb_link_rx_hdr_pool #(
+      .STAMP_W(STAMP_W)
+  ) u_hdr_pool (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_link_up      (link_up),
@@ -198,6 +233,7 @@ module dcb_link_rx
       .i_msg_valid    (msg_valid),
       .i_msg          (msg),
       .i_flit_num     (hdr_flit_num),
+      .i_stamp        (dat_arrived_r + STAMP_W'(dat_admitted)),
       .o_admit        (admit),
       .o_overrun      (hdr_overrun),
       .o_parsed       (hdr_parsed),
@@ -210,9 +246,10 @@ module dcb_link_rx
       .o_snp_valid    (o_snp_valid),
       .i_snp_ready    (i_snp_ready),
       .o_snp          (o_snp),
-      .o_rsp_out_valid(o_rsp_out_valid),
-      .i_rsp_out_ready(i_rsp_out_ready),
+      .o_rsp_out_valid(rsp_out_valid),
+      .i_rsp_out_ready(i_rsp_out_ready && !cancel_ack_hold),
       .o_rsp_out      (o_rsp_out),
+      .o_rsp_stamp    (rsp_stamp),
       .o_rsp_snp_valid(o_rsp_snp_valid),
       .i_rsp_snp_ready(i_rsp_snp_ready),
       .o_rsp_snp      (o_rsp_snp)
@@ -242,6 +279,7 @@ module dcb_link_rx
       .i_dline_flit_num(dline_flit_num),
       .i_dline_data    (dline_data),
       .o_dline_mark    (dline_mark),
+      .o_admitted      (dat_admitted),
       .i_fline_valid   (fline_valid),
       .i_fline_kidx    (fline_kidx),
       .i_fline_hdr     (fline_hdr),
@@ -260,6 +298,17 @@ module dcb_link_rx
       .i_dat_snp_ready (i_dat_snp_ready),
       .o_dat_snp       (o_dat_snp)
   );
+
+  // data messages announced and finished, for the response stamps
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !link_up) begin
+      dat_arrived_r <= '0;
+      dat_popped_r  <= '0;
+    end else begin
+      dat_arrived_r <= dat_arrived_r + STAMP_W'(dat_admitted);
+      dat_popped_r  <= dat_popped_r + STAMP_W'(dat_release);
+    end
+  end
 
   // credits
   pool_cnt_t [NUM_CREDIT_TYPES-1:0]             crd_free;
@@ -351,6 +400,24 @@ module dcb_link_rx
       if (admit[k]) o_mark[k] <= '{tag: msg[k].tag, gen: msg[k].gen};
     end
     if (dline_mark) o_mark[NUM_SLOTS] <= '{tag: dline_hdr.tag, gen: dline_hdr.gen};
+  end
+
+  // message counts, header messages as decoded and data messages as their line arrives
+  logic [NUM_HDR_CLASSES:0][COUNT_W-1:0] count;
+
+  always_comb begin
+    count = '0;
+    for (int k = 0; k < NUM_SLOTS; k++) begin
+      if (msg_valid[k]) begin
+        count[msg[k].opcode[LINK_OP_W-1-:2]] = count[msg[k].opcode[LINK_OP_W-1-:2]] + 1'b1;
+      end
+    end
+    count[CLS_DAT] = COUNT_W'(dline_valid);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) o_count <= '0;
+    else o_count <= count;
   end
 
   // assertions

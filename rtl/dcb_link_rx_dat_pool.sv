@@ -26,6 +26,7 @@ module dcb_link_rx_dat_pool
     input  flit_num_t               i_dline_flit_num,
     input  line_data_t              i_dline_data,
     output logic                    o_dline_mark,
+    output logic       [KIDX_W-1:0] o_admitted,
 
     // line of a burst cut short
     input logic                   i_fline_valid,
@@ -96,6 +97,7 @@ module dcb_link_rx_dat_pool
   assign flush_push = i_fline_valid && (i_fline_kidx < flush_admit_r);
   assign flush_done = i_fline_valid ? i_fline_kidx + 1'b1 : flush_done_r;
   assign abandon = (i_cut && (flush_admit_r > flush_done)) ? flush_admit_r - flush_done : '0;
+  assign o_admitted = admit_count;
   assign o_dline_mark = data_push
       && ((i_dline_hdr.opcode == DAT_COMP_DATA_S) || (i_dline_hdr.opcode == DAT_COMP_DATA_E));
 

@@ -2,6 +2,7 @@ module dcb_link_rx_hdr_pool
   import dcb_pkg::*;
 #(
     parameter  int unsigned DEPTH     = HDR_POOL_DEPTH,
+    parameter  int unsigned STAMP_W   = 10,
     localparam int unsigned IDX_W     = $clog2(DEPTH),
     localparam int unsigned CNT_W     = $clog2(DEPTH + 1),
     localparam int unsigned NUM_TYPES = NUM_HDR_CLASSES + 1,
@@ -19,6 +20,7 @@ module dcb_link_rx_hdr_pool
     input logic      [NUM_SLOTS-1:0] i_msg_valid,
     input msg_hdr_t  [NUM_SLOTS-1:0] i_msg,
     input flit_num_t                 i_flit_num,
+    input logic      [  STAMP_W-1:0] i_stamp,
 
     // admission result
     output logic [NUM_SLOTS-1:0] o_admit,
@@ -40,6 +42,7 @@ module dcb_link_rx_hdr_pool
     output logic    o_rsp_out_valid,
     input  logic    i_rsp_out_ready,
     output rx_msg_t o_rsp_out,
+    output logic [STAMP_W-1:0] o_rsp_stamp,
     output logic    o_rsp_snp_valid,
     input  logic    i_rsp_snp_ready,
     output rx_msg_t o_rsp_snp
@@ -109,17 +112,22 @@ module dcb_link_rx_hdr_pool
 
   // entry storage
   rx_msg_t pool_r[DEPTH];
+  logic [STAMP_W-1:0] stamp_r[DEPTH];
   logic [IDX_W-1:0] next_r[DEPTH];
 
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < NUM_SLOTS; k++) begin
-      if (o_admit[k]) pool_r[slot_idx[k]] <= '{hdr: i_msg[k], flit_num: i_flit_num};
+      if (o_admit[k]) begin
+        pool_r[slot_idx[k]]  <= '{hdr: i_msg[k], flit_num: i_flit_num};
+        stamp_r[slot_idx[k]] <= i_stamp;
+      end
     end
   end
 
   // class queues: the head message sits in the output register, the rest are linked
   logic [NUM_CLS-1:0] out_valid_r;
   rx_msg_t [NUM_CLS-1:0] out_r;
+  logic [STAMP_W-1:0] rsp_stamp_r;
   logic [NUM_CLS-1:0][IDX_W-1:0] out_idx_r;
   logic [NUM_CLS-1:0][IDX_W-1:0] head_r;
   logic [NUM_CLS-1:0][IDX_W-1:0] tail_r;
@@ -210,6 +218,8 @@ module dcb_link_rx_hdr_pool
         out_idx_r[c] <= slot_idx[first_slot[c]];
       end
     end
+    if (list_pop[CLS_RSP]) rsp_stamp_r <= stamp_r[head_r[CLS_RSP]];
+    else if (bypass[CLS_RSP]) rsp_stamp_r <= i_stamp;
   end
 
   // consumers, responses split by opcode in arrival order
@@ -228,6 +238,7 @@ module dcb_link_rx_hdr_pool
   assign o_snp = out_r[CLS_SNP];
   assign o_rsp_out_valid = out_valid_r[CLS_RSP] && rsp_to_out;
   assign o_rsp_out = out_r[CLS_RSP];
+  assign o_rsp_stamp = rsp_stamp_r;
   assign o_rsp_snp_valid = out_valid_r[CLS_RSP] && !rsp_to_out;
   assign o_rsp_snp = out_r[CLS_RSP];
 

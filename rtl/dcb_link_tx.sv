@@ -3,7 +3,8 @@ module dcb_link_tx
 #(
     parameter  int unsigned QUEUE_DEPTH = 8,
     parameter  int unsigned DATA_DEPTH  = TX_DATA_DEPTH,
-    localparam int unsigned AGE_W       = 8
+    localparam int unsigned AGE_W       = 8,
+    localparam int unsigned COUNT_W     = $clog2(NUM_SLOTS + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -41,6 +42,9 @@ module dcb_link_tx
     input  tx_dat_t i_dat_in,
     output logic    o_sent_valid,
     output tx_sent_t o_sent,
+
+    // messages sent per class, REQ, SNP, RSP and DAT
+    output logic [NUM_HDR_CLASSES:0][COUNT_W-1:0] o_count,
 
     output logic     o_err_valid,
     output err_rec_t o_err
@@ -195,14 +199,14 @@ module dcb_link_tx
       .i_link_up   (link_up),
       .i_tick      (i_tick),
       .i_tick_count(i_tick_count),
-      .i_crd_ret  (i_crd_ret),
-      .i_pool_cfg (i_pool_cfg),
-      .i_used     (used),
-      .o_avail    (avail),
-      .o_excess   (excess),
-      .o_group_max(group_max),
-      .i_wait     (credit_wait),
-      .o_timeout  (credit_timeout)
+      .i_crd_ret   (i_crd_ret),
+      .i_pool_cfg  (i_pool_cfg),
+      .i_used      (used),
+      .o_avail     (avail),
+      .o_excess    (excess),
+      .o_group_max (group_max),
+      .i_wait      (credit_wait),
+      .o_timeout   (credit_timeout)
   );
 
   // packing
@@ -274,7 +278,8 @@ module dcb_link_tx
       .o_flit_valid (o_flit_valid),
       .o_flit       (o_flit),
       .o_sent_valid (o_sent_valid),
-      .o_sent       (o_sent)
+      .o_sent       (o_sent),
+      .o_count      (o_count)
   );
 
   // empty once every queue, the data buffer and the pipeline are

@@ -1,6 +1,8 @@
 module dcb_link_tx_out
   import dcb_pkg::*;
-(
+#(
+    localparam int unsigned COUNT_W = $clog2(NUM_SLOTS + 1)
+) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_link_up,
@@ -26,7 +28,10 @@ module dcb_link_tx_out
     output logic                  o_flit_valid,
     output logic     [FLIT_W-1:0] o_flit,
     output logic                  o_sent_valid,
-    output tx_sent_t              o_sent
+    output tx_sent_t              o_sent,
+
+    // messages sent per class, REQ, SNP, RSP and DAT
+    output logic [NUM_HDR_CLASSES:0][COUNT_W-1:0] o_count
 );
 
   localparam int unsigned SLOTS_W = NUM_SLOTS * SLOT_W;
@@ -97,6 +102,25 @@ module dcb_link_tx_out
     if (i_hdr_valid) crc_flit_r <= '{slot: i_hdr_slot, ctrl: ctrl};
   end
 
+  // header messages per class; data messages are counted as their flit leaves
+  logic [NUM_HDR_CLASSES:0][COUNT_W-1:0] hdr_count;
+  logic [NUM_HDR_CLASSES:0][COUNT_W-1:0] crc_count_r;
+  full_slot_t [NUM_SLOTS-1:0] full;
+
+  always_comb begin
+    hdr_count = '0;
+    for (int i = 0; i < NUM_SLOTS; i++) begin
+      full[i] = full_slot_t'(i_hdr_slot[i]);
+      if (i_hdr_fmt[i] == SLOT_FULL) begin
+        hdr_count[full[i].opcode[LINK_OP_W-1-:2]] = hdr_count[full[i].opcode[LINK_OP_W-1-:2]] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_hdr_valid) crc_count_r <= hdr_count;
+  end
+
   assign o_busy = crc_valid_r;
 
   // output stage; the packer never lets a header and a data flit meet here
@@ -107,6 +131,7 @@ module dcb_link_tx_out
   logic [FLIT_W-1:0] mask_r;
   logic sent_valid_r;
   tx_sent_t sent_r;
+  logic [NUM_HDR_CLASSES:0][COUNT_W-1:0] out_count_r;
 
   assign out_live_nxt = (crc_valid_r ? crc_live_r : i_rd_live) && i_live;
 
@@ -115,7 +140,11 @@ module dcb_link_tx_out
       out_valid_r  <= 1'b0;
       out_live_r   <= 1'b0;
       sent_valid_r <= 1'b0;
+      out_count_r  <= '0;
     end else begin
+      out_count_r <= '0;
+      if (out_live_nxt && crc_valid_r) out_count_r <= crc_count_r;
+      else if (out_live_nxt && i_rd_valid) out_count_r[CLS_DAT] <= COUNT_W'(1);
       out_valid_r  <= crc_valid_r || i_rd_valid;
       out_live_r   <= out_live_nxt;
       sent_valid_r <= !crc_valid_r && i_rd_valid;
@@ -141,6 +170,7 @@ module dcb_link_tx_out
   assign o_flit = out_flit_r;
   assign o_sent_valid = sent_valid_r;
   assign o_sent = sent_r;
+  assign o_count = i_link_up ? out_count_r : '0;
 
   // assertions
   property p_no_collision;

@@ -5,7 +5,10 @@ module dcb_out_tracker
     parameter int unsigned LINE_W = LINE_MAX_W,
     parameter int unsigned ERR_QUEUE_DEPTH = 4,
     localparam int unsigned IDX_W = $clog2(TRACKER_DEPTH),
-    localparam int unsigned ACK_IDX_W = $clog2(COMPACK_DEPTH)
+    localparam int unsigned ACK_IDX_W = $clog2(COMPACK_DEPTH),
+    localparam int unsigned STOPS = 2,
+    localparam int unsigned OCC_W = $clog2(TRACKER_DEPTH + 1),
+    localparam int unsigned ACK_OCC_W = $clog2(COMPACK_DEPTH + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -75,19 +78,58 @@ module dcb_out_tracker
     output logic                     o_ack_free_valid,
     output logic [    ACK_IDX_W-1:0] o_ack_free_entry,
 
+    // containment
+    input  logic                        i_link_en,
+    input  logic                        i_hold_new,
+    input  logic                        i_drain,
+    input  logic                        i_clear_stale,
+    output logic                        o_drained,
+    output logic                        o_idle,
+    output logic                        o_start_valid,
+    output logic [IDX_W-1:0]            o_start_idx,
+    output gen_t                        o_start_gen,
+    output logic [STOPS-1:0]            o_stop_valid,
+    output logic [STOPS-1:0][IDX_W-1:0] o_stop_idx,
+    input  logic                        i_expire_valid,
+    input  logic [IDX_W-1:0]            i_expire_idx,
+    input  gen_t                        i_expire_gen,
+    output logic                        o_stale_set_valid,
+    output logic [IDX_W-1:0]            o_stale_set_idx,
+    output gen_t                        o_stale_set_gen,
+    output logic                        o_write_lost,
+    output logic                        o_stale_clear_valid,
+    output logic [IDX_W-1:0]            o_stale_clear_idx,
+    output gen_t                        o_stale_clear_gen,
+    input  logic                        i_cancel_valid,
+    output logic                        o_cancel_ready,
+    input  logic [IDX_W-1:0]            i_cancel_idx,
+    input  gen_t                        i_cancel_gen,
+
+    // a far snoop took the data of this waiting WriteBack
+    input logic             i_wb_taken_valid,
+    input logic [IDX_W-1:0] i_wb_taken_idx,
+
+    // occupancy
+    output logic [    OCC_W-1:0] o_occ,
+    output logic [ACK_OCC_W-1:0] o_occ_ack,
+
     output logic     o_err_valid,
     output err_rec_t o_err
 );
 
-  typedef enum logic [2:0] {
-    ENT_IDLE       = 3'd0,
-    ENT_FREE       = 3'd1,
-    ENT_READ       = 3'd2,
-    ENT_DELIVER    = 3'd3,
-    ENT_WRITE      = 3'd4,
-    ENT_WRITE_DATA = 3'd5,
-    ENT_WRITE_SEND = 3'd6,
-    ENT_WAIT       = 3'd7
+  // answered entries owe their requester a local answer and never send
+  typedef enum logic [3:0] {
+    ENT_IDLE          = 4'd0,
+    ENT_FREE          = 4'd1,
+    ENT_READ          = 4'd2,
+    ENT_DELIVER       = 4'd3,
+    ENT_WRITE         = 4'd4,
+    ENT_WRITE_DATA    = 4'd5,
+    ENT_WRITE_SEND    = 4'd6,
+    ENT_WAIT          = 4'd7,
+    ENT_WAIT_ANSWERED = 4'd8,
+    ENT_ANSWER        = 4'd9,
+    ENT_DROP          = 4'd10
   } entry_state_e;
 
   localparam int unsigned STATE_W = $bits(entry_state_e);
@@ -159,50 +201,66 @@ module dcb_out_tracker
       .o_next_idx    (next_idx)
   );
 
-  // allocation, conflict lookup stage 1
-  logic req_is_evict;
-  logic evict_fire;
-  logic evict_valid_r;
-  fab_rsp_t evict_rsp_r;
-  logic evict_taken;
+  // allocation, conflict lookup stage 1; an Evict, and every request while the link
+  // is disabled, is answered at once without an entry
+  logic req_at_once;
+  logic at_once_fire;
+  logic at_once_valid_r;
+  fab_rsp_t at_once_rsp_r;
+  logic at_once_taken;
   gen_t alloc_gen;
   logic tx_req_valid_r;
   msg_hdr_t tx_req_r;
   logic tx_req_free;
+  logic look_proceed;
   logic look_send;
   idx_t look_idx;
+  logic cancel_load;
 
-  assign req_is_evict = i_req.opcode == FREQ_EVICT;
+  assign req_at_once = (i_req.opcode == FREQ_EVICT) || !i_link_en;
   assign tx_req_free = !tx_req_valid_r || i_tx_req_ready;
   assign o_req_ready  = i_rst_n
-                        && (req_is_evict ? (!evict_valid_r || evict_taken)
-                                         : (next_valid && i_look_ready));
-  assign alloc_fire = i_req_valid && o_req_ready && !req_is_evict;
-  assign evict_fire = i_req_valid && o_req_ready && req_is_evict;
+                        && (req_at_once ? (!at_once_valid_r || at_once_taken)
+                                        : (next_valid && i_look_ready && !i_hold_new));
+  assign alloc_fire = i_req_valid && o_req_ready && !req_at_once;
+  assign at_once_fire = i_req_valid && o_req_ready && req_at_once;
   assign alloc_gen = gen_advance(gen_r[next_idx], stale_r[next_idx]);
 
   assign o_look_valid = alloc_fire;
   assign o_look_entry = next_idx;
   assign o_look_addr = i_req.addr[LINE_W-1:0];
-  assign o_look_hold = !tx_req_free;
 
-  // lookup stage 2: a request goes to the link only when its line is clear
-  assign look_send = i_look_res_valid && i_look_res_proceed;
+  // A waiting Cancel holds the lookup results back, so it never meets a request
+  // for the send register.
+  assign o_look_hold = !tx_req_free || i_cancel_valid;
+  assign cancel_load = tx_req_free && i_cancel_valid;
+  assign o_cancel_ready = cancel_load;
+
+  // lookup stage 2: a request goes to the link only when its line is clear, and
+  // an entry already answered leaves without sending
+  assign look_proceed = i_look_res_valid && i_look_res_proceed;
   assign look_idx = i_look_res_entry;
+  assign look_send = look_proceed && (state_r[look_idx] == ENT_WAIT);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tx_req_valid_r <= 1'b0;
-      evict_valid_r  <= 1'b0;
+      tx_req_valid_r  <= 1'b0;
+      at_once_valid_r <= 1'b0;
     end else begin
-      if (tx_req_free) tx_req_valid_r <= look_send;
-      if (evict_fire) evict_valid_r <= 1'b1;
-      else if (evict_taken) evict_valid_r <= 1'b0;
+      if (tx_req_free) tx_req_valid_r <= look_send || cancel_load;
+      if (at_once_fire) at_once_valid_r <= 1'b1;
+      else if (at_once_taken) at_once_valid_r <= 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (look_send) begin
+    if (cancel_load) begin
+      tx_req_r.opcode <= LOP_CANCEL;
+      tx_req_r.shared <= 1'b0;
+      tx_req_r.tag    <= LTAG_W'(i_cancel_idx);
+      tx_req_r.gen    <= i_cancel_gen;
+      tx_req_r.addr   <= '0;
+    end else if (look_send) begin
       case (op_r[look_idx])
         FREQ_READ_UNIQUE: tx_req_r.opcode <= LOP_READ_UNIQUE;
         FREQ_WRITE_BACK:  tx_req_r.opcode <= LOP_WRITE_BACK;
@@ -213,10 +271,10 @@ module dcb_out_tracker
       tx_req_r.gen    <= gen_r[look_idx];
       tx_req_r.addr   <= line_addr_t'(i_look_res_addr);
     end
-    if (evict_fire) begin
-      evict_rsp_r.opcode <= FRSP_COMP;
-      evict_rsp_r.id     <= i_req.id;
-      evict_rsp_r.idx    <= '0;
+    if (at_once_fire) begin
+      at_once_rsp_r.opcode <= (i_req.opcode == FREQ_EVICT) ? FRSP_COMP : FRSP_ERR_RESP;
+      at_once_rsp_r.id     <= i_req.id;
+      at_once_rsp_r.idx    <= '0;
     end
   end
 
@@ -241,11 +299,18 @@ module dcb_out_tracker
   logic link_rsp_taken;
   logic ldat_take;
   idx_t ldat_idx;
+  logic ldat_valid_r;
+  logic ldat_advance;
+  logic lrsp_order_hold;
 
-  assign lrsp_advance = !link_rsp_valid_r || link_rsp_taken;
+  // a CancelAck waits until the data message ahead of it has been judged, so a late
+  // CompData always meets its stale mark
+  assign lrsp_order_hold = lrsp_valid_r && (lrsp_r.hdr.opcode == LOP_CANCEL_ACK) && ldat_valid_r
+                           && !ldat_advance;
+  assign lrsp_advance = (!link_rsp_valid_r || link_rsp_taken) && !lrsp_order_hold;
   assign o_lrsp_ready = i_rst_n && (!lrsp_valid_r || lrsp_advance);
-  assign lrsp_fire    = lrsp_valid_r && lrsp_advance;
-  assign lrsp_idx     = IDX_W'(lrsp_r.hdr.tag);
+  assign lrsp_fire = lrsp_valid_r && lrsp_advance;
+  assign lrsp_idx = IDX_W'(lrsp_r.hdr.tag);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) lrsp_valid_r <= 1'b0;
@@ -319,9 +384,7 @@ module dcb_out_tracker
   end
 
   // link read data
-  logic ldat_valid_r;
   rx_dat_t ldat_r;
-  logic ldat_advance;
   logic ldat_fire;
   logic [NUM_STATES-1:0] ldat_accept;
   logic ldat_check_take;
@@ -430,10 +493,11 @@ module dcb_out_tracker
   assign o_ack_free_valid  = ack_free;
   assign o_ack_free_entry  = ack_idx;
 
-  // local write data to the link
+  // local write data to the link; during a drain it is taken and dropped
   logic wdat_entry_ok;
   logic wdat_fire;
   logic wdat_forward;
+  logic wdat_drop;
   idx_t wdat_idx;
   logic tx_dat_valid_r;
   tx_dat_t tx_dat_r;
@@ -444,7 +508,8 @@ module dcb_out_tracker
                          && (state_r[wdat_idx] == ENT_WRITE_DATA);
   assign o_wdat_ready = i_rst_n && (!tx_dat_valid_r || i_tx_dat_ready);
   assign wdat_fire = i_wdat_valid && o_wdat_ready;
-  assign wdat_forward = wdat_fire && wdat_entry_ok;
+  assign wdat_forward = wdat_fire && wdat_entry_ok && !i_drain;
+  assign wdat_drop = wdat_fire && wdat_entry_ok && i_drain;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -468,7 +533,7 @@ module dcb_out_tracker
   assign o_tx_dat_valid = tx_dat_valid_r;
   assign o_tx_dat       = tx_dat_r;
 
-  // write data left on the link
+  // write data left on the link, or was discarded by a drain
   logic sent_free;
   idx_t sent_idx;
 
@@ -508,9 +573,93 @@ module dcb_out_tracker
       mark_hit[m] = mark_valid_r[m] && (32'(mark_r[m].tag) < TRACKER_DEPTH)
                     && live[IDX_W'(mark_r[m].tag)]
                     && (state_r[IDX_W'(mark_r[m].tag)] != ENT_WAIT)
+                    && (state_r[IDX_W'(mark_r[m].tag)] != ENT_WAIT_ANSWERED)
                     && (gen_r[IDX_W'(mark_r[m].tag)] == mark_r[m].gen);
     end
   end
+
+  // local answers owed by containment
+  logic [TRACKER_DEPTH-1:0] answer_set;
+  logic [TRACKER_DEPTH-1:0] answer_comp;
+  logic [TRACKER_DEPTH-1:0] answer_pending;
+  logic answer_valid;
+  logic answer_ready;
+  idx_t answer_idx;
+  logic answer_is_comp;
+  logic answer_rsp_valid_r;
+  fab_rsp_t answer_rsp_r;
+  idx_t answer_rsp_idx_r;
+  logic answer_taken;
+  logic answer_done;
+
+  dcb_out_tracker_answer #(
+      .DEPTH(TRACKER_DEPTH)
+  ) u_answer (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_set     (answer_set),
+      .i_set_comp(answer_comp),
+      .o_valid   (answer_valid),
+      .i_ready   (answer_ready),
+      .o_idx     (answer_idx),
+      .o_comp    (answer_is_comp),
+      .o_pending (answer_pending)
+  );
+
+  assign answer_ready = !answer_rsp_valid_r || answer_taken;
+  assign answer_done  = answer_taken && (state_r[answer_rsp_idx_r] == ENT_ANSWER);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) answer_rsp_valid_r <= 1'b0;
+    else if (answer_ready) answer_rsp_valid_r <= answer_valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (answer_ready && answer_valid) begin
+      answer_rsp_r.opcode <= answer_is_comp ? FRSP_COMP : FRSP_ERR_RESP;
+      answer_rsp_r.id     <= requester_r[answer_idx];
+      answer_rsp_r.idx    <= bridge_id(BID_OUT, BID_ENTRY_W'(answer_idx));
+      answer_rsp_idx_r    <= answer_idx;
+    end
+  end
+
+  // timer expiry; a link response taken for the entry in the same cycle wins
+  logic expire_hit;
+  logic expire_sent;
+  logic wb_taken_hit;
+
+  assign expire_hit = i_expire_valid && live[i_expire_idx] && (gen_r[i_expire_idx] == i_expire_gen)
+                      && ((state_r[i_expire_idx] == ENT_WAIT)
+                          || (state_r[i_expire_idx] == ENT_READ)
+                          || (state_r[i_expire_idx] == ENT_WRITE))
+                      && !(lrsp_take && !lrsp_cancel_ack && (lrsp_idx == i_expire_idx))
+                      && !(ldat_take && (ldat_idx == i_expire_idx));
+  assign expire_sent = (state_r[i_expire_idx] != ENT_WAIT)
+                       || (look_send && (look_idx == i_expire_idx));
+
+  // the far snoop took the data, so the WriteBack is complete without sending
+  assign wb_taken_hit = i_wb_taken_valid && (state_r[i_wb_taken_idx] == ENT_WAIT)
+                        && (op_r[i_wb_taken_idx] == FREQ_WRITE_BACK)
+                        && !(look_send && (look_idx == i_wb_taken_idx))
+                        && !(expire_hit && (i_expire_idx == i_wb_taken_idx));
+
+  assign o_stale_set_valid = expire_hit && expire_sent;
+  assign o_stale_set_idx = i_expire_idx;
+  assign o_stale_set_gen = i_expire_gen;
+
+  // a WriteBack that left and timed out may have lost its line, so the link goes down
+  assign o_write_lost = o_stale_set_valid && (op_r[i_expire_idx] == FREQ_WRITE_BACK);
+
+  assign o_stale_clear_valid = lrsp_fire && lrsp_clear_stale;
+  assign o_stale_clear_idx = lrsp_idx;
+  assign o_stale_clear_gen = lrsp_r.hdr.gen;
+
+  // timers start at allocation and stop when the far response is taken
+  assign o_start_valid = alloc_fire;
+  assign o_start_idx = next_idx;
+  assign o_start_gen = alloc_gen;
+  assign o_stop_valid = {ldat_take, lrsp_take && !lrsp_cancel_ack};
+  assign o_stop_idx = {ldat_idx, lrsp_idx};
 
   // response-side updates, which never meet an entry that waits for its lookup
   always_comb begin
@@ -525,7 +674,12 @@ module dcb_out_tracker
     if (ldat_take) state_done[ldat_idx] = ENT_DELIVER;
     if (dat_taken) state_done[dat_idx_r] = ENT_FREE;
     if (wdat_forward) state_done[wdat_idx] = ENT_WRITE_SEND;
+    if (wdat_drop) state_done[wdat_idx] = ENT_FREE;
     if (sent_free) state_done[sent_idx] = ENT_FREE;
+    if (answer_done) state_done[answer_rsp_idx_r] = ENT_FREE;
+    for (int e = 0; e < TRACKER_DEPTH; e++) begin
+      if (state_r[e] == ENT_DROP) state_done[e] = ENT_FREE;
+    end
   end
 
   // entry updates
@@ -534,6 +688,8 @@ module dcb_out_tracker
     gen_nxt     = gen_r;
     stale_nxt   = stale_r;
     arrived_nxt = arrived_r;
+    answer_set  = '0;
+    answer_comp = '0;
 
     for (int m = 0; m < NUM_MARKS; m++) begin
       if (mark_hit[m]) arrived_nxt[IDX_W'(mark_r[m].tag)] = 1'b1;
@@ -545,9 +701,38 @@ module dcb_out_tracker
       arrived_nxt[next_idx] = 1'b0;
     end
     if (look_send) state_nxt[look_idx] = (op_r[look_idx] == FREQ_WRITE_BACK) ? ENT_WRITE : ENT_READ;
+    if (look_proceed && (state_r[look_idx] == ENT_WAIT_ANSWERED)) begin
+      state_nxt[look_idx] = (answer_pending[look_idx]
+                             && !(answer_taken && (answer_rsp_idx_r == look_idx)))
+                            ? ENT_ANSWER : ENT_DROP;
+    end
+
+    if (expire_hit) begin
+      answer_set[i_expire_idx] = 1'b1;
+      state_nxt[i_expire_idx]  = expire_sent ? ENT_ANSWER : ENT_WAIT_ANSWERED;
+      if (expire_sent) stale_nxt[i_expire_idx][i_expire_gen] = 1'b1;
+    end
+    if (wb_taken_hit) begin
+      answer_set[i_wb_taken_idx]  = 1'b1;
+      answer_comp[i_wb_taken_idx] = 1'b1;
+      state_nxt[i_wb_taken_idx]   = ENT_WAIT_ANSWERED;
+    end
+
+    // drain: reads answer ErrResp, WriteBacks without CompDBID answer Comp
+    if (i_drain) begin
+      for (int e = 0; e < TRACKER_DEPTH; e++) begin
+        if ((state_nxt[e] == ENT_WAIT) || (state_nxt[e] == ENT_READ)
+            || (state_nxt[e] == ENT_WRITE)) begin
+          answer_set[e]  = 1'b1;
+          answer_comp[e] = op_r[e] == FREQ_WRITE_BACK;
+          state_nxt[e]   = (state_nxt[e] == ENT_WAIT) ? ENT_WAIT_ANSWERED : ENT_ANSWER;
+        end
+      end
+    end
 
     if (lrsp_fire && lrsp_clear_stale) stale_nxt[lrsp_idx][lrsp_r.hdr.gen] = 1'b0;
     if (ldat_fire && ldat_clear_stale) stale_nxt[ldat_idx][ldat_r.hdr.gen] = 1'b0;
+    if (i_clear_stale) stale_nxt = '0;
   end
 
   always_ff @(posedge i_clk) begin
@@ -580,38 +765,113 @@ module dcb_out_tracker
 
   assign o_look_arrived = arrived_r;
 
-  // responses to local requesters
-  logic rsp_hold_r;
-  logic rsp_hold_sel_r;
-  logic rsp_turn_r;
-  logic rsp_sel;
+  // occupancy, idle and drained
+  logic [OCC_W-1:0] occ_r;
+  logic [ACK_OCC_W-1:0] occ_ack_r;
+  logic idle_r;
+  logic drained_r;
+  logic pipe_empty;
+  logic [OCC_W-1:0] occ_sum;
+  logic [ACK_OCC_W-1:0] occ_ack_sum;
 
   always_comb begin
-    if (rsp_hold_r) rsp_sel = rsp_hold_sel_r;
-    else if (evict_valid_r && link_rsp_valid_r) rsp_sel = rsp_turn_r;
-    else rsp_sel = evict_valid_r;
+    occ_sum     = '0;
+    occ_ack_sum = '0;
+    for (int e = 0; e < TRACKER_DEPTH; e++) occ_sum = occ_sum + OCC_W'(live[e]);
+    for (int e = 0; e < COMPACK_DEPTH; e++) occ_ack_sum = occ_ack_sum + ACK_OCC_W'(ack_live[e]);
   end
 
-  assign o_rsp_valid    = evict_valid_r || link_rsp_valid_r;
-  assign o_rsp          = rsp_sel ? evict_rsp_r : link_rsp_r;
-  assign evict_taken    = o_rsp_valid && i_rsp_ready && rsp_sel;
-  assign link_rsp_taken = o_rsp_valid && i_rsp_ready && !rsp_sel;
+  assign pipe_empty = !tx_req_valid_r && !tx_dat_valid_r && !at_once_valid_r && !link_rsp_valid_r
+                      && !dat_valid_r && !answer_rsp_valid_r && !answer_valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rsp_hold_r     <= 1'b0;
-      rsp_hold_sel_r <= 1'b0;
-      rsp_turn_r     <= 1'b0;
+      occ_r     <= '0;
+      occ_ack_r <= '0;
+      idle_r    <= 1'b1;
+      drained_r <= 1'b0;
     end else begin
-      rsp_hold_r     <= o_rsp_valid && !i_rsp_ready;
-      rsp_hold_sel_r <= rsp_sel;
-      if (o_rsp_valid && i_rsp_ready) rsp_turn_r <= !rsp_sel;
+      occ_r     <= occ_sum;
+      occ_ack_r <= occ_ack_sum;
+      idle_r    <= (live == '0) && (ack_live == '0);
+      drained_r <= i_drain && (live == '0) && (ack_live == '0) && pipe_empty;
+    end
+  end
+
+  assign o_occ     = occ_r;
+  assign o_occ_ack = occ_ack_r;
+  assign o_idle    = idle_r;
+  assign o_drained = drained_r;
+
+  // responses to local requesters: at-once answers, link responses and
+  // containment answers in turn
+  localparam int unsigned RSP_SOURCES = 3;
+  localparam int unsigned SRC_AT_ONCE = 0;
+  localparam int unsigned SRC_LINK = 1;
+  localparam int unsigned SRC_ANSWER = 2;
+
+  logic [RSP_SOURCES-1:0] rsp_req;
+  logic [RSP_SOURCES-1:0] rsp_grant;
+  logic [RSP_SOURCES-1:0] rsp_hold_grant_r;
+  logic rsp_hold_r;
+  logic [RSP_SOURCES-1:0] rsp_arb_grant;
+  logic [$clog2(RSP_SOURCES)-1:0] rsp_arb_idx_unused;
+
+  assign rsp_req[SRC_AT_ONCE] = at_once_valid_r;
+  assign rsp_req[SRC_LINK]    = link_rsp_valid_r;
+  assign rsp_req[SRC_ANSWER]  = answer_rsp_valid_r;
+
+  dcb_rr_arb #(
+      .N(RSP_SOURCES)
+  ) u_rsp_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (rsp_req),
+      .i_advance  (o_rsp_valid && i_rsp_ready),
+      .o_grant    (rsp_arb_grant),
+      .o_grant_idx(rsp_arb_idx_unused)
+  );
+
+  assign rsp_grant   = rsp_hold_r ? rsp_hold_grant_r : rsp_arb_grant;
+  assign o_rsp_valid = rsp_req != '0;
+
+  always_comb begin
+    o_rsp = link_rsp_r;
+    if (rsp_grant[SRC_AT_ONCE]) o_rsp = at_once_rsp_r;
+    else if (rsp_grant[SRC_ANSWER]) o_rsp = answer_rsp_r;
+  end
+
+  assign at_once_taken  = i_rsp_ready && rsp_grant[SRC_AT_ONCE];
+  assign link_rsp_taken = i_rsp_ready && rsp_grant[SRC_LINK];
+  assign answer_taken   = i_rsp_ready && rsp_grant[SRC_ANSWER];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsp_hold_r       <= 1'b0;
+      rsp_hold_grant_r <= '0;
+    end else begin
+      rsp_hold_r       <= o_rsp_valid && !i_rsp_ready;
+      rsp_hold_grant_r <= rsp_grant;
     end
   end
 
   // error records
   err_rec_t lrsp_err;
   err_rec_t ldat_err;
+  err_rec_t expire_err;
+
+  always_comb begin
+    expire_err = '0;
+    expire_err.cause = ERR_TIMEOUT;
+    expire_err.cls = CLS_REQ;
+    case (op_r[i_expire_idx])
+      FREQ_READ_UNIQUE: expire_err.opcode = LOP_READ_UNIQUE;
+      FREQ_WRITE_BACK:  expire_err.opcode = LOP_WRITE_BACK;
+      default:          expire_err.opcode = LOP_READ_SHARED;
+    endcase
+    expire_err.tag = LTAG_W'(i_expire_idx);
+    expire_err.gen = i_expire_gen;
+  end
 
   assign lrsp_err = '{
           cause: lrsp_cause,
@@ -639,6 +899,8 @@ module dcb_out_tracker
       .i_rsp      (lrsp_err),
       .i_dat_valid(ldat_fire && (ldat_cause != ERR_NONE)),
       .i_dat      (ldat_err),
+      .i_exp_valid(expire_hit),
+      .i_exp      (expire_err),
       .o_err_valid(o_err_valid),
       .o_err      (o_err)
   );
@@ -770,7 +1032,32 @@ module dcb_out_tracker
   endproperty
 
   property p_look_waiting;
-    @(posedge i_clk) disable iff (!i_rst_n) i_look_res_valid |-> state_r[look_idx] == ENT_WAIT;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        i_look_res_valid |-> (state_r[look_idx] == ENT_WAIT) || (state_r[look_idx] == ENT_WAIT_ANSWERED);
+  endproperty
+
+  property p_cancel_apart;
+    @(posedge i_clk) disable iff (!i_rst_n) cancel_load |-> !i_look_res_valid;
+  endproperty
+
+  property p_stale_clear_marked;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        o_stale_clear_valid |-> stale_r[o_stale_clear_idx][o_stale_clear_gen];
+  endproperty
+
+  property p_stale_set_fresh;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        o_stale_set_valid |-> !stale_r[o_stale_set_idx][o_stale_set_gen];
+  endproperty
+
+  property p_answer_one_source;
+    @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+        rsp_grant
+    ) && (o_rsp_valid == (rsp_grant != '0));
+  endproperty
+
+  property p_drained_idle;
+    @(posedge i_clk) disable iff (!i_rst_n) o_drained |-> o_idle;
   endproperty
 
   property p_deliver_state;
@@ -803,6 +1090,16 @@ module dcb_out_tracker
   assert property (p_deliver_state);
   a_look_waiting :
   assert property (p_look_waiting);
+  a_cancel_apart :
+  assert property (p_cancel_apart);
+  a_stale_clear_marked :
+  assert property (p_stale_clear_marked);
+  a_stale_set_fresh :
+  assert property (p_stale_set_fresh);
+  a_answer_one_source :
+  assert property (p_answer_one_source);
+  a_drained_idle :
+  assert property (p_drained_idle);
   a_ack_outstanding :
   assert property (p_ack_outstanding);
 

@@ -48,7 +48,7 @@ module dcb_out_tracker_check
     if (!in_range) begin
       o_cause = ERR_ORPHAN_RESPONSE;
     end else if (stale) begin
-      o_clear_stale = 1'b1;
+      o_clear_stale = i_cancel_ack;
       o_take        = i_cancel_ack;
       o_cause       = i_cancel_ack ? ERR_NONE : ERR_LATE_RESPONSE;
     end else if (live && gen_match) begin

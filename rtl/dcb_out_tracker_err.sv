@@ -12,11 +12,15 @@ module dcb_out_tracker_err
     input logic     i_dat_valid,
     input err_rec_t i_dat,
 
+    // entry timeouts
+    input logic     i_exp_valid,
+    input err_rec_t i_exp,
+
     output logic     o_err_valid,
     output err_rec_t o_err
 );
 
-  localparam int unsigned NUM_SOURCES = 2;
+  localparam int unsigned NUM_SOURCES = 3;
   localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1);
 
   logic     [NUM_SOURCES-1:0] push;
@@ -26,10 +30,10 @@ module dcb_out_tracker_err
   logic     [NUM_SOURCES-1:0] pop;
   err_rec_t [NUM_SOURCES-1:0] pop_data;
 
-  assign push_data = {i_dat, i_rsp};
+  assign push_data = {i_exp, i_dat, i_rsp};
 
   // a record that finds its queue full is dropped
-  assign push = {i_dat_valid, i_rsp_valid} & ~full;
+  assign push = {i_exp_valid, i_dat_valid, i_rsp_valid} & ~full;
 
   for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_queue
     // fill level is not needed, full and empty say enough
@@ -53,23 +57,25 @@ module dcb_out_tracker_err
     );
   end
 
-  // alternate between the queues, one record a cycle
-  logic     turn_r;
-  logic     select;
-  logic     err_valid_r;
-  err_rec_t err_r;
+  // the queues take turns, one record a cycle
+  logic     [$clog2(NUM_SOURCES)-1:0] select;
+  logic                               err_valid_r;
+  err_rec_t                           err_r;
 
-  assign select = (!empty[0] && !empty[1]) ? turn_r : empty[0];
-  assign pop    = (empty == '1) ? '0 : (select ? 2'b10 : 2'b01);
+  dcb_rr_arb #(
+      .N(NUM_SOURCES)
+  ) u_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (~empty),
+      .i_advance  (1'b1),
+      .o_grant    (pop),
+      .o_grant_idx(select)
+  );
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      turn_r      <= 1'b0;
-      err_valid_r <= 1'b0;
-    end else begin
-      err_valid_r <= |pop;
-      if (|pop) turn_r <= !select;
-    end
+    if (!i_rst_n) err_valid_r <= 1'b0;
+    else err_valid_r <= |pop;
   end
 
   always_ff @(posedge i_clk) begin
@@ -88,6 +94,10 @@ module dcb_out_tracker_err
     @(posedge i_clk) disable iff (!i_rst_n) i_dat_valid |-> !full[1];
   endproperty
 
+  property p_exp_no_drop;
+    @(posedge i_clk) disable iff (!i_rst_n) i_exp_valid |-> !full[2];
+  endproperty
+
   property p_cause_set;
     @(posedge i_clk) disable iff (!i_rst_n) o_err_valid |-> (o_err.cause != ERR_NONE);
   endproperty
@@ -96,6 +106,8 @@ module dcb_out_tracker_err
   assert property (p_rsp_no_drop);
   a_dat_no_drop :
   assert property (p_dat_no_drop);
+  a_exp_no_drop :
+  assert property (p_exp_no_drop);
   a_cause_set :
   assert property (p_cause_set);
 

@@ -12,6 +12,7 @@ rtl/dcb_in_tracker_alloc.sv
 rtl/dcb_in_tracker_map.sv
 rtl/dcb_in_tracker_pick.sv
 rtl/dcb_in_tracker_queue.sv
+rtl/dcb_in_tracker_filter.sv
 rtl/dcb_link_rx.sv
 rtl/dcb_link_rx_check.sv
 rtl/dcb_link_rx_classify.sv
@@ -32,6 +33,7 @@ rtl/dcb_out_tracker_ack.sv
 rtl/dcb_out_tracker_alloc.sv
 rtl/dcb_out_tracker_check.sv
 rtl/dcb_out_tracker_err.sv
+rtl/dcb_out_tracker_answer.sv
 rtl/dcb_contain_timers.sv
 rtl/dcb_contain_cancel.sv
 rtl/dcb_contain_log.sv
@@ -41,6 +43,8 @@ rtl/dcb_filter_pick.sv
 rtl/dcb_filter_store.sv
 rtl/dcb_filter_decide.sv
 rtl/dcb_filter_snoop.sv
+rtl/dcb_filter_cfl.sv
+rtl/dcb_filter_contain.sv
 rtl/dcb_filter.sv
 rtl/dcb_conflict_pick.sv
 rtl/dcb_conflict_wake.sv

@@ -207,6 +207,7 @@ module dcb_top
   mark_t [NUM_MARKS-1:0] rx_mark;
   logic rx_err_valid;
   err_rec_t rx_err;
+  msg_step_t [NUM_CLASSES-1:0] rx_count;
 
   // containment controls shared by the link units
   logic contain_tick;
@@ -214,6 +215,9 @@ module dcb_top
   logic contain_tx_drain;
   logic contain_rx_flush;
   logic tx_idle;
+  logic contain_drain_req;
+  logic contain_clear_stale;
+  logic contain_hold_new;
 
   dcb_link_rx u_link_rx (
       .i_clk          (i_clk),
@@ -248,6 +252,7 @@ module dcb_top
       .o_dat_snp      (rx_dat_snp),
       .o_mark_valid   (rx_mark_valid),
       .o_mark         (rx_mark),
+      .o_count        (rx_count),
       .o_err_valid    (rx_err_valid),
       .o_err          (rx_err)
   );
@@ -272,6 +277,7 @@ module dcb_top
   tx_sent_t tx_sent;
   logic tx_err_valid;
   err_rec_t tx_err;
+  msg_step_t [NUM_CLASSES-1:0] tx_count;
 
   dcb_link_tx u_link_tx (
       .i_clk          (i_clk),
@@ -302,6 +308,7 @@ module dcb_top
       .i_dat_in       (tx_dat_in),
       .o_sent_valid   (tx_sent_valid),
       .o_sent         (tx_sent),
+      .o_count        (tx_count),
       .o_err_valid    (tx_err_valid),
       .o_err          (tx_err)
   );
@@ -337,12 +344,20 @@ module dcb_top
   logic [LINE_W-1:0] look_b_res_addr;
   logic [TRACKER_DEPTH-1:0] look_in_free;
   logic [TRACKER_DEPTH-1:0] look_in_answered;
-
-  // the remote filter owns these once it is built
-  /* verilator lint_off UNUSEDSIGNAL */
+  logic look_bf_valid;
   logic look_bf_ready;
+  logic [ST_W-1:0] look_bf_entry;
+  logic look_bf_back_inv;
+  logic [LINE_W-1:0] look_bf_addr;
+  logic look_room_st;
   logic [ST_W-1:0] look_b_res_join;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic look_b_res_keep;
+  logic look_st_alloc_valid;
+  logic [ST_W-1:0] look_st_alloc_entry;
+  logic [LINE_W-1:0] look_st_alloc_addr;
+  logic [SNOOP_TRACKER_DEPTH-1:0] look_st_free;
+  logic [1:0][ENTRY_W-1:0] look_in_rd_entry;
+  logic [1:0][LINE_W-1:0] look_in_rd_addr;
 
   dcb_conflict #(
       .TRACKER_DEPTH(TRACKER_DEPTH),
@@ -373,24 +388,27 @@ module dcb_top
       .i_bi_addr        (look_bi_addr),
       .i_room_req       (look_room_req),
       .i_room_snp       (look_room_snp),
-      .i_bf_valid       (1'b0),
+      .i_bf_valid       (look_bf_valid),
       .o_bf_ready       (look_bf_ready),
-      .i_bf_entry       ('0),
-      .i_bf_back_inv    (1'b0),
-      .i_bf_addr        ('0),
-      .i_room_st        (1'b0),
+      .i_bf_entry       (look_bf_entry),
+      .i_bf_back_inv    (look_bf_back_inv),
+      .i_bf_addr        (look_bf_addr),
+      .i_room_st        (look_room_st),
       .o_b_res_valid    (look_b_res_valid),
       .o_b_res_kind     (look_b_res_kind),
       .o_b_res_entry    (look_b_res_entry),
       .o_b_res_outcome  (look_b_res_outcome),
       .o_b_res_join     (look_b_res_join),
+      .o_b_res_keep     (look_b_res_keep),
       .o_b_res_addr     (look_b_res_addr),
       .i_in_free        (look_in_free),
       .i_in_answered    (look_in_answered),
-      .i_st_alloc_valid (1'b0),
-      .i_st_alloc_entry ('0),
-      .i_st_alloc_addr  ('0),
-      .i_st_free        ('0)
+      .i_in_rd_entry    (look_in_rd_entry),
+      .o_in_rd_addr     (look_in_rd_addr),
+      .i_st_alloc_valid (look_st_alloc_valid),
+      .i_st_alloc_entry (look_st_alloc_entry),
+      .i_st_alloc_addr  (look_st_alloc_addr),
+      .i_st_free        (look_st_free)
   );
 
   // outbound tracker
@@ -402,6 +420,36 @@ module dcb_top
   fab_dat_t out_dat;
   logic out_err_valid;
   err_rec_t out_err;
+  logic out_drained;
+  logic out_idle;
+  logic out_expire_valid;
+  logic [ENTRY_W-1:0] out_expire_idx;
+  gen_t out_expire_gen;
+  logic out_cancel_valid;
+  logic [ENTRY_W-1:0] out_cancel_idx;
+  gen_t out_cancel_gen;
+  logic out_start_valid;
+  logic [ENTRY_W-1:0] out_start_idx;
+  gen_t out_start_gen;
+  logic [1:0] out_stop_valid;
+  logic [1:0][ENTRY_W-1:0] out_stop_idx;
+  logic out_stale_set_valid;
+  logic out_write_lost;
+  logic [ENTRY_W-1:0] out_stale_set_idx;
+  gen_t out_stale_set_gen;
+  logic out_stale_clear_valid;
+  logic [ENTRY_W-1:0] out_stale_clear_idx;
+  gen_t out_stale_clear_gen;
+  logic out_cancel_ready;
+  logic [$clog2(TRACKER_DEPTH+1)-1:0] out_occ;
+  logic [$clog2(COMPACK_DEPTH+1)-1:0] out_occ_ack;
+
+  // the far snoop that takes a waiting WriteBack's data names its entry here
+  logic out_wb_taken_valid;
+  logic [ENTRY_W-1:0] out_wb_taken_idx;
+
+  assign out_wb_taken_valid = 1'b0;
+  assign out_wb_taken_idx = '0;
 
   dcb_out_tracker #(
       .TRACKER_DEPTH(TRACKER_DEPTH),
@@ -456,6 +504,35 @@ module dcb_top
       .o_ack_alloc_from  (look_ack_alloc_from),
       .o_ack_free_valid  (look_ack_free_valid),
       .o_ack_free_entry  (look_ack_free_entry),
+      .i_link_en         (o_link_en),
+      .i_hold_new        (contain_hold_new),
+      .i_drain           (contain_drain_req),
+      .i_clear_stale     (contain_clear_stale),
+      .o_drained         (out_drained),
+      .o_idle            (out_idle),
+      .o_start_valid     (out_start_valid),
+      .o_start_idx       (out_start_idx),
+      .o_start_gen       (out_start_gen),
+      .o_stop_valid      (out_stop_valid),
+      .o_stop_idx        (out_stop_idx),
+      .i_expire_valid    (out_expire_valid),
+      .i_expire_idx      (out_expire_idx),
+      .i_expire_gen      (out_expire_gen),
+      .o_stale_set_valid (out_stale_set_valid),
+      .o_stale_set_idx   (out_stale_set_idx),
+      .o_stale_set_gen   (out_stale_set_gen),
+      .o_write_lost      (out_write_lost),
+      .o_stale_clear_valid(out_stale_clear_valid),
+      .o_stale_clear_idx (out_stale_clear_idx),
+      .o_stale_clear_gen (out_stale_clear_gen),
+      .i_cancel_valid    (out_cancel_valid),
+      .o_cancel_ready    (out_cancel_ready),
+      .i_cancel_idx      (out_cancel_idx),
+      .i_cancel_gen      (out_cancel_gen),
+      .i_wb_taken_valid  (out_wb_taken_valid),
+      .i_wb_taken_idx    (out_wb_taken_idx),
+      .o_occ             (out_occ),
+      .o_occ_ack         (out_occ_ack),
       .o_err_valid       (out_err_valid),
       .o_err             (out_err)
   );
@@ -475,6 +552,27 @@ module dcb_top
   fab_dat_t in_fdat;
   logic in_err_valid;
   err_rec_t in_err;
+  logic in_expire_valid;
+  logic [ENTRY_W-1:0] in_expire_idx;
+  logic snp_expire_valid;
+  dcb_filter_pkg::snoop_idx_t snp_expire_idx;
+  logic far_valid;
+  logic far_ready;
+  dcb_filter_pkg::far_req_t far_req;
+  logic far_res_valid;
+  dcb_filter_pkg::far_res_t far_res;
+  dcb_filter_pkg::set_idx_t pin_set;
+  dcb_filter_pkg::way_mask_t pin_ways;
+  logic far_go_valid;
+  dcb_filter_pkg::in_idx_t far_go_entry;
+  logic far_wake;
+  logic in_start_valid;
+  logic [ENTRY_W-1:0] in_start_idx;
+  logic [1:0] in_stop_valid;
+  logic [1:0][ENTRY_W-1:0] in_stop_idx;
+  logic in_drained;
+  logic in_idle;
+  logic [$clog2(TRACKER_DEPTH+1)-1:0] in_busy;
 
   dcb_in_tracker #(
       .TRACKER_DEPTH(TRACKER_DEPTH),
@@ -531,8 +629,184 @@ module dcb_top
       .i_look_res_addr   (look_b_res_addr),
       .o_look_free       (look_in_free),
       .o_look_answered   (look_in_answered),
+      .o_line_rd_entry   (look_in_rd_entry),
+      .i_line_rd_addr    (look_in_rd_addr),
+      .o_far_valid       (far_valid),
+      .i_far_ready       (far_ready),
+      .o_far             (far_req),
+      .i_far_res_valid   (far_res_valid),
+      .i_far_res         (far_res),
+      .i_pin_set         (pin_set),
+      .o_pin_ways        (pin_ways),
+      .i_go_valid        (far_go_valid),
+      .i_go_entry        (far_go_entry),
+      .i_wake            (far_wake),
+      .o_start_valid     (in_start_valid),
+      .o_start_idx       (in_start_idx),
+      .o_stop_valid      (in_stop_valid),
+      .o_stop_idx        (in_stop_idx),
+      .i_expire_valid    (in_expire_valid),
+      .i_expire_idx      (in_expire_idx),
+      .i_drain           (contain_drain_req),
+      .i_hold            (contain_hold_new),
+      .o_drained         (in_drained),
+      .o_idle            (in_idle),
+      .o_busy            (in_busy),
       .o_err_valid       (in_err_valid),
       .o_err             (in_err)
+  );
+
+  // remote filter and snoop tracker
+  logic flt_cfl_req_valid;
+  logic flt_cfl_req_ready;
+  dcb_filter_pkg::cfl_req_t flt_cfl_req;
+  logic flt_cfl_res_valid;
+  dcb_filter_pkg::cfl_res_t flt_cfl_res;
+  logic [SNOOP_TRACKER_DEPTH-1:0] flt_cfl_freed;
+  logic flt_freq_valid;
+  logic flt_freq_ready;
+  fab_req_t flt_freq;
+  logic flt_frsp_valid;
+  logic flt_frsp_ready;
+  fab_rsp_t flt_frsp;
+  logic flt_fdat_valid;
+  logic flt_fdat_ready;
+  fab_dat_t flt_fdat;
+  logic flt_expire_valid;
+  dcb_filter_pkg::snoop_idx_t flt_expire_idx;
+  logic [SNOOP_TRACKER_DEPTH-1:0] flt_timer_start;
+  logic [SNOOP_TRACKER_DEPTH-1:0] flt_timed;
+  logic flt_sweep_start;
+  logic flt_sweep_done;
+  logic flt_idle;
+  logic [$clog2(SNOOP_TRACKER_DEPTH+1)-1:0] flt_busy;
+  logic flt_err_valid;
+  err_rec_t flt_err;
+  logic flt_drained;
+  logic snp_start_valid;
+  dcb_filter_pkg::snoop_idx_t snp_start_idx;
+  logic snp_start_resend;
+  logic [1:0] snp_stop_valid;
+  dcb_filter_pkg::snoop_idx_t [1:0] snp_stop_idx;
+
+  // the second expiry of a snoop is reported by containment, which takes the link down
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic flt_lost;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  dcb_filter #(
+      .FILTER_SETS(FILTER_SETS),
+      .LINE_W     (LINE_W)
+  ) u_filter (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_far_valid    (far_valid),
+      .o_far_ready    (far_ready),
+      .i_far          (far_req),
+      .o_far_res_valid(far_res_valid),
+      .o_far_res      (far_res),
+      .o_pin_set      (pin_set),
+      .i_pin_ways     (pin_ways),
+      .o_go_valid     (far_go_valid),
+      .o_go_entry     (far_go_entry),
+      .o_wake         (far_wake),
+      .i_fsnp_valid   (fin_snp_valid),
+      .o_fsnp_ready   (fin_snp_ready),
+      .i_fsnp         (fin_snp),
+      .o_cfl_req_valid(flt_cfl_req_valid),
+      .i_cfl_req_ready(flt_cfl_req_ready),
+      .o_cfl_req      (flt_cfl_req),
+      .i_cfl_res_valid(flt_cfl_res_valid),
+      .i_cfl_res      (flt_cfl_res),
+      .o_cfl_freed    (flt_cfl_freed),
+      .o_tx_snp_valid (tx_snp_valid),
+      .i_tx_snp_ready (tx_snp_ready),
+      .o_tx_snp       (tx_snp),
+      .i_lrsp_valid   (rx_rsp_snp_valid),
+      .o_lrsp_ready   (rx_rsp_snp_ready),
+      .i_lrsp         (rx_rsp_snp),
+      .i_ldat_valid   (rx_dat_snp_valid),
+      .o_ldat_ready   (rx_dat_snp_ready),
+      .i_ldat         (rx_dat_snp),
+      .o_freq_valid   (flt_freq_valid),
+      .i_freq_ready   (flt_freq_ready),
+      .o_freq         (flt_freq),
+      .o_frsp_valid   (flt_frsp_valid),
+      .i_frsp_ready   (flt_frsp_ready),
+      .o_frsp         (flt_frsp),
+      .o_fdat_valid   (flt_fdat_valid),
+      .i_fdat_ready   (flt_fdat_ready),
+      .o_fdat         (flt_fdat),
+      .i_hrsp_valid   (fin_rsp_snp_valid),
+      .o_hrsp_ready   (fin_rsp_snp_ready),
+      .i_hrsp         (fin_rsp_snp),
+      .i_hdat_valid   (fin_dat_snp_valid),
+      .o_hdat_ready   (fin_dat_snp_ready),
+      .i_hdat         (fin_dat_snp),
+      .i_expire_valid (flt_expire_valid),
+      .i_expire_idx   (flt_expire_idx),
+      .o_timer_start  (flt_timer_start),
+      .o_timed        (flt_timed),
+      .o_lost         (flt_lost),
+      .i_drain        (contain_drain_req),
+      .i_stale_clear  (contain_clear_stale),
+      .i_sweep_start  (flt_sweep_start),
+      .o_sweep_done   (flt_sweep_done),
+      .o_idle         (flt_idle),
+      .o_busy         (flt_busy),
+      .o_err_valid    (flt_err_valid),
+      .o_err          (flt_err)
+  );
+
+  dcb_filter_cfl #(
+      .TRACKER_DEPTH(TRACKER_DEPTH),
+      .LINE_W       (LINE_W)
+  ) u_filter_cfl (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_cfl_req_valid (flt_cfl_req_valid),
+      .o_cfl_req_ready (flt_cfl_req_ready),
+      .i_cfl_req       (flt_cfl_req),
+      .o_cfl_res_valid (flt_cfl_res_valid),
+      .o_cfl_res       (flt_cfl_res),
+      .i_cfl_freed     (flt_cfl_freed),
+      .o_bf_valid      (look_bf_valid),
+      .i_bf_ready      (look_bf_ready),
+      .o_bf_entry      (look_bf_entry),
+      .o_bf_back_inv   (look_bf_back_inv),
+      .o_bf_addr       (look_bf_addr),
+      .o_room_st       (look_room_st),
+      .i_res_valid     (look_b_res_valid),
+      .i_res_kind      (look_b_res_kind),
+      .i_res_entry     (look_b_res_entry),
+      .i_res_outcome   (look_b_res_outcome),
+      .i_res_join      (look_b_res_join),
+      .i_res_keep      (look_b_res_keep),
+      .o_st_alloc_valid(look_st_alloc_valid),
+      .o_st_alloc_entry(look_st_alloc_entry),
+      .o_st_alloc_addr (look_st_alloc_addr),
+      .o_st_free       (look_st_free)
+  );
+
+  dcb_filter_contain u_filter_contain (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_timer_start (flt_timer_start),
+      .i_timed       (flt_timed),
+      .o_expire_valid(flt_expire_valid),
+      .o_expire_idx  (flt_expire_idx),
+      .o_sweep_start (flt_sweep_start),
+      .i_sweep_done  (flt_sweep_done),
+      .i_idle        (flt_idle),
+      .o_start_valid (snp_start_valid),
+      .o_start_idx   (snp_start_idx),
+      .o_start_resend(snp_start_resend),
+      .o_stop_valid  (snp_stop_valid),
+      .o_stop_idx    (snp_stop_idx),
+      .i_expire_valid(snp_expire_valid),
+      .i_expire_idx  (snp_expire_idx),
+      .i_drain       (contain_drain_req),
+      .o_drained     (flt_drained)
   );
 
   // fabric output arbitration
@@ -544,9 +818,9 @@ module dcb_top
       .i_in_req_valid (in_freq_valid),
       .o_in_req_ready (in_freq_ready),
       .i_in_req       (in_freq),
-      .i_snp_req_valid(1'b0),
-      .o_snp_req_ready(),
-      .i_snp_req      ('0),
+      .i_snp_req_valid(flt_freq_valid),
+      .o_snp_req_ready(flt_freq_ready),
+      .i_snp_req      (flt_freq),
       .i_in_snp_valid (in_fsnp_valid),
       .o_in_snp_ready (in_fsnp_ready),
       .i_in_snp       (in_fsnp),
@@ -556,18 +830,18 @@ module dcb_top
       .i_in_rsp_valid (in_frsp_valid),
       .o_in_rsp_ready (in_frsp_ready),
       .i_in_rsp       (in_frsp),
-      .i_snp_rsp_valid(1'b0),
-      .o_snp_rsp_ready(),
-      .i_snp_rsp      ('0),
+      .i_snp_rsp_valid(flt_frsp_valid),
+      .o_snp_rsp_ready(flt_frsp_ready),
+      .i_snp_rsp      (flt_frsp),
       .i_out_dat_valid(out_dat_valid),
       .o_out_dat_ready(out_dat_ready),
       .i_out_dat      (out_dat),
       .i_in_dat_valid (in_fdat_valid),
       .o_in_dat_ready (in_fdat_ready),
       .i_in_dat       (in_fdat),
-      .i_snp_dat_valid(1'b0),
-      .o_snp_dat_ready(),
-      .i_snp_dat      ('0),
+      .i_snp_dat_valid(flt_fdat_valid),
+      .o_snp_dat_ready(flt_fdat_ready),
+      .i_snp_dat      (flt_fdat),
       .o_req_valid    (o_req_out_valid),
       .i_req_ready    (i_req_out_ready),
       .o_req_opcode   (o_req_out_opcode),
@@ -592,15 +866,6 @@ module dcb_top
       .o_dat_data     (o_dat_out_data)
   );
 
-  // the remote filter and snoop tracker own these channels once they are built
-  assign tx_snp_valid = 1'b0;
-  assign tx_snp = '0;
-  assign fin_snp_ready = 1'b0;
-  assign fin_rsp_snp_ready = 1'b1;
-  assign fin_dat_snp_ready = 1'b1;
-  assign rx_rsp_snp_ready = 1'b1;
-  assign rx_dat_snp_ready = 1'b1;
-
   // registers
   logic cfg_link_en;
   logic cfg_quiesce;
@@ -612,30 +877,16 @@ module dcb_top
   logic regs_log_lost_clear;
 
   // containment; the tracker and filter hooks are tied off until those units have them
-  localparam int unsigned TRK_IDX_W = $clog2(TRACKER_DEPTH);
   localparam int unsigned SNP_IDX_W = $clog2(SNOOP_TRACKER_DEPTH);
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic contain_quiesced;
   logic [1:0] contain_drain_state;
-  logic contain_drain_req;
-  logic contain_clear_stale;
-  logic contain_hold_new;
-  logic out_expire_valid;
-  logic [TRK_IDX_W-1:0] out_expire_idx;
-  gen_t out_expire_gen;
-  logic out_cancel_valid;
-  logic [TRK_IDX_W-1:0] out_cancel_idx;
-  gen_t out_cancel_gen;
-  logic snp_expire_valid;
-  logic [SNP_IDX_W-1:0] snp_expire_idx;
   gen_t snp_expire_gen;
   logic snp_expire_final;
   logic snp_cancel_valid;
   logic [SNP_IDX_W-1:0] snp_cancel_idx;
   gen_t snp_cancel_gen;
-  logic in_expire_valid;
-  logic [TRK_IDX_W-1:0] in_expire_idx;
   logic rec_valid;
   err_rec_t rec;
   logic rec_logged;
@@ -672,36 +923,37 @@ module dcb_top
       .o_drain_req            (contain_drain_req),
       .o_clear_stale          (contain_clear_stale),
       .o_hold_new             (contain_hold_new),
-      .i_out_drained          (1'b1),
-      .i_in_drained           (1'b1),
-      .i_filter_drained       (1'b1),
-      .i_out_idle             (1'b1),
-      .i_in_idle              (1'b1),
-      .i_filter_idle          (1'b1),
-      .i_out_start_valid      (1'b0),
-      .i_out_start_idx        ('0),
-      .i_out_start_gen        ('0),
-      .i_out_stop_valid       ('0),
-      .i_out_stop_idx         ('0),
+      .i_out_drained          (out_drained),
+      .i_in_drained           (in_drained),
+      .i_filter_drained       (flt_drained),
+      .i_out_idle             (out_idle),
+      .i_in_idle              (in_idle),
+      .i_filter_idle          (flt_idle),
+      .i_out_start_valid      (out_start_valid),
+      .i_out_start_idx        (out_start_idx),
+      .i_out_start_gen        (out_start_gen),
+      .i_out_stop_valid       (out_stop_valid),
+      .i_out_stop_idx         (out_stop_idx),
       .o_out_expire_valid     (out_expire_valid),
       .o_out_expire_idx       (out_expire_idx),
       .o_out_expire_gen       (out_expire_gen),
-      .i_out_stale_set_valid  (1'b0),
-      .i_out_stale_set_idx    ('0),
-      .i_out_stale_set_gen    ('0),
-      .i_out_stale_clear_valid(1'b0),
-      .i_out_stale_clear_idx  ('0),
-      .i_out_stale_clear_gen  ('0),
+      .i_out_write_lost       (out_write_lost),
+      .i_out_stale_set_valid  (out_stale_set_valid),
+      .i_out_stale_set_idx    (out_stale_set_idx),
+      .i_out_stale_set_gen    (out_stale_set_gen),
+      .i_out_stale_clear_valid(out_stale_clear_valid),
+      .i_out_stale_clear_idx  (out_stale_clear_idx),
+      .i_out_stale_clear_gen  (out_stale_clear_gen),
       .o_out_cancel_valid     (out_cancel_valid),
-      .i_out_cancel_ready     (1'b1),
+      .i_out_cancel_ready     (out_cancel_ready),
       .o_out_cancel_idx       (out_cancel_idx),
       .o_out_cancel_gen       (out_cancel_gen),
-      .i_snp_start_valid      (1'b0),
-      .i_snp_start_idx        ('0),
+      .i_snp_start_valid      (snp_start_valid),
+      .i_snp_start_idx        (snp_start_idx),
       .i_snp_start_gen        ('0),
-      .i_snp_start_resend     (1'b0),
-      .i_snp_stop_valid       ('0),
-      .i_snp_stop_idx         ('0),
+      .i_snp_start_resend     (snp_start_resend),
+      .i_snp_stop_valid       (snp_stop_valid),
+      .i_snp_stop_idx         (snp_stop_idx),
       .o_snp_expire_valid     (snp_expire_valid),
       .o_snp_expire_idx       (snp_expire_idx),
       .o_snp_expire_gen       (snp_expire_gen),
@@ -716,10 +968,10 @@ module dcb_top
       .i_snp_cancel_ready     (1'b1),
       .o_snp_cancel_idx       (snp_cancel_idx),
       .o_snp_cancel_gen       (snp_cancel_gen),
-      .i_in_start_valid       (1'b0),
-      .i_in_start_idx         ('0),
-      .i_in_stop_valid        ('0),
-      .i_in_stop_idx          ('0),
+      .i_in_start_valid       (in_start_valid),
+      .i_in_start_idx         (in_start_idx),
+      .i_in_stop_valid        (in_stop_valid),
+      .i_in_stop_idx          (in_stop_idx),
       .o_in_expire_valid      (in_expire_valid),
       .o_in_expire_idx        (in_expire_idx),
       .i_rx_err_valid         (rx_err_valid),
@@ -730,8 +982,8 @@ module dcb_top
       .i_out_err              (out_err),
       .i_in_err_valid         (in_err_valid),
       .i_in_err               (in_err),
-      .i_filter_err_valid     (1'b0),
-      .i_filter_err           ('0),
+      .i_filter_err_valid     (flt_err_valid),
+      .i_filter_err           (flt_err),
       .o_rec_valid            (rec_valid),
       .o_rec                  (rec),
       .o_rec_logged           (rec_logged),
@@ -772,10 +1024,10 @@ module dcb_top
       .i_draining          (contain_draining),
       .i_quiesced          (contain_quiesced),
       .i_flush_req         (o_flush_req),
-      .i_occ_outbound      ('0),
-      .i_occ_inbound       ('0),
-      .i_occ_compack       ('0),
-      .i_occ_snoop         ('0),
+      .i_occ_outbound      (OCC_TRACKER_W'(out_occ)),
+      .i_occ_inbound       (OCC_TRACKER_W'(in_busy)),
+      .i_occ_compack       (OCC_TABLE_W'(out_occ_ack)),
+      .i_occ_snoop         (OCC_TABLE_W'(flt_busy)),
       .i_log_valid         (log_valid),
       .i_log_rec           (log_head),
       .i_log_count         (log_count),
@@ -786,8 +1038,8 @@ module dcb_top
       .i_rec               (rec),
       .i_rec_logged        (rec_logged),
       .i_rec_lost          (rec_lost),
-      .i_tx_count          ('0),
-      .i_rx_count          ('0)
+      .i_tx_count          (tx_count),
+      .i_rx_count          (rx_count)
   );
 
 endmodule

@@ -101,45 +101,58 @@ def draw(unit, count, test):
     print(f"{unit}: {len(added)} rows added")
 
 
-def run(units):
-    rows = [row for row in read_table() if not units or row[1] in units]
-    killed = 0
-    survivors = []
-    for row in rows:
-        ident, unit, path, number, kind, old, new, test = row
-        work = os.path.join("build", "mutants", ident)
-        shutil.rmtree(work, ignore_errors=True)
-        os.makedirs(work)
-        for item in ["rtl", "dv", "Makefile", "scripts"]:
-            if os.path.isdir(item):
-                shutil.copytree(item, os.path.join(work, item))
-            else:
-                shutil.copy(item, work)
-        target = os.path.join(work, path)
-        with open(target) as source:
-            lines = source.read().split("\n")
-        line = lines[int(number) - 1]
-        if line.strip() != old:
-            print(f"{ident}: line changed, row is stale")
-            survivors.append(ident)
-            continue
-        lines[int(number) - 1] = line.replace(old, new)
-        with open(target, "w") as source:
-            source.write("\n".join(lines))
-        build = subprocess.run(["make", "-C", work, f"build-{test}"], capture_output=True)
-        if build.returncode != 0:
-            print(f"{ident}: does not build")
-            survivors.append(ident)
-            continue
-        result = subprocess.run(["make", "-C", work, f"run-{test}"], capture_output=True)
-        if result.returncode != 0:
-            killed += 1
-            print(f"{ident}: killed by {test}")
+def make_command(test, build):
+    # test names: unit-NAME.SIZE, top-one:TEST or test-regs
+    if test.startswith("top-one:"):
+        return ["make", "top-one", f"TEST={test.split(':', 1)[1]}", f"BUILD={build}", "JOBS=2"], \
+            os.path.join(build, "tb", "Vtb_top")
+    if test.startswith("unit-"):
+        name, size = test[len("unit-"):].split(".")
+        return ["make", test, f"BUILD={build}", "JOBS=2"], \
+            os.path.join(build, f"unit_{name}_{size}", f"Vtb_{name}")
+    return ["make", test, f"BUILD={build}", "JOBS=2"], os.path.join(build, "regs_header", "Vdcb_regs")
+
+
+def run_one(row):
+    ident, unit, path, number, kind, old, new, test = row
+    work = os.path.join("build", "mutants", ident)
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    for item in ["rtl", "dv", "sw", "Makefile", "scripts"]:
+        if os.path.isdir(item):
+            shutil.copytree(item, os.path.join(work, item))
         else:
-            survivors.append(ident)
-            print(f"{ident}: survived {test}")
-    print(f"mutants: {killed} passed, {len(survivors)} failed")
-    return 0 if not survivors else 1
+            shutil.copy(item, work)
+    target = os.path.join(work, path)
+    with open(target) as source:
+        lines = source.read().split("\n")
+    line = lines[int(number) - 1]
+    if line.strip() != old:
+        return ident, "stale"
+    lines[int(number) - 1] = line.replace(old, new, 1)
+    with open(target, "w") as source:
+        source.write("\n".join(lines))
+    command, binary = make_command(test, "build")
+    try:
+        result = subprocess.run(command, cwd=work, capture_output=True, timeout=1800)
+    except subprocess.TimeoutExpired:
+        return ident, "timeout"
+    if not os.path.exists(os.path.join(work, binary)):
+        return ident, "no-build"
+    return ident, "killed" if result.returncode != 0 else "survived"
+
+
+def run(units):
+    from concurrent.futures import ThreadPoolExecutor
+    rows = [row for row in read_table() if not units or row[1] in units]
+    workers = max(1, (os.cpu_count() or 2) // 2)
+    with ThreadPoolExecutor(max_workers=workers) as pool:
+        results = list(pool.map(run_one, rows))
+    for (ident, verdict), row in zip(results, rows):
+        print(f"{ident} {row[1]} {verdict} ({row[7]})")
+    killed = sum(1 for _, verdict in results if verdict == "killed")
+    print(f"mutants: {killed} passed, {len(results) - killed} failed")
+    return 0 if killed == len(results) else 1
 
 
 if __name__ == "__main__":

@@ -9,7 +9,6 @@ export VERILOG_FILES = $(foreach f,$(shell grep -v '^\s*-' $(PROJECT_DIR)/rtl/dc
 export VERILOG_INCLUDE_DIRS = $(PROJECT_DIR)/rtl
 export VERILOG_DEFINES = -DDCB_MACROS
 export SYNTH_HDL_FRONTEND = slang
-export SYNTH_SLANG_ARGS = --ignore-assertions
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL ?= 0
 export VERILOG_TOP_PARAMS ?=
@@ -30,3 +29,6 @@ export MACRO_PLACE_HALO = 2 2
 
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.5
+
+# the header pool and tracker tables are multi-ported register arrays by design
+export SYNTH_MEMORY_MAX_BITS = 16384

@@ -132,9 +132,9 @@ package tb_fabric_pkg;
     // data-value invariant; returns the outcome of a data delivery
     function int on_data(int s, int c, tb_line_t line, tb_flit_t data, bit [1:0] poison,
                          bit excl);
+      // poison in transit leaves the home's value intact; only a poisoned write loses it
       if (poison != 0) begin
         n_poison++;
-        if (excl) poisoned[line] = 1;
         return OUT_POISON;
       end
       if (unknown.exists(line)) begin

@@ -257,6 +257,7 @@ package tb_link_pkg;
       rcv_expect = 0;
       emit_cnt = 0;
       cut_pend = null;
+      owed.delete();
       crd_inj = -1;
       crd_inj_age = 0;
       for (int t = 0; t < TB_NUM_TYPES; t++) steal[t] = 0;
@@ -347,7 +348,7 @@ package tb_link_pkg;
       end
       if (!is_data)
         foreach (msgs[k])
-          if (msgs[k].fault != 0) begin
+          if (msgs[k].fault != 0 && (!msgs[k].is_dat || msgs[k].counted)) begin
             exps.push_back(msg_fault(msgs[k], num));
             msgs[k].fault = 0;
           end
@@ -373,13 +374,25 @@ package tb_link_pkg;
       return 0;
     endfunction
 
-    // next enabled kind that fits this point of the stream
+    // kinds in turn; a kind that does not fit here waits for the next message where it does
+    int owed[$];
+
     function int next_kind(bit [NUM_KINDS-1:0] fits);
-      for (int n = 0; n < NUM_KINDS; n++) begin
-        int k = 1 + (kind_next - 1 + n) % (NUM_KINDS - 1);
-        if (kind_en[k] && fits[k]) begin
-          kind_next = 1 + k % (NUM_KINDS - 1);
+      int k;
+      foreach (owed[i])
+        if (fits[owed[i]]) begin
+          k = owed[i];
+          owed.delete(i);
           return k;
+        end
+      if (!roll()) return 0;
+      for (int n = 0; n < NUM_KINDS; n++) begin
+        k = 1 + (kind_next - 1 + n) % (NUM_KINDS - 1);
+        if (kind_en[k]) begin
+          kind_next = 1 + k % (NUM_KINDS - 1);
+          if (fits[k]) return k;
+          if (owed.size() < 16) owed.push_back(k);
+          return 0;
         end
       end
       return 0;
@@ -461,6 +474,8 @@ package tb_link_pkg;
           if (form == 2) begin
             // reserved slot format, nothing to take from the slot
             h.fmt[1] = 2'd3;
+            f.cls = 0;
+            f.chk_cls = 0;
             raw_q.push_back(raw_hdr(h, 0, f));
           end else if (form == 1) begin
             // known opcode, count 0
@@ -662,7 +677,7 @@ package tb_link_pkg;
             hold_q.push_back(m);
             modified = 1;
           end else begin
-            if (act == ACT_KEEP && roll()) begin
+            if (act == ACT_KEEP && (fault_rate > 0 || owed.size() > 0)) begin
               bit [NUM_KINDS-1:0] fits = extra_kinds();
               int k;
               fits[K_DUP_RSP] = (m.op == L_COMP || m.op == L_COMPDBID || m.op == L_ERR ||
@@ -708,7 +723,7 @@ package tb_link_pkg;
         in_cnt[T_DAT]++;
         on_spend(T_DAT);
         m.act = pick_action(3);
-        if (m.act == ACT_KEEP && roll()) begin
+        if (m.act == ACT_KEEP && (fault_rate > 0 || owed.size() > 0)) begin
           bit [NUM_KINDS-1:0] fits = extra_kinds();
           int k;
           fits[K_DUP_DAT] = credit_room(T_DAT) >= 2;

@@ -469,8 +469,10 @@ function automatic int match_faults(output int injected, input bit print_all);
     foreach (log_recs[s][i]) if (!log_recs[s][i].matched) begin
       int c = log_recs[s][i].cause;
       if (c >= 0 && c <= 16) extra[c]++;
-      if (print_all || (c != C_TIMEOUT && c != C_LATE))
+      if (print_all || (c != C_TIMEOUT && c != C_LATE)) begin
         note($sformatf("record with no injected fault: %s", log_recs[s][i].str()));
+        check(0, $sformatf("s%0d logged cause %0d with no injected fault", s, c));
+      end
     end
   end
   for (int k = 1; k < NUM_KINDS; k++)
@@ -491,7 +493,7 @@ task automatic test_faults();
   int injected;
   int matched;
   int timeout;
-  if (!$value$plusargs("fault_cycles=%d", n_cycles)) n_cycles = 150000;
+  if (!$value$plusargs("fault_cycles=%d", n_cycles)) n_cycles = 250000;
   timeout = int'(cfg_timeout[15:0]) * int'(cfg_timeout[23:16]);
   for (int d = 0; d < 2; d++) begin
     link.dir[d].rate_drop = 0;
@@ -507,7 +509,7 @@ task automatic test_faults();
   max_cycles = longint'(n_cycles) + 100000;
   rf.bound = 2 * timeout + 2000;
   rf.remote_bound = timeout + 64;
-  gen_lines = 32;
+  gen_lines = 128;
   // +fault_no_snoops keeps local lines away from the far socket, for a bridge without snoops
   gen_home_snoops = !$test$plusargs("fault_no_snoops");
   wait_link(200);
@@ -515,10 +517,11 @@ task automatic test_faults();
   fork
     drain_loop(256);
   join_none
-  test_random(20, 20, n_cycles, 30, gen_home_snoops);
+  test_random(20, 20, n_cycles, 50, gen_home_snoops);
   for (int d = 0; d < 2; d++) begin
     link.dir[d].fault_rate = 0;
     link.dir[d].cut_ok = 0;
+    link.dir[d].owed.delete();
   end
   cycles(2 * timeout);
   drain_on = 0;

@@ -250,7 +250,6 @@ task automatic test_regs();
     bit pool;
     if (reg_map[i].kind != R_RW || reg_map[i].addr == 12'h000) continue;
     pool = reg_map[i].addr >= 12'h008 && reg_map[i].addr <= 12'h010;
-    if ($test$plusargs("dbg_skip_pool") && pool) continue;
     p = pool ? '{32'hff01_0101, 32'ha510_2030, 32'h5a20_1004} : '{32'hffff_ffff, 32'ha5a5_a5a5, 32'h0};
     for (int k = 0; k < 3; k++) begin
       wr(0, reg_map[i].addr, p[k]);

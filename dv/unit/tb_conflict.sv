@@ -38,6 +38,7 @@ module tb_conflict;
   logic [EW-1:0] b_res_entry;
   outcome_e b_res_outcome;
   logic [SW-1:0] b_res_join;
+  logic b_res_keep;
   addr_t b_res_addr;
   logic st_alloc_valid;
   logic [SW-1:0] st_alloc_entry;
@@ -84,9 +85,12 @@ module tb_conflict;
       .o_b_res_entry    (b_res_entry),
       .o_b_res_outcome  (b_res_outcome),
       .o_b_res_join     (b_res_join),
+      .o_b_res_keep     (b_res_keep),
       .o_b_res_addr     (b_res_addr),
       .i_in_free        (in_free),
       .i_in_answered    (in_answered),
+      .i_in_rd_entry    ('0),
+      .o_in_rd_addr     (),
       .i_st_alloc_valid (st_alloc_valid),
       .i_st_alloc_entry (st_alloc_entry),
       .i_st_alloc_addr  (st_alloc_addr),
@@ -110,6 +114,7 @@ module tb_conflict;
   addr_t in_ad[DEPTH];
   ent_e  st_st[STS];
   bit    st_bi[STS];
+  bit    st_join[STS];
   addr_t st_ad[STS];
   int    out_new_at[DEPTH];
   int    in_new_at[DEPTH];
@@ -169,7 +174,7 @@ module tb_conflict;
       LOOK_HOME_SNP: begin
         for (int j = 0; j < n_sts; j++)
         if (j != e && st_st[j] == E_DONE && st_ad[j] == a) begin
-          if (st_bi[j]) join_idx = j;
+          if (st_join[j]) join_idx = j;
           else blocked = 1;
         end
         for (int i = 0; i < n_depth; i++)
@@ -182,6 +187,13 @@ module tb_conflict;
     endcase
     if (join_idx >= 0) return OUTCOME_JOIN;
     return blocked ? OUTCOME_WAIT : OUTCOME_PROCEED;
+  endfunction
+
+  // a home snoop keeps the filter grant of a far request the home has not answered
+  function automatic bit expect_keep(input addr_t a);
+    for (int i = 0; i < n_depth; i++)
+    if (!in_snp[i] && in_st[i] != E_FREE && in_st[i] != E_MARK && in_ad[i] == a) return 1;
+    return 0;
   endfunction
 
   // actions requested for the next cycle
@@ -333,9 +345,11 @@ module tb_conflict;
              ));
       if (b_res_outcome == OUTCOME_JOIN) begin
         joins_seen++;
-        if (!(st_bi[b_res_join] && st_st[b_res_join] == E_DONE && st_ad[b_res_join] == st_ad[e]))
-          fail("join_idx names no back-invalidation of the line");
+        if (!(st_join[b_res_join] && st_st[b_res_join] == E_DONE && st_ad[b_res_join] == st_ad[e]))
+          fail("join_idx names no back-invalidation or snoop before read of the line");
       end
+      if (b_res_kind == LOOK_HOME_SNP && b_res_keep != expect_keep(st_ad[e]))
+        fail($sformatf("port B home snoop %0d keep_grant %0d", e, b_res_keep));
       if (b_res_outcome == OUTCOME_WAIT) waits_seen++;
     end
 
@@ -406,6 +420,7 @@ module tb_conflict;
     if (act_st_alloc >= 0) begin
       st_st[act_st_alloc] = E_DONE;
       st_bi[act_st_alloc] = 0;
+      st_join[act_st_alloc] = 1;
       st_ad[act_st_alloc] = act_st_addr;
     end
     if (a_taken) begin
@@ -422,6 +437,7 @@ module tb_conflict;
     if (bf_taken) begin
       st_st[act_bf_entry] = E_PEND;
       st_bi[act_bf_entry] = act_bf_bi;
+      st_join[act_bf_entry] = act_bf_bi;
       st_ad[act_bf_entry] = act_bf_addr;
       st_new_at[act_bf_entry] = cycle - 1;
     end
@@ -450,6 +466,7 @@ module tb_conflict;
     for (int j = 0; j < n_sts; j++) begin
       st_st[j] = E_FREE;
       st_bi[j] = 0;
+      st_join[j] = 0;
       st_new_at[j] = -10;
       st_stall[j] = 0;
       got_st[j] = 0;

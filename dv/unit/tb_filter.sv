@@ -201,6 +201,7 @@ module tb_filter;
       .i_sweep_start(sweep_start),
       .o_sweep_done(sweep_done),
       .o_idle(idle),
+      .o_busy(),
       .o_err_valid(err_valid),
       .o_err(err)
   );

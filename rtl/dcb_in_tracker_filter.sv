@@ -1,0 +1,202 @@
+module dcb_in_tracker_filter
+  import dcb_pkg::*;
+  import dcb_filter_pkg::*;
+#(
+    parameter  int unsigned TRACKER_DEPTH = TRACKER_DEPTH_DEFAULT,
+    parameter  int unsigned LINE_W        = LINE_MAX_W,
+    localparam int unsigned ENTRY_W       = $clog2(TRACKER_DEPTH),
+    localparam int unsigned COUNT_W       = $clog2(TRACKER_DEPTH + 1)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // entries due for a filter request, and the request each makes
+    input logic    [TRACKER_DEPTH-1:0] i_due,
+    input far_op_e [TRACKER_DEPTH-1:0] i_op,
+    input logic    [TRACKER_DEPTH-1:0] i_waiting,
+    input logic    [TRACKER_DEPTH-1:0] i_snooping,
+    input logic    [TRACKER_DEPTH-1:0] i_freeing,
+    input logic                        i_freed_any,
+
+    // line of the picked entry
+    output logic [ENTRY_W-1:0] o_line_rd_entry,
+    input  logic [ LINE_W-1:0] i_line_rd_addr,
+
+    // filter
+    output logic      o_far_valid,
+    input  logic      i_far_ready,
+    output far_req_t  o_far,
+    input  logic      i_far_res_valid,
+    input  far_res_t  i_far_res,
+    input  set_idx_t  i_pin_set,
+    output way_mask_t o_pin_ways,
+    input  logic      i_go_valid,
+    input  in_idx_t   i_go_entry,
+    input  logic      i_wake,
+
+    // entry updates
+    output logic                         o_load,
+    output logic           [ENTRY_W-1:0] o_load_idx,
+    output logic                         o_res_valid,
+    output logic           [ENTRY_W-1:0] o_res_idx,
+    output far_outcome_e                 o_res_outcome,
+    output logic                         o_go_take,
+    output logic           [ENTRY_W-1:0] o_go_idx,
+    output logic                         o_retry_wake,
+    output logic     [TRACKER_DEPTH-1:0] o_held,
+
+    // local requests in filter order
+    input  logic               i_issue_room,
+    output logic               o_issue_valid,
+    output logic [ENTRY_W-1:0] o_issue_idx,
+
+    output logic o_idle
+);
+
+  // requests: a registered pick, held in an output register until taken
+  logic               pick_valid;
+  logic [ENTRY_W-1:0] pick_idx;
+  logic               far_valid_r;
+  far_req_t           far_r;
+
+  dcb_in_tracker_pick #(
+      .DEPTH(TRACKER_DEPTH)
+  ) u_pick (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_bits (i_due),
+      .o_valid(pick_valid),
+      .o_idx  (pick_idx)
+  );
+
+  assign o_line_rd_entry = pick_idx;
+  assign o_load          = pick_valid && (!far_valid_r || i_far_ready);
+  assign o_load_idx      = pick_idx;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) far_valid_r <= 1'b0;
+    else if (!far_valid_r || i_far_ready) far_valid_r <= pick_valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_load) begin
+      far_r <= '{op: i_op[pick_idx], entry: in_idx_t'(pick_idx), addr: line_addr_t'(i_line_rd_addr)};
+    end
+  end
+
+  assign o_far_valid = far_valid_r;
+  assign o_far       = far_r;
+
+  // results
+  logic res_pin;
+  logic res_issue;
+
+  assign o_res_idx     = ENTRY_W'(i_far_res.entry);
+  assign o_res_valid   = i_far_res_valid && (32'(i_far_res.entry) < TRACKER_DEPTH)
+                         && i_waiting[o_res_idx];
+  assign o_res_outcome = i_far_res.outcome;
+  assign res_pin       = o_res_valid && ((i_far_res.outcome == FRES_GO)
+                                         || (i_far_res.outcome == FRES_SNOOP)
+                                         || (i_far_res.outcome == FRES_HELD_E));
+  assign res_issue     = o_res_valid && ((i_far_res.outcome == FRES_GO)
+                                         || (i_far_res.outcome == FRES_HELD_E));
+
+  assign o_go_idx  = ENTRY_W'(i_go_entry);
+  assign o_go_take = i_go_valid && (32'(i_go_entry) < TRACKER_DEPTH) && i_snooping[o_go_idx];
+
+  // a retry is presented again once a snoop-tracker entry or one of ours frees
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) o_retry_wake <= 1'b0;
+    else o_retry_wake <= i_wake || i_freed_any;
+  end
+
+  // issue queue, one slot per entry so it never fills
+  logic [1:0]              iq_push;
+  logic [1:0][ENTRY_W-1:0] iq_push_idx;
+  logic [1:0]              iq_drop;
+  logic                    iq_empty;
+  logic [     COUNT_W-1:0] iq_count;
+
+  assign iq_push     = {o_go_take, res_issue};
+  assign iq_push_idx = {o_go_idx, o_res_idx};
+
+  dcb_in_tracker_queue #(
+      .DEPTH (TRACKER_DEPTH),
+      .WIDTH (ENTRY_W),
+      .PUSHES(2)
+  ) u_issue (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_push     (iq_push),
+      .i_push_data(iq_push_idx),
+      .o_drop     (iq_drop),
+      .i_pop      (o_issue_valid),
+      .o_pop_data (o_issue_idx),
+      .o_empty    (iq_empty),
+      .o_count    (iq_count)
+  );
+
+  assign o_issue_valid = !iq_empty && i_issue_room;
+  assign o_idle        = iq_empty && !far_valid_r;
+
+  // ways pinned by every result taken in an earlier cycle
+  logic     [TRACKER_DEPTH-1:0] pinned_r;
+  set_idx_t [TRACKER_DEPTH-1:0] set_r;
+  way_idx_t [TRACKER_DEPTH-1:0] way_r;
+
+  always_comb begin
+    o_pin_ways = '0;
+    for (int e = 0; e < TRACKER_DEPTH; e++) begin
+      if (pinned_r[e] && (set_r[e] == i_pin_set)) o_pin_ways[way_r[e]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pinned_r <= '0;
+      o_held   <= '0;
+    end else begin
+      pinned_r <= pinned_r & ~i_freeing;
+      o_held   <= o_held & ~i_freeing;
+      if (res_pin) pinned_r[o_res_idx] <= 1'b1;
+      if (o_res_valid && (i_far_res.outcome == FRES_HELD_E)) o_held[o_res_idx] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (res_pin) begin
+      set_r[o_res_idx] <= i_far_res.set;
+      way_r[o_res_idx] <= i_far_res.way;
+    end
+  end
+
+  // assertions
+  property p_far_stable;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      o_far_valid && !i_far_ready |=> o_far_valid && $stable(
+        o_far
+    );
+  endproperty
+
+  property p_res_waited;
+    @(posedge i_clk) disable iff (!i_rst_n) i_far_res_valid |-> o_res_valid;
+  endproperty
+
+  property p_go_waited;
+    @(posedge i_clk) disable iff (!i_rst_n) i_go_valid |-> o_go_take;
+  endproperty
+
+  property p_issue_queue;
+    @(posedge i_clk) disable iff (!i_rst_n) (iq_drop == '0) && (32'(iq_count) <= TRACKER_DEPTH);
+  endproperty
+
+  a_far_stable :
+  assert property (p_far_stable);
+  a_res_waited :
+  assert property (p_res_waited);
+  a_go_waited :
+  assert property (p_go_waited);
+  a_issue_queue :
+  assert property (p_issue_queue);
+
+endmodule

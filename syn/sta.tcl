@@ -1,0 +1,18 @@
+# post-synthesis timing at the slow corner; the netlist path comes from the environment
+set lib_dir $::env(PLATFORM_DIR)/lib/NLDM
+foreach lib [list \
+    asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+    asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+    asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+    asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+    asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+    fakeregfile_128x64.lib fakeregfile_32x46.lib fakeram7_256x256.lib] {
+  read_liberty $lib_dir/$lib
+}
+read_verilog $::env(NETLIST)
+link_design dcb_top
+read_sdc $::env(SDC_FILE)
+report_checks -path_delay max -group_path_count 5 -format end
+report_checks -path_delay max -fields {fanout} -digits 1
+report_wns
+report_tns
