@@ -32,6 +32,8 @@ OPERATORS = [
 
 CONTROL_WORDS = re.compile(r"\b(if|case|valid|ready|state|free|busy|full|empty|grant|live|stale|"
                            r"expect|credit|count|alloc|pop|push)\w*")
+# a nonblocking assignment, whose arrow is not a comparison
+NONBLOCKING = re.compile(r"^\s*(?:(?:else\s+)?if\s*\(.*\)\s*|else\s+)?[A-Za-z_][\w\[\]\.:+\-\s']*<=")
 SKIP = re.compile(r"^\s*(//|assert|assume|cover|property|endproperty|a_|@|\$|`|input|output|"
                   r"localparam|parameter|typedef|import|module|endmodule|function|endfunction)")
 
@@ -82,12 +84,14 @@ def draw(unit, count, test):
         if SKIP.match(text) or not text.strip():
             continue
         kind = "control" if CONTROL_WORDS.search(text) else "data"
-        control_so_far = sum(1 for row in added if row[4] == "control")
+        control_so_far = sum(1 for row in added if row[3] == "control")
         if kind == "control" and control_so_far >= wanted_control:
             continue
         if kind == "data" and len(added) - control_so_far >= count - wanted_control:
             continue
         for pattern, replacement in OPERATORS:
+            if pattern.startswith("<=") and NONBLOCKING.match(text):
+                continue
             if re.search(pattern, text):
                 new = re.sub(pattern, replacement, text, count=1)
                 added.append([unit, path, number, kind, text.strip(), new.strip(), test])
