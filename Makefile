@@ -81,6 +81,10 @@ top-one:
 	  -Mdir $(BUILD)/tb -f rtl/dcb_top.f $(TB_FILES) > $(BUILD)/tb/build.log
 	$(BUILD)/tb/Vtb_top $$(grep "^$(TEST) " dv/tests/tests.list | cut -d' ' -f2-)
 
+# deliberate test bugs of dv/mutants/mutants.tsv, each applied to a copy of rtl/
+mutants:
+	python3 scripts/mutants.py run
+
 model:
 	@set -e; for m in dcb_messages dcb_pipeline; do \
 	  mkdir -p $(BUILD)/model_$$m; \
@@ -100,7 +104,7 @@ synth:
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYNTH_WORK) \
 	  FLOW_VARIANT=base synth
 	NETLIST=$(SYNTH_WORK)/results/asap7/dcb/base/1_synth.v SDC_FILE=$(CURDIR)/syn/constraint.sdc \
-	  PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 openroad -no_init -exit syn/sta.tcl \
+	  PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 sta -no_init -exit syn/sta.tcl \
 	  | tee $(SYNTH_WORK)/sta.log
 	grep -A2 "^Cell type report" $(SYNTH_WORK)/reports/asap7/dcb/base/synth_stat.txt | tail -1 || true
 

@@ -60,6 +60,13 @@ far bridge sees link down and drains as described under
 `Link down and drain`_. A reset of one bridge therefore never meets messages
 of the far bridge from before the reset.
 
+The far bridge's drain clears its remote filter, but the caches of this
+socket can still hold lines homed in the far socket.
+After reset the bridge therefore raises ``o_flush_req`` and keeps ``o_link_en``
+low until ``i_flush_done``. A write of 1 to ``CTRL.LINK_EN`` during this flush
+is kept and drives ``o_link_en`` once the flush is done. ``STATUS.FLUSH`` reads
+1 while the flush runs, and ``STATUS.DRAINING`` stays 0.
+
 In the first cycle after ``i_rst_n`` rises, the four fabric input channels and
 the APB port accept a transfer. The remote filter is usable in that cycle. A
 local request accepted before software sets ``CTRL.LINK_EN`` is answered as

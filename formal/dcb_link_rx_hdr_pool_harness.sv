@@ -43,6 +43,7 @@ module dcb_link_rx_hdr_pool_harness
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_link_up      (i_link_up),
+      .i_open         (1'b1),
       .i_cap          (cap),
       .i_msg_valid    (i_msg_valid),
       .i_msg          (msg),

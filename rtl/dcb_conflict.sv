@@ -69,7 +69,14 @@ module dcb_conflict
     input logic                           i_st_alloc_valid,
     input logic [               ST_W-1:0] i_st_alloc_entry,
     input logic [             LINE_W-1:0] i_st_alloc_addr,
-    input logic [SNOOP_TRACKER_DEPTH-1:0] i_st_free
+    input logic [SNOOP_TRACKER_DEPTH-1:0] i_st_free,
+
+    // far snoops answered with data take waiting WriteBacks of their line
+    input  logic [TRACKER_DEPTH-1:0] i_out_write,
+    input  logic                     i_snp_data_valid,
+    input  logic [      ENTRY_W-1:0] i_snp_data_entry,
+    output logic                     o_wb_taken_valid,
+    output logic [      ENTRY_W-1:0] o_wb_taken_idx
 );
 
   localparam int unsigned DEPTH = TRACKER_DEPTH;
@@ -905,6 +912,52 @@ module dcb_conflict
     if (b_mark && (s2b_tbl_r == TBL_ST)) st_blk_r[s2b_st_entry] <= b_blocker;
   end
 
+  // waiting writebacks taken by far snoop data
+  logic               take1_valid_r;
+  entry_t             take1_entry_r;
+  logic               take2_valid_r;
+  addr_t              take2_addr_r;
+  logic   [DEPTH-1:0] take2_hit;
+  logic               take2_any;
+  entry_t             take2_first;
+  logic               take3_valid_r;
+  entry_t             take3_idx_r;
+
+  always_comb begin
+    for (int k = 0; k < DEPTH; k++) begin
+      take2_hit[k] = out_valid_r[k] && i_out_write[k] && (out_addr_r[k] == take2_addr_r);
+    end
+  end
+
+  dcb_conflict_pick #(
+      .WIDTH(DEPTH)
+  ) u_first_taken (
+      .i_bits (take2_hit),
+      .o_valid(take2_any),
+      .o_idx  (take2_first)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      take1_valid_r <= 1'b0;
+      take2_valid_r <= 1'b0;
+      take3_valid_r <= 1'b0;
+    end else begin
+      take1_valid_r <= i_snp_data_valid;
+      take2_valid_r <= take1_valid_r;
+      take3_valid_r <= take2_valid_r && take2_any;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_snp_data_valid) take1_entry_r <= i_snp_data_entry;
+    if (take1_valid_r) take2_addr_r <= in_addr_r[take1_entry_r];
+    if (take2_valid_r) take3_idx_r <= take2_first;
+  end
+
+  assign o_wb_taken_valid = take3_valid_r;
+  assign o_wb_taken_idx   = take3_idx_r;
+
   // assertions
   if ((TRACKER_DEPTH < 32) || (TRACKER_DEPTH > 256)) begin : g_depth_check
     $error("TRACKER_DEPTH out of range");
@@ -1011,6 +1064,15 @@ module dcb_conflict
     );
   endproperty
 
+  property p_snp_data_entry;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      i_snp_data_valid |-> in_valid_r[i_snp_data_entry] && in_snoop_r[i_snp_data_entry];
+  endproperty
+
+  property p_snp_data_held;
+    @(posedge i_clk) disable iff (!i_rst_n) take1_valid_r |-> in_valid_r[take1_entry_r];
+  endproperty
+
   a_a_exact :
   assert property (p_a_exact);
   a_b_exact :
@@ -1037,5 +1099,9 @@ module dcb_conflict
   assert property (p_b_room);
   a_b_one_source :
   assert property (p_b_one_source);
+  a_snp_data_entry :
+  assert property (p_snp_data_entry);
+  a_snp_data_held :
+  assert property (p_snp_data_held);
 
 endmodule

@@ -414,8 +414,8 @@ module dcb_contain
     @(posedge i_clk) !i_rst_n |-> !o_link_en;
   endproperty
 
-  property p_flush_only_in_drain;
-    @(posedge i_clk) disable iff (!i_rst_n) o_flush_req |-> o_draining;
+  property p_flush_with_link_en_low;
+    @(posedge i_clk) disable iff (!i_rst_n) o_flush_req |-> !o_link_en;
   endproperty
 
   property p_tick_spacing;
@@ -424,8 +424,8 @@ module dcb_contain
 
   a_link_en_low_in_reset :
   assert property (p_link_en_low_in_reset);
-  a_flush_only_in_drain :
-  assert property (p_flush_only_in_drain);
+  a_flush_with_link_en_low :
+  assert property (p_flush_with_link_en_low);
   a_tick_spacing :
   assert property (p_tick_spacing);
 

@@ -43,6 +43,7 @@ module dcb_contain_drain
   logic link_up_r;
   logic link_en_r;
   logic lock_r;
+  logic boot_r;
   logic fell;
   logic start;
 
@@ -71,6 +72,13 @@ module dcb_contain_drain
     else state_r <= state_nxt;
   end
 
+  // After reset the local caches can still hold far lines that the far filter has
+  // dropped, so flush them once before the link may come up.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) boot_r <= 1'b1;
+    else if (i_flush_done) boot_r <= 1'b0;
+  end
+
   // Link enable stays low after a drain until software has written 0 and then 1, so a
   // write of 1 that reached the register during the drain does not count.
   always_ff @(posedge i_clk) begin
@@ -85,7 +93,7 @@ module dcb_contain_drain
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) link_en_r <= 1'b0;
-    else link_en_r <= i_cfg_link_en && (state_nxt == DR_IDLE) && !lock_r && !start;
+    else link_en_r <= i_cfg_link_en && (state_nxt == DR_IDLE) && !lock_r && !start && !boot_r;
   end
 
   // low in every cycle of reset
@@ -105,7 +113,7 @@ module dcb_contain_drain
 
   assign o_draining = state_r != DR_IDLE;
   assign o_finish_req = state_r != DR_IDLE;
-  assign o_flush_req = state_r == DR_FLUSH;
+  assign o_flush_req = ((state_r == DR_FLUSH) || boot_r) && i_rst_n;
   assign o_state = state_r;
 
   // quiesce
@@ -136,6 +144,10 @@ module dcb_contain_drain
     @(posedge i_clk) disable iff (!i_rst_n) i_flush_done |-> o_flush_req;
   endproperty
 
+  property p_enable_low_in_boot;
+    @(posedge i_clk) disable iff (!i_rst_n) boot_r |-> !o_link_en;
+  endproperty
+
   property p_not_quiesced_in_drain;
     @(posedge i_clk) disable iff (!i_rst_n) o_draining |-> !o_quiesced;
   endproperty
@@ -148,6 +160,8 @@ module dcb_contain_drain
   assert property (p_flush_falls);
   m_done_only_in_flush :
   assume property (p_done_only_in_flush);
+  a_enable_low_in_boot :
+  assert property (p_enable_low_in_boot);
   a_not_quiesced_in_drain :
   assert property (p_not_quiesced_in_drain);
 

@@ -136,7 +136,7 @@ module dcb_filter_decide
             o_new_word   = set_way(i_word, hit_way, grant, i_tag);
             o_new_valid  = 1'b1;
             o_new_kind   = NEW_BEFORE_READ;
-            o_new_unique = i_op == OP_READ_UNIQUE;
+            o_new_unique = 1'b1;
             o_new_held_e = hit_state == FST_E;
           end else begin
             o_outcome = FRES_RETRY;

@@ -70,6 +70,8 @@ module dcb_in_tracker
     input  logic       [       LINE_W-1:0] i_look_res_addr,
     output logic       [TRACKER_DEPTH-1:0] o_look_free,
     output logic       [TRACKER_DEPTH-1:0] o_look_answered,
+    output logic                           o_look_snp_data_valid,
+    output logic       [      ENTRY_W-1:0] o_look_snp_data_entry,
 
     // lines of entries, kept by the conflict unit
     output logic [1:0][ENTRY_W-1:0] o_line_rd_entry,
@@ -597,6 +599,11 @@ module dcb_in_tracker
   end
 
   assign hdat_upd = hdat_fire && hdat_take;
+
+  // Snoop data ends a WriteBack of the line that still waits unsent. A
+  // cancelled snoop discards its data, so the WriteBack keeps it instead.
+  assign o_look_snp_data_valid = hdat_upd && kind_snoop(hdat_kind) && !hdat_cancel;
+  assign o_look_snp_data_entry = hdat_idx;
   assign hdat_tx = '{
           hdr: '{
               opcode: hdat_op,

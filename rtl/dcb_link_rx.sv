@@ -71,19 +71,34 @@ module dcb_link_rx
   assign link_up = i_link_up && !i_flush;
 
   // pool sizes per credit type
+  pool_cnt_t [NUM_CREDIT_TYPES-1:0] cfg_cap;
+  pool_cnt_t [NUM_CREDIT_TYPES-1:0] cap_r;
   pool_cnt_t [NUM_CREDIT_TYPES-1:0] cap;
   logic      [        POOL_CNT_W:0] floor_sum;
+  logic                             cap_load;
+  logic                             granted;
+  logic                             hdr_empty;
+  logic                             dat_empty;
 
   assign floor_sum = (POOL_CNT_W + 1)'(i_pool_cfg.req_floor) + (POOL_CNT_W + 1)'(i_pool_cfg.snp_floor)
       + (POOL_CNT_W + 1)'(i_pool_cfg.rsp_floor);
 
   always_comb begin
-    cap[CRD_REQ] = i_pool_cfg.req_floor;
-    cap[CRD_SNP] = i_pool_cfg.snp_floor;
-    cap[CRD_RSP] = i_pool_cfg.rsp_floor;
-    cap[CRD_SHARED] = (32'(floor_sum) < HDR_POOL_DEPTH)
+    cfg_cap[CRD_REQ] = i_pool_cfg.req_floor;
+    cfg_cap[CRD_SNP] = i_pool_cfg.snp_floor;
+    cfg_cap[CRD_RSP] = i_pool_cfg.rsp_floor;
+    cfg_cap[CRD_SHARED] = (32'(floor_sum) < HDR_POOL_DEPTH)
         ? POOL_CNT_W'(HDR_POOL_DEPTH - 32'(floor_sum)) : '0;
-    cap[CRD_DAT] = POOL_CNT_W'(DAT_POOL_DEPTH);
+    cfg_cap[CRD_DAT] = POOL_CNT_W'(DAT_POOL_DEPTH);
+  end
+
+  // The floors follow POOL_LOCAL only while the link is down and both pools are
+  // empty, so a write never changes the room of entries still held.
+  assign cap_load = !link_up && hdr_empty && dat_empty;
+  assign cap = cap_load ? cfg_cap : cap_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || cap_load) cap_r <= cfg_cap;
   end
 
   // input register and checks
@@ -221,7 +236,6 @@ module dcb_link_rx
   logic      [NUM_HDR_TYPES-1:0][HDR_RANK_W-1:0] hdr_parsed;
   logic      [NUM_HDR_TYPES-1:0][ HDR_REL_W-1:0] hdr_release;
   pool_cnt_t [NUM_HDR_TYPES-1:0]                 hdr_free;
-  logic                                          hdr_empty;
 
   dcb_link_rx_hdr_pool #(
       .STAMP_W(STAMP_W)
@@ -229,6 +243,7 @@ module dcb_link_rx
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_link_up      (link_up),
+      .i_open         (granted),
       .i_cap          (cap[NUM_HDR_TYPES-1:0]),
       .i_msg_valid    (msg_valid),
       .i_msg          (msg),
@@ -261,12 +276,12 @@ module dcb_link_rx
   logic      [   KIDX_W-1:0] dat_parsed;
   logic      [   KIDX_W-1:0] dat_release;
   pool_cnt_t                 dat_free;
-  logic                      dat_empty;
 
   dcb_link_rx_dat_pool u_dat_pool (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_link_up       (link_up),
+      .i_open          (granted),
       .i_hdr_valid     (hdr_valid),
       .i_new_burst     (new_burst),
       .i_cut           (cut),
@@ -338,6 +353,7 @@ module dcb_link_rx
       .i_rc_valid(hdr_valid),
       .i_rc_type (rc_type),
       .i_rc_count(rc_count),
+      .o_granted (granted),
       .o_crd_ret (o_crd_ret)
   );
 

@@ -268,16 +268,6 @@ module dcb_link_rx_classify
     if (i_valid) begin
       if (i_err) begin
         flit_err_valid = 1'b1;
-        if (take_data) begin
-          flit_err = make_err(
-            ERR_FLAGGED_FLIT,
-            CLS_DAT,
-            LINK_OP_W'(cur_line.opcode),
-            cur_line.line.tag,
-            cur_line.line.gen,
-            flit_num_r
-          );
-        end
       end else if (take_data) begin
         flit_err_valid = cur_line.kept && check_bad && !poison_rest_r;
         flit_err = make_err(
@@ -291,9 +281,11 @@ module dcb_link_rx_classify
       end else if (cut || count_bad) begin
         flit_err_valid = 1'b1;
         flit_err.cause = ERR_WRONG_BEAT_COUNT;
+        flit_err.cls = CLS_DAT;
       end else if (!is_hdr) begin
         flit_err_valid = i_sync_ok || !run_r;
         flit_err.cause = i_sync_ok ? ERR_BAD_CONTROL : ERR_WRONG_BEAT_COUNT;
+        flit_err.cls = i_sync_ok ? CLS_REQ : CLS_DAT;
       end
     end
   end

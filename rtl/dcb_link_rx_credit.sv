@@ -19,6 +19,7 @@ module dcb_link_rx_credit
     input credit_type_e                  i_rc_type,
     input logic         [RC_COUNT_W-1:0] i_rc_count,
 
+    output logic                 o_granted,
     output logic [CRD_RET_W-1:0] o_crd_ret
 );
 
@@ -43,7 +44,7 @@ module dcb_link_rx_credit
     for (int t = 0; t < NUM_CREDIT_TYPES; t++) begin
       outstanding[t] = (PEND_W'(i_free[t]) > pend_r[t]) ? PEND_W'(i_free[t]) - pend_r[t] : '0;
       lost[t] = '0;
-      if (lost_valid_r && (lost_type_r == credit_type_e'(t))) begin
+      if (granted_r && lost_valid_r && (lost_type_r == credit_type_e'(t))) begin
         lost[t] = (PEND_W'(lost_diff_r) < outstanding[t]) ? PEND_W'(lost_diff_r) : outstanding[t];
       end
       count_nxt[t] = count_r[t] + RC_COUNT_W'(i_parsed[t]) + RC_COUNT_W'(lost[t]);
@@ -63,8 +64,9 @@ module dcb_link_rx_credit
     end else begin
       count_r <= count_nxt;
       for (int t = 0; t < NUM_CREDIT_TYPES; t++) begin
-        pend_r[t] <= pend_r[t] - ret[t] + PEND_W'(i_release[t]) + lost[t];
-        if (!granted_r && i_empty) pend_r[t] <= PEND_W'(i_cap[t]);
+        // releases of entries left from before the link came up return nothing
+        if (granted_r) pend_r[t] <= pend_r[t] - ret[t] + PEND_W'(i_release[t]) + lost[t];
+        else if (i_empty) pend_r[t] <= PEND_W'(i_cap[t]);
         ret_r[t*CRD_CNT_W+:CRD_CNT_W] <= CRD_CNT_W'(ret[t]);
       end
       if (!granted_r && i_empty) granted_r <= 1'b1;
@@ -76,6 +78,7 @@ module dcb_link_rx_credit
   end
 
   assign o_crd_ret = ret_r;
+  assign o_granted = granted_r;
 
   // assertions
   logic [NUM_CREDIT_TYPES-1:0] pend_in_range;

@@ -10,6 +10,7 @@ module dcb_link_rx_dat_pool
     input logic i_clk,
     input logic i_rst_n,
     input logic i_link_up,
+    input logic i_open,
 
     // compact groups of a header flit
     input  logic                                 i_hdr_valid,
@@ -74,7 +75,9 @@ module dcb_link_rx_dat_pool
       if (i_grp_kept[i]) start = start + KIDX_W'(i_grp_count[i]);
     end
     kept_count = i_hdr_valid ? start : '0;
-    admit_count = (POOL_CNT_W'(kept_count) <= free_r) ? kept_count : KIDX_W'(free_r);
+    if (!i_open) admit_count = '0;
+    else if (POOL_CNT_W'(kept_count) <= free_r) admit_count = kept_count;
+    else admit_count = KIDX_W'(free_r);
     start = '0;
     for (int i = 0; i < NUM_SLOTS; i++) begin
       o_grp_overrun[i] = 1'b0;

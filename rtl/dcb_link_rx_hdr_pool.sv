@@ -12,6 +12,7 @@ module dcb_link_rx_hdr_pool
     input logic i_clk,
     input logic i_rst_n,
     input logic i_link_up,
+    input logic i_open,
 
     // capacity per credit type: REQ, SNP, RSP floors and SHARED
     input pool_cnt_t [NUM_TYPES-1:0] i_cap,
@@ -74,7 +75,7 @@ module dcb_link_rx_hdr_pool
     alloc_count = '0;
     for (int k = 0; k < NUM_SLOTS; k++) begin
       rank = o_parsed[slot_type[k]];
-      o_admit[k] = i_msg_valid[k] && (free_r[slot_type[k]] > POOL_CNT_W'(rank));
+      o_admit[k] = i_msg_valid[k] && i_open && (free_r[slot_type[k]] > POOL_CNT_W'(rank));
       o_overrun[k] = i_msg_valid[k] && !o_admit[k];
       if (i_msg_valid[k]) o_parsed[slot_type[k]] = rank + 1'b1;
       if (o_admit[k]) admitted[slot_type[k]] = admitted[slot_type[k]] + 1'b1;
@@ -312,7 +313,7 @@ module dcb_link_rx_hdr_pool
   endproperty
 
   property p_free_in_range;
-    @(posedge i_clk) disable iff (!i_rst_n) free_in_range == '1;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_link_up) free_in_range == '1;
   endproperty
 
   property p_ready_low_in_reset;

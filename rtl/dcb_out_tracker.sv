@@ -72,6 +72,7 @@ module dcb_out_tracker
     input  logic [       LINE_W-1:0] i_look_res_addr,
     output logic [TRACKER_DEPTH-1:0] o_look_free,
     output logic [TRACKER_DEPTH-1:0] o_look_arrived,
+    output logic [TRACKER_DEPTH-1:0] o_look_write,
     output logic                     o_ack_alloc_valid,
     output logic [    ACK_IDX_W-1:0] o_ack_alloc_entry,
     output logic [        IDX_W-1:0] o_ack_alloc_from,
@@ -764,6 +765,13 @@ module dcb_out_tracker
   end
 
   assign o_look_arrived = arrived_r;
+
+  // unsent writebacks
+  always_comb begin
+    for (int e = 0; e < TRACKER_DEPTH; e++) begin
+      o_look_write[e] = (state_r[e] == ENT_WAIT) && (op_r[e] == FREQ_WRITE_BACK);
+    end
+  end
 
   // occupancy, idle and drained
   logic [OCC_W-1:0] occ_r;

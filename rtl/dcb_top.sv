@@ -358,6 +358,11 @@ module dcb_top
   logic [SNOOP_TRACKER_DEPTH-1:0] look_st_free;
   logic [1:0][ENTRY_W-1:0] look_in_rd_entry;
   logic [1:0][LINE_W-1:0] look_in_rd_addr;
+  logic [TRACKER_DEPTH-1:0] look_out_write;
+  logic look_snp_data_valid;
+  logic [ENTRY_W-1:0] look_snp_data_entry;
+  logic look_wb_taken_valid;
+  logic [ENTRY_W-1:0] look_wb_taken_idx;
 
   dcb_conflict #(
       .TRACKER_DEPTH(TRACKER_DEPTH),
@@ -408,7 +413,12 @@ module dcb_top
       .i_st_alloc_valid (look_st_alloc_valid),
       .i_st_alloc_entry (look_st_alloc_entry),
       .i_st_alloc_addr  (look_st_alloc_addr),
-      .i_st_free        (look_st_free)
+      .i_st_free        (look_st_free),
+      .i_out_write      (look_out_write),
+      .i_snp_data_valid (look_snp_data_valid),
+      .i_snp_data_entry (look_snp_data_entry),
+      .o_wb_taken_valid (look_wb_taken_valid),
+      .o_wb_taken_idx   (look_wb_taken_idx)
   );
 
   // outbound tracker
@@ -448,8 +458,8 @@ module dcb_top
   logic out_wb_taken_valid;
   logic [ENTRY_W-1:0] out_wb_taken_idx;
 
-  assign out_wb_taken_valid = 1'b0;
-  assign out_wb_taken_idx = '0;
+  assign out_wb_taken_valid = look_wb_taken_valid;
+  assign out_wb_taken_idx = look_wb_taken_idx;
 
   dcb_out_tracker #(
       .TRACKER_DEPTH(TRACKER_DEPTH),
@@ -499,6 +509,7 @@ module dcb_top
       .i_look_res_addr   (look_a_res_addr),
       .o_look_free       (look_out_free),
       .o_look_arrived    (look_out_arrived),
+      .o_look_write      (look_out_write),
       .o_ack_alloc_valid (look_ack_alloc_valid),
       .o_ack_alloc_entry (look_ack_alloc_entry),
       .o_ack_alloc_from  (look_ack_alloc_from),
@@ -629,6 +640,8 @@ module dcb_top
       .i_look_res_addr   (look_b_res_addr),
       .o_look_free       (look_in_free),
       .o_look_answered   (look_in_answered),
+      .o_look_snp_data_valid(look_snp_data_valid),
+      .o_look_snp_data_entry(look_snp_data_entry),
       .o_line_rd_entry   (look_in_rd_entry),
       .i_line_rd_addr    (look_in_rd_addr),
       .o_far_valid       (far_valid),

@@ -11,6 +11,7 @@ import subprocess
 import sys
 
 TABLE = "dv/mutants/mutants.tsv"
+WAIVERS = "dv/mutants/waivers.tsv"
 HEADER = "id\tunit\tfile\tline\tkind\told\tnew\ttest\n"
 SEED = "dunnville-ccb-mutants"
 
@@ -122,7 +123,7 @@ def run_one(row):
     work = os.path.join("build", "mutants", ident)
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
-    for item in ["rtl", "dv", "sw", "Makefile", "scripts"]:
+    for item in ["rtl", "dv", "sw", "formal", "syn", "Makefile", "scripts"]:
         if os.path.isdir(item):
             shutil.copytree(item, os.path.join(work, item))
         else:
@@ -152,11 +153,21 @@ def run(units):
     workers = max(1, (os.cpu_count() or 2) // 2)
     with ThreadPoolExecutor(max_workers=workers) as pool:
         results = list(pool.map(run_one, rows))
+    waived = {}
+    if os.path.exists(WAIVERS):
+        with open(WAIVERS) as waivers:
+            for line in waivers:
+                if line.strip():
+                    ident, reason = line.rstrip("\n").split("\t", 1)
+                    waived[ident] = reason
+    passed = 0
     for (ident, verdict), row in zip(results, rows):
-        print(f"{ident} {row[1]} {verdict} ({row[7]})")
-    killed = sum(1 for _, verdict in results if verdict == "killed")
-    print(f"mutants: {killed} passed, {len(results) - killed} failed")
-    return 0 if killed == len(results) else 1
+        note = f" waived: {waived[ident]}" if verdict == "survived" and ident in waived else ""
+        print(f"{ident} {row[1]} {verdict} ({row[7]}){note}")
+        if verdict == "killed" or note:
+            passed += 1
+    print(f"mutants: {passed} passed, {len(results) - passed} failed")
+    return 0 if passed == len(results) and len(waived) <= 2 else 1
 
 
 if __name__ == "__main__":

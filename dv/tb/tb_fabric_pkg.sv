@@ -79,6 +79,7 @@ package tb_fabric_pkg;
     int remote_bound;
     int n_remote_late;
     bit strict_outcomes;
+    bit link_down;
     tb_op all_ops[$];
     tb_op unexpected[$];
 
@@ -95,6 +96,7 @@ package tb_fabric_pkg;
       remote_bound = 0;
       n_remote_late = 0;
       strict_outcomes = 0;
+      link_down = 1;
     endfunction
 
     function bit [63:0] cur_value(tb_line_t line);
@@ -116,6 +118,9 @@ package tb_fabric_pkg;
         for (int c2 = 0; c2 < 2; c2++) begin
           int o;
           if (s2 == s && c2 == c) continue;
+          // with the link down a far copy is stale and waits for its socket's drain flush,
+          // and the local home may answer for it meanwhile
+          if (link_down && home_of(line) != s2) continue;
           o = cores[s2][c2].state(line);
           if (st == ST_E || st == ST_WB)
             check(o == ST_I, $sformatf(
@@ -444,6 +449,7 @@ package tb_fabric_pkg;
     longint t_ready;
     int state;
     bit [9:0] hidx;
+    bit [7:0] snp_id;
     tb_op core_op;
   endclass
 
@@ -462,6 +468,7 @@ package tb_fabric_pkg;
     tb_txn pending[$];
     tb_txn busy[tb_line_t];
     tb_txn by_idx[int];
+    tb_txn by_snp_id[int];
     int next_idx;
     int lat_bridge;
     int lat_local;
@@ -521,6 +528,8 @@ package tb_fabric_pkg;
     function void done(tb_txn t);
       busy.delete(t.line);
       by_idx.delete(int'(t.hidx));
+      if (by_snp_id.exists(int'(t.snp_id)) && by_snp_id[int'(t.snp_id)] == t)
+        by_snp_id.delete(int'(t.snp_id));
     endfunction
 
     function void to_core(int c, int kind, tb_txn t, tb_flit_t d, bit [1:0] p);
@@ -604,7 +613,12 @@ package tb_fabric_pkg;
           end
           if (snp_bridge) begin
             t.state = TX_WAIT_SNP;
-            sock.push_snp(t.op == F_RU ? F_SNPU : F_SNPS, {2'b11, t.hidx[7:0]}, t.line);
+            // the snoop id holds only 8 bits of the index, so it is kept unique among live snoops
+            t.snp_id = t.hidx[7:0];
+            for (int k = 0; k < 256 && by_snp_id.exists(int'(t.snp_id)); k++) t.snp_id++;
+            check(!by_snp_id.exists(int'(t.snp_id)), $sformatf("s%0d home: no free snoop id", s));
+            by_snp_id[int'(t.snp_id)] = t;
+            sock.push_snp(t.op == F_RU ? F_SNPU : F_SNPS, {2'b11, t.snp_id}, t.line);
           end else begin
             grant(t);
           end
@@ -676,13 +690,14 @@ package tb_fabric_pkg;
       int i = int'({2'b00, id[7:0]});
       tb_txn found;
       found = null;
-      foreach (by_idx[k]) if (by_idx[k].hidx[7:0] == id[7:0] && by_idx[k].state == TX_WAIT_SNP)
-        found = by_idx[k];
+      if (by_snp_id.exists(int'(id[7:0])) && by_snp_id[int'(id[7:0])].state == TX_WAIT_SNP)
+        found = by_snp_id[int'(id[7:0])];
       if (id[9:8] != 2'b11 || found == null) begin
         check(0, $sformatf("s%0d home: snoop response with id %0h matches no snoop", s, id));
         return;
       end
       t = found;
+      by_snp_id.delete(int'(id[7:0]));
       if (has_data) begin
         mem[t.line] = d;
         mem_poison[t.line] = p;
@@ -755,6 +770,7 @@ package tb_fabric_pkg;
     bit was_reset;
     bit req_at_release;
     longint first_req_accept;
+    bit trace;
 
     function new(int s, tb_ref rf);
       this.s = s;
@@ -882,6 +898,31 @@ package tb_fabric_pkg;
       end
     endfunction
 
+    // fabric trace
+    function void trace_sample();
+      if (i_req_valid && o_req_in_ready)
+        $display("[%0d] fab s%0d req in op %0d id %0h line %0h", now, s, i_req.op, i_req.id, i_req.addr);
+      if (i_snp_valid && o_snp_in_ready)
+        $display("[%0d] fab s%0d snp in op %0d id %0h line %0h", now, s, i_snp.op, i_snp.id, i_snp.addr);
+      if (i_rsp_valid && o_rsp_in_ready)
+        $display("[%0d] fab s%0d rsp in op %0d id %0h idx %0h", now, s, i_rsp.op, i_rsp.id, i_rsp.idx);
+      if (i_dat_valid && o_dat_in_ready)
+        $display("[%0d] fab s%0d dat in op %0d id %0h idx %0h poison %0b word %0h", now, s, i_dat.op,
+                 i_dat.id, i_dat.idx, i_dat.poison, i_dat.data[63:0]);
+      if (o_req_out_valid && i_req_out_ready)
+        $display("[%0d] fab s%0d req out op %0d id %0h line %0h", now, s, o_req_out_opcode, o_req_out_id,
+                 o_req_out_addr);
+      if (o_snp_out_valid && i_snp_out_ready)
+        $display("[%0d] fab s%0d snp out op %0d id %0h line %0h", now, s, o_snp_out_opcode, o_snp_out_id,
+                 o_snp_out_addr);
+      if (o_rsp_out_valid && i_rsp_out_ready)
+        $display("[%0d] fab s%0d rsp out op %0d id %0h idx %0h", now, s, o_rsp_out_opcode, o_rsp_out_id,
+                 o_rsp_out_idx);
+      if (o_dat_out_valid && i_dat_out_ready)
+        $display("[%0d] fab s%0d dat out op %0d id %0h idx %0h poison %0b word %0h", now, s,
+                 o_dat_out_opcode, o_dat_out_id, o_dat_out_idx, o_dat_out_poison, o_dat_out_data[63:0]);
+    endfunction
+
     // handshakes of the edge just sampled
     function void sample();
       if (in_reset) begin
@@ -893,6 +934,7 @@ package tb_fabric_pkg;
         req_at_release = i_req_valid;
         first_req_accept = -1;
       end
+      if (trace) trace_sample();
       if (i_req_valid && o_req_in_ready) begin
         tb_fmsg m = q_req.pop_front();
         if (first_req_accept < 0) first_req_accept = now;

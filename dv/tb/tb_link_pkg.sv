@@ -156,6 +156,7 @@ package tb_link_pkg;
     int dup_n[4];
     longint hold_until[4];
     int flag_n;
+    int flag_dat_at;
     int corrupt_n;
     int rate_drop;
     int rate_dup;
@@ -212,6 +213,7 @@ package tb_link_pkg;
       check_rc = 1;
       check_format = 1;
       flag_n = 0;
+      flag_dat_at = 0;
       corrupt_n = 0;
       rate_drop = 0;
       rate_dup = 0;
@@ -555,9 +557,6 @@ package tb_link_pkg;
           if (r.flit[15:0] == TB_SYNC) r.flit[0] = ~r.flit[0];
           f = new(k, C_BEAT_COUNT);
           f.cls = 3;
-          f.chk_op = 0;
-          f.chk_tag = 0;
-          f.chk_gen = 0;
           r.f = f;
           raw_q.push_back(r);
           // a valid header ends the run of unannounced flits
@@ -981,6 +980,11 @@ package tb_link_pkg;
             faults_injected++;
           end
         end
+        // flag_dat_at counts data flits down to the one to flag
+        if (is_data && flag_dat_at > 0) begin
+          flag_dat_at--;
+          if (flag_dat_at == 0) rx_err = 1;
+        end
         if (flag_n > 0) begin
           flag_n--;
           rx_err = 1;
@@ -1145,6 +1149,8 @@ package tb_link_pkg;
           if (dir[d].credit_room(t) == dir[d].far_size(t) && dir[1-d].rx_crd[3*t+:3] == 0) begin
             tb_fault f = new(K_EXCESS_CREDIT, C_EXCESS_CREDIT);
             f.op = t;
+            // a shared credit is logged as REQ, the others as the class of their type
+            f.cls = (t == T_SHARED) ? 0 : (t == T_DAT) ? 3 : t;
             f.chk_flit = 0;
             f.t = now;
             dir[1-d].rx_crd[3*t+:3] = 3'd7;

@@ -449,6 +449,8 @@ function automatic int match_faults(output int injected, input bit print_all);
           if (exp[j].chk_op) check(r.op == exp[j].op, $sformatf("record opcode: %s, expected %s", r.str(), exp[j].str()));
           if (exp[j].chk_tag) check(r.tag == exp[j].tag, $sformatf("record tag: %s, expected %s", r.str(), exp[j].str()));
           if (exp[j].chk_gen) check(r.gen == exp[j].gen, $sformatf("record generation: %s, expected %s", r.str(), exp[j].str()));
+          if (exp[j].cause == C_EXCESS_CREDIT)
+            check(r.flit == 0, $sformatf("record flit number: %s, expected %s", r.str(), exp[j].str()));
           if (r.cause != exp[j].cause)
             note($sformatf("accepted alternative cause: %s for %s", r.str(), exp[j].str()));
           break;
@@ -622,6 +624,7 @@ task automatic case_command(string w[6], int n, int lineno);
     end
     "store": sock[s].cores[c].queue_op(new_op(OP_STORE, tb_line_t'(hexval(w[3])), hexval(w[4])));
     "flag": link.dir[s].flag_n += w[2].atoi();
+    "flagdat": link.dir[s].flag_dat_at = w[2].atoi();
     "drop", "dup", "hold": begin
       int k = class_of(w[2]);
       int cnt = w[3].atoi();

@@ -167,6 +167,10 @@ module tb_top;
   bit [31:0] apb_last_rdata[2];
   bit apb_last_err[2];
   int apb_done[2];
+  bit [31:0] apb_res_data[2][int];
+  bit apb_res_err[2][int];
+  int apb_res_waits[2][int];
+  bit sw_link_want[2];
   int flush_wait[2];
   bit prev_rst[2];
   longint release_edge[2];
@@ -201,6 +205,7 @@ module tb_top;
       rst_cnt[s] = 0;
       apb_phase[s] = 0;
       apb_done[s] = 0;
+      sw_link_want[s] = 0;
       flush_wait[s] = 0;
       gen_on[s] = 0;
       req_in_valid[s] = 0;
@@ -355,6 +360,7 @@ module tb_top;
         k.reset_next = !next_rst[s];
       end
 
+      rf.link_down = !link.up || !link_en[0] || !link_en[1];
       link.step(link_en[0], link_en[1], link_tx_valid[0], link_tx_flit[0], link_crd_out[0],
                 link_tx_valid[1], link_tx_flit[1], link_crd_out[1]);
 
@@ -394,6 +400,9 @@ module tb_top;
           apb_last_err[s] = apb_pslverr[s];
           apb_last_waits[s] = apb_waits[s];
           apb_last_edge[s] = cycle;
+          apb_res_data[s][apb_done[s]] = apb_prdata[s];
+          apb_res_err[s][apb_done[s]] = apb_pslverr[s];
+          apb_res_waits[s][apb_done[s]] = apb_waits[s];
           apb_waits[s] = 0;
           apb_done[s]++;
           void'(apb_q_addr[s].pop_front());
@@ -516,31 +525,76 @@ module tb_top;
     repeat (n) @(negedge clk);
   endtask
 
-  task automatic apb_write(int s, bit [11:0] addr, bit [31:0] data);
-    int d;
-    d = apb_done[s];
+  // accesses complete in queue order, so each caller waits for its own slot
+  task automatic apb_access(int s, bit [11:0] addr, bit [31:0] wdata, bit write,
+                            output bit [31:0] data, output bit err);
+    int slot;
+    slot = apb_done[s] + apb_q_addr[s].size();
     apb_q_addr[s].push_back(addr);
-    apb_q_data[s].push_back(data);
-    apb_q_write[s].push_back(1'b1);
-    for (int k = 0; k < 64 && apb_done[s] == d; k++) @(negedge clk);
-    check(apb_done[s] != d, $sformatf("s%0d apb write of %03h not answered", s, addr));
+    apb_q_data[s].push_back(wdata);
+    apb_q_write[s].push_back(write);
+    for (int k = 0; k < 256 && apb_done[s] <= slot; k++) @(negedge clk);
+    check(apb_done[s] > slot, $sformatf("s%0d apb %s of %03h not answered", s,
+                                        write ? "write" : "read", addr));
+    data = 0;
+    err = 0;
+    if (apb_res_data[s].exists(slot)) begin
+      data = apb_res_data[s][slot];
+      err = apb_res_err[s][slot];
+      apb_last_rdata[s] = data;
+      apb_last_err[s] = err;
+      apb_last_waits[s] = apb_res_waits[s][slot];
+      apb_res_data[s].delete(slot);
+      apb_res_err[s].delete(slot);
+      apb_res_waits[s].delete(slot);
+    end
+  endtask
+
+  task automatic apb_write(int s, bit [11:0] addr, bit [31:0] data);
+    bit [31:0] v;
+    bit err;
+    apb_access(s, addr, data, 1'b1, v, err);
   endtask
 
   task automatic apb_read(int s, bit [11:0] addr, output bit [31:0] data, output bit err);
-    int d;
-    d = apb_done[s];
-    apb_q_addr[s].push_back(addr);
-    apb_q_data[s].push_back(0);
-    apb_q_write[s].push_back(1'b0);
-    for (int k = 0; k < 64 && apb_done[s] == d; k++) @(negedge clk);
-    check(apb_done[s] != d, $sformatf("s%0d apb read of %03h not answered", s, addr));
-    data = apb_last_rdata[s];
-    err = apb_last_err[s];
+    apb_access(s, addr, 32'h0, 1'b0, data, err);
   endtask
 
-  // software enables the link of one socket
+  // after a drain, software waits for STATUS.QUIESCED with DRAINING low and sets CTRL.LINK_EN
+  // again, because a write of 1 during the drain is ignored
+  task automatic software_link(int s);
+    forever begin
+      bit [31:0] v;
+      bit err;
+      longint t0;
+      @(negedge clk);
+      if (!sw_link_want[s] || !rst_n[s] || link_en[s] || link.force_down) continue;
+      t0 = cycle;
+      v = 0;
+      while (sw_link_want[s] && !link.force_down && cycle - t0 < 100000) begin
+        apb_read(s, 12'h020, v, err);
+        if (v[2] && !v[1]) break;
+        cycles(8);
+      end
+      if (!sw_link_want[s] || link.force_down || !rst_n[s]) continue;
+      if (!(v[2] && !v[1])) begin
+        check(0, $sformatf("s%0d STATUS %08h: drain not finished after %0d cycles", s, v,
+                           cycle - t0));
+        sw_link_want[s] = 0;
+        continue;
+      end
+      apb_write(s, 12'h000, 32'h1);
+      cycles(2);
+    end
+  endtask
+
+  // software enables the link of one socket once any drain has finished
   task automatic enable_link(int s);
-    apb_write(s, 12'h000, 32'h1);
+    longint t0 = cycle;
+    sw_link_want[s] = 1;
+    while (!(link_en[s] && rst_n[s]) && cycle - t0 < 100000) @(negedge clk);
+    check(link_en[s], $sformatf("s%0d link enable still low %0d cycles after software set it", s,
+                                cycle - t0));
   endtask
 
   task automatic reset_socket(int s, int n);
@@ -619,6 +673,7 @@ module tb_top;
     for (int s = 0; s < 2; s++) sock[s] = new(s, rf);
     link.dir[0].trace = $test$plusargs("trace");
     link.dir[1].trace = link.dir[0].trace;
+    for (int s = 0; s < 2; s++) sock[s].trace = $test$plusargs("fabric_trace");
     rf.lock_gap = 2 * link_delay + 80;
     win_dat = 0;
     sum_out = 0;
@@ -628,6 +683,10 @@ module tb_top;
     rst_cnt[0] = 8;
     rst_cnt[1] = 8;
     started = 1;
+    fork
+      software_link(0);
+      software_link(1);
+    join_none
     pre_config();
     if (test_name != "first_cycle" && test_name != "codec" && test_name != "regs") begin
       cycles(10);

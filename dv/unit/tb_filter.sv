@@ -491,8 +491,8 @@ module tb_filter;
     far_read(1, 42, line, "read unique");
     far_read(0, 43, line, "read shared of a line held E");
     wait_q_snp(m, ok);
-    check(ok && m.opcode == LOP_SNP_SHARED, "SnpShared before the read");
-    if (ok) send_dat(DAT_SNP_DATA_S, m, {16{32'h1234_5678}});
+    check(ok && m.opcode == LOP_SNP_UNIQUE, "SnpUnique before the read");
+    if (ok) send_dat(DAT_SNP_DATA_I, m, {16{32'h1234_5678}});
     tick(20);
     check(fdat_q.size() == 1 && fdat_q[0].opcode == DAT_WRITE_DATA && fdat_q[0].id == 10'h155
           && fdat_q[0].data == {16{32'h1234_5678}} && fdat_q[0].poison == 0,

@@ -1058,7 +1058,7 @@ module tb_link_rx;
     count_lines_parsed(s);
     credit_released(s);
     send_data(s[0].ldata[0], 1'b1);
-    expect_err(ERR_FLAGGED_FLIT, next_fn - 1, 1'b1, s[0].ltag[0], s[0].lgen[0]);
+    expect_err(ERR_FLAGGED_FLIT, next_fn - 1, 1'b1, 8'd0, 3'd0);
     expect_line(3'd5, s[0].ltag[0], s[0].lgen[0], 2'b11, s[0].ldata[0], fn, 1'b0);
     send_data(s[0].ldata[1], 1'b0);
     expect_line(3'd5, s[0].ltag[1], s[0].lgen[1], s[0].lpois[1], s[0].ldata[1], fn, 1'b0);
