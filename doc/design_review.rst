@@ -44,7 +44,7 @@ that was stopped unfinished covers nothing yet.
        answered from its result, and the back-invalidation skips its write.
        Local-home snoops take the conflict lookup before a filter miss is
        answered.
-     - ``case_filter_victim_pinned`` (known failure). Pipeline model, local
+     - ``case_filter_victim_pinned`` (passes). Pipeline model, local
        start (passes).
    * - DR-3
      - A far read stream needs a filter lookup and an allocation write per
@@ -68,7 +68,7 @@ that was stopped unfinished covers nothing yet.
        far request of its line, because the victim is never such a line
        (R2-3).
      - ``model_home_snoop_past_far_read`` and ``model_snoop_keeps_grant``
-       (known failures). Pipeline model, local start (passes).
+       (pass). Pipeline model, local start (passes).
    * - DR-5
      - A read stream larger than the filter costs a back-invalidation per
        read, taking a header slot and a snoop-tracker entry, and data flits
@@ -90,7 +90,7 @@ that was stopped unfinished covers nothing yet.
        transaction. The mark clears only at CancelAck or at link down, and a
        late response leaves it in place. A Cancel is resent after a further
        timeout, and exhausted generations take the link down.
-     - ``tb_flag_data`` and ``tb_drop_data`` (known failures), each followed
+     - ``tb_flag_data`` and ``tb_drop_data`` (pass), each followed
        by a read of a new line. ``late_cancel`` (passes). Exhaustion of all
        generations is not yet written. Message model with faults and
        timeouts stopped unfinished.
@@ -121,7 +121,7 @@ that was stopped unfinished covers nothing yet.
      - Data flits are scrambled. Every flit is classified by sync and CRCs,
        also where data is expected, and a mismatch is logged as a wrong beat
        count with the orphaned lines delivered poisoned.
-     - ``case_data_beat_check`` and ``faults`` (known failures),
+     - ``case_data_beat_check`` and ``faults`` (pass),
        ``faults_s2`` and ``codec`` (pass)
    * - DR-10
      - One bridge is reset while the link stays up. Its fresh entries accept
@@ -134,7 +134,7 @@ that was stopped unfinished covers nothing yet.
        link controller holds the link down while it is low. Credits start at
        zero at link up and each receiver returns its whole capacity. Link
        down flushes only entries that no consumer holds.
-     - ``reset_mid`` and ``first_cycle`` (known failures),
+     - ``reset_mid`` and ``first_cycle`` (pass),
        ``reset_first_access`` (passes)
    * - DR-11
      - A read needs an allocation and two entry updates (far CompData, local
@@ -180,7 +180,7 @@ that was stopped unfinished covers nothing yet.
        back-invalidation removes it.
      - ``tb_remote_evict`` (passes) covers the Evict form,
        ``case_far_sharers_upgrade`` and ``model_far_read_dirty_shared``
-       (known failures) the E form. Message model without faults or
+       (pass) the E form. Message model without faults or
        timeouts (passes).
    * - R2-2
      - A far erratum sends the data flits of one header flit in swapped order
@@ -191,7 +191,7 @@ that was stopped unfinished covers nothing yet.
        and the compact groups of a header flit share a group CRC. A mismatch
        poisons that line and every later line of the burst and logs a wrong
        beat count. A slot holds at most 5 lines and a header flit 20.
-     - ``case_data_beat_check`` (known failure), ``codec`` (passes)
+     - ``case_data_beat_check`` (passes), ``codec`` (passes)
    * - R2-3
      - A far ReadShared of Y is live at the home with its S entry written. A
        far ReadUnique of X falls in Y's full set and takes Y's way as victim.
@@ -203,7 +203,7 @@ that was stopped unfinished covers nothing yet.
      - The victim is never a way whose line has a far-request entry, live or
        waiting. When every way of the set is pinned, the new allocation waits
        until one frees.
-     - ``case_filter_victim_pinned`` (known failure). Pipeline model, local
+     - ``case_filter_victim_pinned`` (passes). Pipeline model, local
        start (passes), in which the wait with every way pinned is not
        reached.
    * - R2-4
@@ -216,7 +216,7 @@ that was stopped unfinished covers nothing yet.
      - The head of each send queue has a timer that runs while it waits for
        a credit. On expiry a credit timeout is logged and the link is taken
        down, and the drain finishes the inbound entries on the local fabric.
-     - ``case_credit_starvation`` (known failure)
+     - ``case_credit_starvation`` (passes)
    * - R2-5
      - The link goes down, and the far drain clears the far filter while this
        socket's caches keep far lines in S or E. When the link comes up, the
@@ -227,7 +227,7 @@ that was stopped unfinished covers nothing yet.
        handshake, to invalidate every remote line in the local caches,
        discarding dirty data. Quiesced is reported, and link enable accepted,
        only after the flush and the filter sweep have finished.
-     - ``tb_linkdown`` and ``case_linkdown_flush`` (known failures),
+     - ``tb_linkdown`` (passes), ``case_linkdown_flush`` (known failure),
        ``linkdown_busy`` (passes). Message model with link down stopped
        unfinished.
    * - R2-6
@@ -240,7 +240,7 @@ that was stopped unfinished covers nothing yet.
        old one is cancelled. When that also expires, the home is answered
        poisoned data for a line held E and SnpResp_I for a line held S, and
        the link is taken down so the far drain flushes its copies (R2-5).
-     - ``case_snoop_unanswered`` (known failure). Message model with
+     - ``case_snoop_unanswered`` (passes). Message model with
        timeouts stopped unfinished.
    * - M1
      - Far core A holds a local line E and dirty, and far core B reads it
@@ -251,7 +251,7 @@ that was stopped unfinished covers nothing yet.
      - high
      - The snoop before a far read is always SnpUnique, so the far socket
        keeps no copy once its data has been written home.
-     - ``model_far_read_dirty_shared`` (known failure). Message model without
+     - ``model_far_read_dirty_shared`` (passes). Message model without
        faults or timeouts (passes).
    * - M2
      - The home side snoops the far socket before a far ReadUnique and gets
@@ -263,7 +263,7 @@ that was stopped unfinished covers nothing yet.
      - The local-home snoop joins the snoop-tracker entry and is answered
        from its result. The entry skips its own write, and the far request
        goes on to the local home.
-     - ``model_home_snoop_joins_far_read_snoop`` (known failure). Message
+     - ``model_home_snoop_joins_far_read_snoop`` (passes). Message
        model without faults or timeouts (passes).
    * - M3
      - Far core B holds a line E and dirty, and far core A asks for it
@@ -275,7 +275,7 @@ that was stopped unfinished covers nothing yet.
      - high
      - A WriteBack that waits unsent while a far snoop takes its data is
        answered Comp, and its entry frees without sending it.
-     - ``model_writeback_queued_behind_far_read`` (known failure). Message
+     - ``model_writeback_queued_behind_far_read`` (passes). Message
        model without faults or timeouts (passes).
    * - M4
      - The home orders a local-home SnpUnique ahead of a far ReadShared of the
@@ -286,7 +286,7 @@ that was stopped unfinished covers nothing yet.
      - high
      - A local-home snoop that proceeds while a far ReadShared or ReadUnique
        of its line is live leaves the filter as that request wrote it.
-     - ``model_home_snoop_past_far_read`` (known failure). Message model
+     - ``model_home_snoop_past_far_read`` (passes). Message model
        without faults or timeouts (passes).
    * - P1
      - Two local requests of one remote line wait behind a third. When it
@@ -337,7 +337,7 @@ that was stopped unfinished covers nothing yet.
        granted locally without a snoop of the far socket.
      - high
      - As M4, at cycle level.
-     - ``model_snoop_keeps_grant`` (known failure). Pipeline model, local
+     - ``model_snoop_keeps_grant`` (passes). Pipeline model, local
        start (passes).
    * - P6
      - A full filter set needs a victim while a local-home snoop of the line

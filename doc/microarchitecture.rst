@@ -310,10 +310,15 @@ the entry. The CompAck table has 32 entries with their own free list. A read
 entry moves to it when its data is accepted by the fabric output stage, and
 the outbound entry can be allocated again in the next cycle.
 
-A far snoop that proceeds past an outbound WriteBack not yet sent keeps that
-entry's index from its stage-2 result. When the local caches answer the snoop
-with data, the inbound tracker names the entry to the outbound tracker, which
-answers the WriteBack Comp and frees the entry without sending it.
+When the local caches answer a far snoop with data, the inbound tracker names
+the snoop entry to the conflict unit. Over the next three cycles the conflict
+unit registers the entry, reads its line, and compares the line with every
+outbound WriteBack that waits on its lookup and has not been sent. The first
+match goes to the outbound tracker, which answers that WriteBack Comp and frees
+the entry without sending it. The compare runs at data time rather than at the
+snoop's lookup, so a WriteBack that arrives between the two is also caught. A
+cancelled snoop names no entry, because its data is discarded and the WriteBack
+then holds the only copy of the line.
 
 The inbound tracker holds far requests and far snoops. A count of free entries
 keeps eight of them for far snoops. A reverse map of 256 entries, indexed by

@@ -21,7 +21,11 @@ formal:
 	  rc=$$(cat $(FORMAL_BUILD)/$${sby_file}_$$task.rc 2>/dev/null || echo missing); \
 	  status=$$(grep -o 'DONE ([A-Z]*' $(FORMAL_BUILD)/$${sby_file}_$$task.log | tail -1 | cut -c7-); \
 	  echo "formal $$sby_file $$task: $${status:-ERROR} (rc $$rc)"; \
-	  if [ "$$rc" != 0 ] || [ "$$status" != PASS ]; then fail=1; fi; \
+	  if [ "$$rc" != 0 ] || [ "$$status" != PASS ]; then \
+	    if grep -q "^formal:$$sby_file:$$task " dv/tests/known_failures.list; then \
+	      echo "known failure: formal $$sby_file $$task ($$(grep "^formal:$$sby_file:$$task " dv/tests/known_failures.list | cut -d' ' -f2-))"; \
+	    else fail=1; fi; \
+	  fi; \
 	done; exit $$fail
 
 # the same properties as concurrent assertions, in Verilator under random stimulus

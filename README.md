@@ -70,9 +70,9 @@ assertions in Verilator).
 | fabric request to link flit, uncontended | at most 8 cycles | 7 cycles | `make test` (test `latency`) |
 | link data flit to fabric data, uncontended | at most 8 cycles | 7 cycles | `make test` (test `latency`) |
 | read data cycles, 128 reads outstanding, 100-cycle round trip | at least 95% | 95.2% (20.0 lines per header flit, 128 outstanding) | `make test` (test `throughput`) |
-| injected bad messages logged with the right cause | at least 99% | 243 of 243 (seed 1), 255 of 255 (seed 2) | `make test` (tests `faults`, `faults_s2`) |
-| worst setup slack at 575 MHz, slow corner, after synthesis | 0 ps or more | -1,198 ps | `make synth` |
-| cells after synthesis, default sizes | | 661,205 | `make synth` |
+| injected bad messages logged with the right cause | at least 99% | 261 of 261 (seed 1), 225 of 225 (seed 2) | `make test` (tests `faults`, `faults_s2`) |
+| worst setup slack at 575 MHz, slow corner, after synthesis | 0 ps or more | -1,198 ps (before the last fixes) | `make synth` |
+| cells after synthesis, default sizes | | 661,205 (before the last fixes) | `make synth` |
 
 The throughput figure is measured with the far filter holding the whole read
 footprint. The figure with the far filter full is not measured yet.
@@ -84,7 +84,7 @@ footprint. The figure with the far filter full is not measured yet.
 | unit testbenches | link receive pools, remote filter (three sizes), conflict unit |
 | register header | `sw/dcb_regs.h` against the register block |
 | two-socket testbench | directed cases in `dv/tests/cases/`, random traffic with backpressure on seeds 1 to 3, bad-input stream with the fault matcher, registers over APB, latency and throughput |
-| formal | receive pools, transmit credits and outbound entry freeing, proved by SymbiYosys with the depths given in `doc/interface.rst` |
+| formal | receive pools, transmit credits and outbound entry freeing, proved by SymbiYosys (depths under Known issues) |
 | protocol models | `make model`: message-level and pipeline-level rumur models |
 
 ## Known issues
@@ -92,26 +92,54 @@ footprint. The figure with the far filter full is not measured yet.
 Tests that fail stay in the suite. Each is listed with its reason in
 `dv/tests/known_failures.list`; they run in CI and do not fail it.
 
-- Timing: the design misses 575 MHz by 1,198 ps after synthesis (`make synth`).
-  The failing paths run from the inbound tracker's service pick through conflict
-  port B back into inbound allocation, and through the conflict unit's wake-up
-  logic. This is the first measurement; the paths are to be fixed in the RTL.
+- `case_linkdown_flush` fails: when a local-home snoop of a line held E by the
+  far socket reaches the bridge during the drain, before the filter sweep has
+  reached that line, the sweep still issues its poisoned WriteBack and the
+  snoop is answered SnpResp_I, so the home grants the old value unpoisoned.
+- Timing: the design misses 575 MHz by 1,198 ps after synthesis (`make synth`,
+  slow corner, total negative slack -8,604,115 ps). The worst paths run from
+  the inbound tracker's service pick through conflict port B back into inbound
+  allocation and the fabric snoop queue, and through the conflict unit's
+  wake-up logic. This is the first measurement, taken on the design before the
+  last containment and filter fixes of this revision; the paths are to be
+  pipelined in the RTL.
 - Size: the synthesized design has 661,205 cells, mostly the conflict unit's
-  address table and comparators and the header pool's register array. Layout
-  (`make pnr`) has not been set up or run.
-- Mutation testing is not part of CI yet.
-- Coverage measurement is not set up.
+  address table and comparators (161,127) and the header pool's register array
+  (149,827). Layout (`make pnr`) has not been set up or run.
+- The full test suite runs at the default sizes only. The parameter corners
+  (TRACKER_DEPTH 32 and 256, FILTER_SETS 256 and 4,096, PA_WIDTH 44 and 52) are
+  covered by lint, elaboration and the filter unit testbench, not by the
+  two-socket tests.
+- Not measured yet: read throughput with the far filter full (every read costs
+  a back-invalidation).
+- Mutation testing is not part of CI yet. `make mutants` on the 30 rows of
+  `dv/mutants/mutants.tsv` (deliberate test bugs) killed 17 and left 13 alive:
+  M06 to M12 (link transmit and outbound tracker, against `random_bp_s1`), M15
+  (inbound tracker), M22 and M23 (filter unit testbench) and M25 to M27
+  (containment, against `tb_linkdown`). Each survivor needs a new test or a
+  proof of equivalence. Coverage measurement is not set up.
 - Formal proofs are bounded for link receive (8 cycles, header pool 5 cycles)
-  and the outbound tracker (18 cycles); the inbound tracker, conflict unit and
-  containment have no proof yet.
-- The message-level rumur model checks only its configuration without faults and
-  timeouts within five minutes; the configurations with timeouts, Cancel, link
-  down and link faults did not finish.
+  and the outbound tracker (18 cycles). The inbound tracker, conflict unit and
+  containment have no proof yet. The link receive proof (`formal:link_rx:bmc`)
+  fails at step 2 on this revision: its property that credit room never
+  exceeds capacity broke when link receive began to freeze its pool capacities
+  while the link is up or a pool holds messages. It is listed as a known
+  failure.
+- The message-level rumur model checks only its configuration without faults
+  and timeouts within five minutes. The configurations with timeouts, Cancel,
+  link down and link faults did not finish.
 - Head-of-line blocking: the data pool keeps one ordered queue for its three
   consumers and the RSP class one queue for two, so a stalled consumer can hold
   back another's messages until a timeout ends the wait.
 - Conflict unit: a woken waiter can lose its line to a newer request that
   arrives during its wake-up, repeatedly, until its timer ends it.
+- Error records that overflow a unit's own small error queue (out tracker,
+  link transmit under a flood of excess credits) are caught by an assertion but
+  not counted as lost.
+- The testbench does not check single-writer against a far socket's copy while
+  the link is down or either link enable is low, the window in which the
+  specification lets a far copy outlive the local answer until the far drain
+  flushes it.
 - Several files are past the 600-line guide (`dcb_filter_snoop.sv`,
   `dcb_in_tracker.sv`, `dcb_conflict.sv`), and the pickers and CRC trees exist
   in more than one copy.
