@@ -202,8 +202,8 @@ module dcb_conflict
       .o_wake_idx  (st_wake_idx)
   );
 
-  assign o_in_rd_addr[0] = in_addr_r[i_in_rd_entry[0]];
-  assign o_in_rd_addr[1] = in_addr_r[i_in_rd_entry[1]];
+  assign o_in_rd_addr[0]   = in_addr_r[i_in_rd_entry[0]];
+  assign o_in_rd_addr[1]   = in_addr_r[i_in_rd_entry[1]];
 
   assign wake_idx[TBL_ACK] = ENTRY_W'(ack_wake_idx);
   assign wake_idx[TBL_ST]  = ENTRY_W'(st_wake_idx);
@@ -226,7 +226,7 @@ module dcb_conflict
   logic   a_advance;
   logic   s2a_valid_r;
 
-  dcb_conflict_pick #(
+  dcb_pick #(
       .WIDTH(DEPTH)
   ) u_pick_a (
       .i_bits (out_woken_r),
@@ -345,7 +345,7 @@ module dcb_conflict
     end
   end
 
-  dcb_conflict_pick #(
+  dcb_pick #(
       .WIDTH(DEPTH)
   ) u_first_a_out (
       .i_bits (s2a_out_hit),
@@ -353,7 +353,7 @@ module dcb_conflict
       .o_idx  (s2a_out_first)
   );
 
-  dcb_conflict_pick #(
+  dcb_pick #(
       .WIDTH(ACK_DEPTH)
   ) u_first_a_ack (
       .i_bits (s2a_ack_hit),
@@ -406,7 +406,7 @@ module dcb_conflict
     end
   end
 
-  dcb_conflict_pick #(
+  dcb_pick #(
       .WIDTH(ST_DEPTH)
   ) u_pick_b_st (
       .i_bits (rb_st_ready),
@@ -414,7 +414,7 @@ module dcb_conflict
       .o_idx  (rb_st_idx)
   );
 
-  dcb_conflict_pick #(
+  dcb_pick #(
       .WIDTH(DEPTH)
   ) u_pick_b_in (
       .i_bits (rb_in_ready),
@@ -669,7 +669,7 @@ module dcb_conflict
   logic               b_join_any;
   logic   [ ST_W-1:0] b_join_first;
 
-  dcb_conflict_pick #(
+  dcb_pick #(
       .WIDTH(DEPTH)
   ) u_first_b_out (
       .i_bits (s2b_out_hit),
@@ -677,7 +677,7 @@ module dcb_conflict
       .o_idx  (b_out_first)
   );
 
-  dcb_conflict_pick #(
+  dcb_pick #(
       .WIDTH(ACK_DEPTH)
   ) u_first_b_ack (
       .i_bits (s2b_ack_hit),
@@ -685,7 +685,7 @@ module dcb_conflict
       .o_idx  (b_ack_first)
   );
 
-  dcb_conflict_pick #(
+  dcb_pick #(
       .WIDTH(DEPTH)
   ) u_first_b_in (
       .i_bits (s2b_in_hit),
@@ -693,7 +693,7 @@ module dcb_conflict
       .o_idx  (b_in_first)
   );
 
-  dcb_conflict_pick #(
+  dcb_pick #(
       .WIDTH(ST_DEPTH)
   ) u_first_b_st (
       .i_bits (s2b_st_hit),
@@ -701,7 +701,7 @@ module dcb_conflict
       .o_idx  (b_st_first)
   );
 
-  dcb_conflict_pick #(
+  dcb_pick #(
       .WIDTH(ST_DEPTH)
   ) u_first_b_join (
       .i_bits (s2b_join_hit),
@@ -929,7 +929,7 @@ module dcb_conflict
     end
   end
 
-  dcb_conflict_pick #(
+  dcb_pick #(
       .WIDTH(DEPTH)
   ) u_first_taken (
       .i_bits (take2_hit),

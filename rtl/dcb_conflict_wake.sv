@@ -37,7 +37,7 @@ module dcb_conflict_wake #(
 
   assign waited_now = waited_r | mark_vec;
 
-  dcb_conflict_pick #(
+  dcb_pick #(
       .WIDTH(DEPTH)
   ) u_pick (
       .i_bits (pending_r),

@@ -31,12 +31,12 @@ module dcb_filter
     input  fab_snp_t i_fsnp,
 
     // conflict unit port B
-    output logic              o_cfl_req_valid,
-    input  logic              i_cfl_req_ready,
-    output cfl_req_t          o_cfl_req,
-    input  logic              i_cfl_res_valid,
-    input  cfl_res_t          i_cfl_res,
-    output logic [SNOOPS-1:0] o_cfl_freed,
+    output logic                  o_cfl_req_valid,
+    input  logic                  i_cfl_req_ready,
+    output cfl_req_t              o_cfl_req,
+    input  logic                  i_cfl_res_valid,
+    input  cfl_res_t              i_cfl_res,
+    output logic     [SNOOPS-1:0] o_cfl_freed,
 
     // link
     output logic     o_tx_snp_valid,
@@ -67,19 +67,19 @@ module dcb_filter
     input  fab_dat_t i_hdat,
 
     // containment
-    input  logic              i_expire_valid,
-    input  snoop_idx_t        i_expire_idx,
-    output logic [SNOOPS-1:0] o_timer_start,
-    output logic [SNOOPS-1:0] o_timed,
-    output logic              o_lost,
-    input  logic              i_drain,
-    input  logic              i_stale_clear,
-    input  logic              i_sweep_start,
-    output logic              o_sweep_done,
-    output logic              o_idle,
-    output logic [BUSY_W-1:0] o_busy,
-    output logic              o_err_valid,
-    output err_rec_t          o_err
+    input  logic                    i_expire_valid,
+    input  snoop_idx_t              i_expire_idx,
+    output logic       [SNOOPS-1:0] o_timer_start,
+    output logic       [SNOOPS-1:0] o_timed,
+    output logic                    o_lost,
+    input  logic                    i_drain,
+    input  logic                    i_stale_clear,
+    input  logic                    i_sweep_start,
+    output logic                    o_sweep_done,
+    output logic                    o_idle,
+    output logic       [BUSY_W-1:0] o_busy,
+    output logic                    o_err_valid,
+    output err_rec_t                o_err
 );
 
   localparam int unsigned SET_BITS = WORDS_PER_SET * WAYS_PER_WORD * WAY_W;
@@ -103,45 +103,45 @@ module dcb_filter
   } sweep_t;
 
   // snoop tracker side of the pipeline
-  logic       snp_op_valid;
-  logic       snp_op_ready;
-  snoop_op_t  snp_op;
-  logic       snp_res_valid;
-  snoop_res_t snp_res;
-  logic       snp_join_valid;
-  snoop_idx_t snp_join_idx;
-  way_mask_t  snp_pins;
-  logic       snp_free;
-  logic       snp_spare;
-  logic       new_valid;
-  snoop_new_t new_entry;
-  logic       snp_idle;
+  logic                         snp_op_valid;
+  logic                         snp_op_ready;
+  snoop_op_t                    snp_op;
+  logic                         snp_res_valid;
+  snoop_res_t                   snp_res;
+  logic                         snp_join_valid;
+  snoop_idx_t                   snp_join_idx;
+  way_mask_t                    snp_pins;
+  logic                         snp_free;
+  logic                         snp_spare;
+  logic                         new_valid;
+  snoop_new_t                   new_entry;
+  logic                         snp_idle;
 
   // stage 0: sweep, then snoop tracker operations, then far requests
-  logic                   rd_room;
-  logic                   sweep_active_r;
-  set_t                   sweep_set_r;
-  logic                   sweep_done_r;
-  logic [SWEEP_CNT_W-1:0] sweep_count;
-  logic                   s1_valid_r;
-  stage_t                 s1_r;
-  logic                   s2_valid_r;
-  stage_t                 s2_r;
-  logic                   sweep_room;
-  logic                   sweep_issue;
-  logic                   snp_issue;
-  logic                   far_issue;
-  logic                   s0_valid;
-  stage_t                 s0;
+  logic                         rd_room;
+  logic                         sweep_active_r;
+  set_t                         sweep_set_r;
+  logic                         sweep_done_r;
+  logic       [SWEEP_CNT_W-1:0] sweep_count;
+  logic                         s1_valid_r;
+  stage_t                       s1_r;
+  logic                         s2_valid_r;
+  stage_t                       s2_r;
+  logic                         sweep_room;
+  logic                         sweep_issue;
+  logic                         snp_issue;
+  logic                         far_issue;
+  logic                         s0_valid;
+  stage_t                       s0;
 
   assign sweep_room  = (32'(sweep_count) + 32'(s1_valid_r && (s1_r.op == OP_SWEEP))
                         + 32'(s2_valid_r && (s2_r.op == OP_SWEEP))) < SWEEP_DEPTH;
   assign sweep_issue = sweep_active_r && sweep_room && rd_room;
   assign snp_op_ready = rd_room && !sweep_issue;
-  assign snp_issue   = snp_op_valid && snp_op_ready;
+  assign snp_issue = snp_op_valid && snp_op_ready;
   assign o_far_ready = i_rst_n && rd_room && !sweep_issue && !snp_op_valid;
-  assign far_issue   = i_far_valid && o_far_ready;
-  assign s0_valid    = sweep_issue || snp_issue || far_issue;
+  assign far_issue = i_far_valid && o_far_ready;
+  assign s0_valid = sweep_issue || snp_issue || far_issue;
 
   always_comb begin
     if (sweep_issue) begin
@@ -154,7 +154,12 @@ module dcb_filter
           addr: snp_op.addr
       };
     end else begin
-      s0 = '{op: flt_op_e'({1'b0, i_far.op}), entry: i_far.entry, downgrade: 1'b0, addr: i_far.addr};
+      s0 = '{
+          op: flt_op_e'({1'b0, i_far.op}),
+          entry: i_far.entry,
+          downgrade: 1'b0,
+          addr: i_far.addr
+      };
     end
   end
 
@@ -308,19 +313,19 @@ module dcb_filter
   end
 
   // lines held E that the sweep writes poisoned, one a cycle
-  logic                   sweep_push;
-  sweep_t                 sweep_in;
-  sweep_t                 sweep_head;
-  logic                   sweep_empty;
-  logic                   sweep_full;
-  logic                   sweep_pop;
-  logic                   sweep_loaded_r;
-  way_mask_t              sweep_left_r;
-  way_mask_t              sweep_left;
-  way_mask_t              sweep_next;
-  logic                   sweep_any;
-  way_idx_t               sweep_way;
-  logic                   sweep_alloc;
+  logic      sweep_push;
+  sweep_t    sweep_in;
+  sweep_t    sweep_head;
+  logic      sweep_empty;
+  logic      sweep_full;
+  logic      sweep_pop;
+  logic      sweep_loaded_r;
+  way_mask_t sweep_left_r;
+  way_mask_t sweep_left;
+  way_mask_t sweep_next;
+  logic      sweep_any;
+  way_idx_t  sweep_way;
+  logic      sweep_alloc;
 
   assign sweep_push = s2_valid_r && (s2_r.op == OP_SWEEP) && (sweep_mask != '0);
 
@@ -347,12 +352,12 @@ module dcb_filter
 
   assign sweep_left = sweep_loaded_r ? sweep_left_r : sweep_head.mask;
 
-  dcb_filter_pick #(
-      .N(FILTER_WAYS)
+  dcb_pick #(
+      .WIDTH(FILTER_WAYS)
   ) u_sweep_pick (
-      .i_bits(sweep_left),
-      .o_any (sweep_any),
-      .o_idx (sweep_way)
+      .i_bits (sweep_left),
+      .o_valid(sweep_any),
+      .o_idx  (sweep_way)
   );
 
   assign sweep_alloc = !sweep_empty && sweep_any && !dec_new_ok && snp_free;
@@ -381,7 +386,7 @@ module dcb_filter
 
   // new snoop-tracker entries: back-invalidation or snoop before read, else a sweep write
   assign dec_new_ok = s2_valid_r && dec_new && (outcome != FRES_RETRY);
-  assign new_valid  = dec_new_ok || sweep_alloc;
+  assign new_valid = dec_new_ok || sweep_alloc;
 
   always_comb begin
     if (dec_new_ok) begin
@@ -390,8 +395,13 @@ module dcb_filter
           unique_snoop: dec_new_unique,
           held_e: dec_new_held_e,
           in_entry: s2_r.entry,
-          addr: (dec_new_kind == NEW_BACK_INVAL) ?
-                line_addr_t'({dec_new_tag, s2_r.addr[SET_W-1:0]}) : s2_r.addr
+          addr:
+          (
+          dec_new_kind == NEW_BACK_INVAL
+          ) ?
+          line_addr_t'({dec_new_tag, s2_r.addr[SET_W-1:0]})
+          :
+          s2_r.addr
       };
     end else begin
       new_entry = '{
@@ -477,8 +487,9 @@ module dcb_filter
 
   // assertions
   property p_far_stable;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      i_far_valid && !o_far_ready |=> i_far_valid && $stable(i_far);
+    @(posedge i_clk) disable iff (!i_rst_n) i_far_valid && !o_far_ready |=> i_far_valid && $stable(
+        i_far
+    );
   endproperty
 
   property p_sweep_room;
@@ -486,7 +497,9 @@ module dcb_filter
   endproperty
 
   property p_one_source;
-    @(posedge i_clk) disable iff (!i_rst_n) $onehot0({sweep_issue, snp_issue, far_issue});
+    @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+        {sweep_issue, snp_issue, far_issue}
+    );
   endproperty
 
   assume_far_stable :

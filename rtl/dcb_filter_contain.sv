@@ -9,41 +9,41 @@ module dcb_filter_contain
     input logic i_rst_n,
 
     // filter side
-    input  logic [SNOOPS-1:0] i_timer_start,
-    input  logic [SNOOPS-1:0] i_timed,
-    output logic              o_expire_valid,
-    output snoop_idx_t        o_expire_idx,
-    output logic              o_sweep_start,
-    input  logic              i_sweep_done,
-    input  logic              i_idle,
+    input  logic       [SNOOPS-1:0] i_timer_start,
+    input  logic       [SNOOPS-1:0] i_timed,
+    output logic                    o_expire_valid,
+    output snoop_idx_t              o_expire_idx,
+    output logic                    o_sweep_start,
+    input  logic                    i_sweep_done,
+    input  logic                    i_idle,
 
     // containment side
-    output logic                         o_start_valid,
-    output snoop_idx_t                   o_start_idx,
-    output logic                         o_start_resend,
-    output logic       [STOPS-1:0]       o_stop_valid,
-    output snoop_idx_t [STOPS-1:0]       o_stop_idx,
-    input  logic                         i_expire_valid,
-    input  snoop_idx_t                   i_expire_idx,
-    input  logic                         i_drain,
-    output logic                         o_drained
+    output logic                   o_start_valid,
+    output snoop_idx_t             o_start_idx,
+    output logic                   o_start_resend,
+    output logic       [STOPS-1:0] o_stop_valid,
+    output snoop_idx_t [STOPS-1:0] o_stop_idx,
+    input  logic                   i_expire_valid,
+    input  snoop_idx_t             i_expire_idx,
+    input  logic                   i_drain,
+    output logic                   o_drained
 );
 
   // pending timer events, one start and two stops a cycle
-  logic [SNOOPS-1:0] start_due_r;
-  logic [SNOOPS-1:0] resend_due_r;
-  logic [SNOOPS-1:0] stop_due_r;
-  logic [SNOOPS-1:0] timed_r;
-  logic [SNOOPS-1:0] fell;
-  logic [SNOOPS-1:0] resend_now;
-  logic [SNOOPS-1:0] stop_vec;
-  logic [SNOOPS-1:0] stop_rest;
-  logic              stop_any0;
-  logic              stop_any1;
-  snoop_idx_t        stop_idx0;
-  snoop_idx_t        stop_idx1;
-  logic [SNOOPS-1:0] start_sent;
-  logic [SNOOPS-1:0] stop_sent;
+  logic       [SNOOPS-1:0] start_due_r;
+  logic       [SNOOPS-1:0] resend_due_r;
+  logic       [SNOOPS-1:0] stop_due_r;
+  logic       [SNOOPS-1:0] timed_r;
+  logic       [SNOOPS-1:0] fell;
+  logic       [SNOOPS-1:0] resend_now;
+  logic       [SNOOPS-1:0] stop_vec;
+  logic       [SNOOPS-1:0] stop_rest;
+  logic                    stop_any0;
+  logic                    stop_any1;
+  snoop_idx_t              stop_idx0;
+  snoop_idx_t              stop_idx1;
+  logic       [SNOOPS-1:0] start_sent;
+  logic       [SNOOPS-1:0] stop_sent;
 
   assign fell = timed_r & ~i_timed;
 
@@ -52,12 +52,12 @@ module dcb_filter_contain
     if (i_expire_valid) resend_now[i_expire_idx] = i_timer_start[i_expire_idx];
   end
 
-  dcb_filter_pick #(
-      .N(SNOOPS)
+  dcb_pick #(
+      .WIDTH(SNOOPS)
   ) u_start_pick (
-      .i_bits(start_due_r),
-      .o_any (o_start_valid),
-      .o_idx (o_start_idx)
+      .i_bits (start_due_r),
+      .o_valid(o_start_valid),
+      .o_idx  (o_start_idx)
   );
 
   assign o_start_resend = resend_due_r[o_start_idx];
@@ -65,22 +65,22 @@ module dcb_filter_contain
   // a start wins over a stop of the same entry, so stops wait behind starts
   assign stop_vec = stop_due_r & ~start_due_r;
 
-  dcb_filter_pick #(
-      .N(SNOOPS)
+  dcb_pick #(
+      .WIDTH(SNOOPS)
   ) u_stop_pick0 (
-      .i_bits(stop_vec),
-      .o_any (stop_any0),
-      .o_idx (stop_idx0)
+      .i_bits (stop_vec),
+      .o_valid(stop_any0),
+      .o_idx  (stop_idx0)
   );
 
   assign stop_rest = stop_vec & ~(SNOOPS'(1) << stop_idx0);
 
-  dcb_filter_pick #(
-      .N(SNOOPS)
+  dcb_pick #(
+      .WIDTH(SNOOPS)
   ) u_stop_pick1 (
-      .i_bits(stop_rest),
-      .o_any (stop_any1),
-      .o_idx (stop_idx1)
+      .i_bits (stop_rest),
+      .o_valid(stop_any1),
+      .o_idx  (stop_idx1)
   );
 
   assign o_stop_valid = {stop_any1, stop_any0};

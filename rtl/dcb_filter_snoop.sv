@@ -32,13 +32,13 @@ module dcb_filter_snoop
     output way_mask_t  o_pin_ways,
 
     // conflict unit port B
-    output logic                  o_cfl_req_valid,
-    input  logic                  i_cfl_req_ready,
-    output cfl_req_t              o_cfl_req,
-    input  logic                  i_cfl_res_valid,
-    input  cfl_res_t              i_cfl_res,
-    output logic [     DEPTH-1:0] o_freed,
-    output logic                  o_wake,
+    output logic                 o_cfl_req_valid,
+    input  logic                 i_cfl_req_ready,
+    output cfl_req_t             o_cfl_req,
+    input  logic                 i_cfl_res_valid,
+    input  cfl_res_t             i_cfl_res,
+    output logic     [DEPTH-1:0] o_freed,
+    output logic                 o_wake,
 
     // link
     output logic     o_tx_snp_valid,
@@ -73,17 +73,17 @@ module dcb_filter_snoop
     output in_idx_t o_go_entry,
 
     // containment
-    input  logic             i_expire_valid,
-    input  snoop_idx_t       i_expire_idx,
-    output logic [DEPTH-1:0] o_timer_start,
-    output logic [DEPTH-1:0] o_timed,
-    output logic             o_lost,
-    input  logic             i_drain,
-    input  logic             i_stale_clear,
-    output logic             o_idle,
-    output logic [COUNT_W-1:0] o_busy,
-    output logic             o_err_valid,
-    output err_rec_t         o_err
+    input  logic                     i_expire_valid,
+    input  snoop_idx_t               i_expire_idx,
+    output logic       [  DEPTH-1:0] o_timer_start,
+    output logic       [  DEPTH-1:0] o_timed,
+    output logic                     o_lost,
+    input  logic                     i_drain,
+    input  logic                     i_stale_clear,
+    output logic                     o_idle,
+    output logic       [COUNT_W-1:0] o_busy,
+    output logic                     o_err_valid,
+    output err_rec_t                 o_err
 );
 
   localparam int unsigned FDAT_DEPTH = 2;
@@ -157,23 +157,23 @@ module dcb_filter_snoop
   endfunction
 
   // entry table
-  entry_t     [DEPTH-1:0]              ent_r;
-  entry_t     [DEPTH-1:0]              ent_nxt;
-  line_addr_t [DEPTH-1:0]              line_r;
-  fab_id_t    [DEPTH-1:0]              home_r;
-  in_idx_t    [DEPTH-1:0]              in_entry_r;
-  set_idx_t   [DEPTH-1:0]              set_r;
-  way_idx_t   [DEPTH-1:0]              way_r;
-  gen_t       [DEPTH-1:0]              gen_r;
-  gen_t       [DEPTH-1:0]              gen_nxt;
-  logic       [DEPTH-1:0][NUM_GEN-1:0] stale_r;
-  logic       [DEPTH-1:0][NUM_GEN-1:0] stale_nxt;
-  logic       [DEPTH-1:0][NUM_GEN-1:0] cancel_r;
-  logic       [DEPTH-1:0][NUM_GEN-1:0] cancel_nxt;
+  entry_t     [  DEPTH-1:0]              ent_r;
+  entry_t     [  DEPTH-1:0]              ent_nxt;
+  line_addr_t [  DEPTH-1:0]              line_r;
+  fab_id_t    [  DEPTH-1:0]              home_r;
+  in_idx_t    [  DEPTH-1:0]              in_entry_r;
+  set_idx_t   [  DEPTH-1:0]              set_r;
+  way_idx_t   [  DEPTH-1:0]              way_r;
+  gen_t       [  DEPTH-1:0]              gen_r;
+  gen_t       [  DEPTH-1:0]              gen_nxt;
+  logic       [  DEPTH-1:0][NUM_GEN-1:0] stale_r;
+  logic       [  DEPTH-1:0][NUM_GEN-1:0] stale_nxt;
+  logic       [  DEPTH-1:0][NUM_GEN-1:0] cancel_r;
+  logic       [  DEPTH-1:0][NUM_GEN-1:0] cancel_nxt;
 
-  logic       [DEPTH-1:0]              free_vec;
-  logic       [DEPTH-1:0]              usable_vec;
-  logic       [COUNT_W-1:0]            free_count;
+  logic       [  DEPTH-1:0]              free_vec;
+  logic       [  DEPTH-1:0]              usable_vec;
+  logic       [COUNT_W-1:0]              free_count;
 
   always_comb begin
     free_count = '0;
@@ -259,14 +259,62 @@ module dcb_filter_snoop
   logic       can_any;
   snoop_idx_t can_idx;
 
-  dcb_filter_pick #(.N(DEPTH)) u_pick_cfl (.i_bits(cfl_due), .o_any(cfl_any), .o_idx(cfl_idx));
-  dcb_filter_pick #(.N(DEPTH)) u_pick_op (.i_bits(op_due), .o_any(op_any), .o_idx(op_idx));
-  dcb_filter_pick #(.N(DEPTH)) u_pick_send (.i_bits(send_due), .o_any(send_any), .o_idx(send_idx));
-  dcb_filter_pick #(.N(DEPTH)) u_pick_rsp (.i_bits(rsp_due), .o_any(rsp_any), .o_idx(rsp_idx));
-  dcb_filter_pick #(.N(DEPTH)) u_pick_dat (.i_bits(dat_due), .o_any(dat_any), .o_idx(dat_idx));
-  dcb_filter_pick #(.N(DEPTH)) u_pick_wb (.i_bits(wb_due), .o_any(wb_any), .o_idx(wb_idx));
-  dcb_filter_pick #(.N(DEPTH)) u_pick_go (.i_bits(go_due), .o_any(go_any), .o_idx(go_idx));
-  dcb_filter_pick #(.N(DEPTH)) u_pick_can (.i_bits(cancel_any), .o_any(can_any), .o_idx(can_idx));
+  dcb_pick #(
+      .WIDTH(DEPTH)
+  ) u_pick_cfl (
+      .i_bits (cfl_due),
+      .o_valid(cfl_any),
+      .o_idx  (cfl_idx)
+  );
+  dcb_pick #(
+      .WIDTH(DEPTH)
+  ) u_pick_op (
+      .i_bits (op_due),
+      .o_valid(op_any),
+      .o_idx  (op_idx)
+  );
+  dcb_pick #(
+      .WIDTH(DEPTH)
+  ) u_pick_send (
+      .i_bits (send_due),
+      .o_valid(send_any),
+      .o_idx  (send_idx)
+  );
+  dcb_pick #(
+      .WIDTH(DEPTH)
+  ) u_pick_rsp (
+      .i_bits (rsp_due),
+      .o_valid(rsp_any),
+      .o_idx  (rsp_idx)
+  );
+  dcb_pick #(
+      .WIDTH(DEPTH)
+  ) u_pick_dat (
+      .i_bits (dat_due),
+      .o_valid(dat_any),
+      .o_idx  (dat_idx)
+  );
+  dcb_pick #(
+      .WIDTH(DEPTH)
+  ) u_pick_wb (
+      .i_bits (wb_due),
+      .o_valid(wb_any),
+      .o_idx  (wb_idx)
+  );
+  dcb_pick #(
+      .WIDTH(DEPTH)
+  ) u_pick_go (
+      .i_bits (go_due),
+      .o_valid(go_any),
+      .o_idx  (go_idx)
+  );
+  dcb_pick #(
+      .WIDTH(DEPTH)
+  ) u_pick_can (
+      .i_bits (cancel_any),
+      .o_valid(can_any),
+      .o_idx  (can_idx)
+  );
 
   // conflict lookups
   logic     cfl_valid_r;
@@ -315,7 +363,13 @@ module dcb_filter_snoop
     if (op_take) begin
       op_r <= '{
           update: op_update,
-          downgrade: !ent_r[op_idx].unique_snoop && ent_r[op_idx].res_shared && !ent_r[op_idx].zero,
+          downgrade:
+          !
+          ent_r[op_idx].unique_snoop
+          &&
+          ent_r[op_idx].res_shared
+          && !
+          ent_r[op_idx].zero,
           entry: op_idx,
           addr: line_r[op_idx]
       };
@@ -358,7 +412,13 @@ module dcb_filter_snoop
 
   always_ff @(posedge i_clk) begin
     if (tx_cancel) begin
-      tx_r <= '{opcode: LOP_SNP_CANCEL, shared: 1'b0, tag: ltag_t'(can_idx), gen: can_gen, addr: '0};
+      tx_r <= '{
+          opcode: LOP_SNP_CANCEL,
+          shared: 1'b0,
+          tag: ltag_t'(can_idx),
+          gen: can_gen,
+          addr: '0
+      };
     end else if (tx_send) begin
       tx_r <= '{
           opcode: ent_r[send_idx].unique_snoop ? LOP_SNP_UNIQUE : LOP_SNP_SHARED,
@@ -420,18 +480,18 @@ module dcb_filter_snoop
   assign o_frsp       = frsp_r;
 
   // data to the local home through the snoop data buffer
-  logic                  fd_valid_r;
-  fab_dat_t              fd_hdr_r;
-  logic                  fd_zero_r;
-  logic                  fdat_full;
-  logic                  fdat_empty;
-  logic [FDAT_CNT_W-1:0] fdat_count;
-  logic                  dat_take;
-  logic                  dat_write;
-  fab_dat_t              dat_hdr;
-  logic [     BUF_W-1:0] buf_rd;
-  logic                  buf_wr;
-  snoop_idx_t            buf_wr_idx;
+  logic                        fd_valid_r;
+  fab_dat_t                    fd_hdr_r;
+  logic                        fd_zero_r;
+  logic                        fdat_full;
+  logic                        fdat_empty;
+  logic       [FDAT_CNT_W-1:0] fdat_count;
+  logic                        dat_take;
+  logic                        dat_write;
+  fab_dat_t                    dat_hdr;
+  logic       [     BUF_W-1:0] buf_rd;
+  logic                        buf_wr;
+  snoop_idx_t                  buf_wr_idx;
 
   assign dat_take  = dat_any && ((32'(fdat_count) + 32'(fd_valid_r)) < FDAT_DEPTH);
   assign dat_write = ent_r[dat_idx].state == ST_WD_DUE;
@@ -527,15 +587,15 @@ module dcb_filter_snoop
   logic       lrsp_ack;
   err_cause_e lrsp_cause;
 
-  assign o_lrsp_ready    = i_rst_n;
-  assign lrsp_fire       = i_lrsp_valid && o_lrsp_ready;
-  assign lrsp_range      = 32'(i_lrsp.hdr.tag) < DEPTH;
-  assign lrsp_idx        = snoop_idx_t'(i_lrsp.hdr.tag);
-  assign lrsp_stale      = lrsp_range && stale_r[lrsp_idx][i_lrsp.hdr.gen];
+  assign o_lrsp_ready = i_rst_n;
+  assign lrsp_fire = i_lrsp_valid && o_lrsp_ready;
+  assign lrsp_range = 32'(i_lrsp.hdr.tag) < DEPTH;
+  assign lrsp_idx = snoop_idx_t'(i_lrsp.hdr.tag);
+  assign lrsp_stale = lrsp_range && stale_r[lrsp_idx][i_lrsp.hdr.gen];
   assign lrsp_live       = lrsp_range && (ent_r[lrsp_idx].state != ST_FREE)
                            && (gen_r[lrsp_idx] == i_lrsp.hdr.gen);
   assign lrsp_cancel_ack = i_lrsp.hdr.opcode == LOP_SNP_CANCEL_ACK;
-  assign lrsp_shared     = i_lrsp.hdr.opcode == LOP_SNP_RESP_S;
+  assign lrsp_shared = i_lrsp.hdr.opcode == LOP_SNP_RESP_S;
 
   always_comb begin
     lrsp_take  = 1'b0;
@@ -567,15 +627,15 @@ module dcb_filter_snoop
   logic       ldat_take;
   err_cause_e ldat_cause;
 
-  assign ldat_range   = 32'(i_ldat.hdr.tag) < DEPTH;
-  assign ldat_idx     = snoop_idx_t'(i_ldat.hdr.tag);
+  assign ldat_range = 32'(i_ldat.hdr.tag) < DEPTH;
+  assign ldat_idx = snoop_idx_t'(i_ldat.hdr.tag);
   assign o_ldat_ready = i_rst_n && !(i_lrsp_valid && (i_lrsp.hdr.tag == i_ldat.hdr.tag));
-  assign ldat_fire    = i_ldat_valid && o_ldat_ready;
-  assign ldat_stale   = ldat_range && stale_r[ldat_idx][i_ldat.hdr.gen];
+  assign ldat_fire = i_ldat_valid && o_ldat_ready;
+  assign ldat_stale = ldat_range && stale_r[ldat_idx][i_ldat.hdr.gen];
   assign ldat_live    = ldat_range && (ent_r[ldat_idx].state != ST_FREE)
                         && (gen_r[ldat_idx] == i_ldat.hdr.gen);
-  assign ldat_shared  = i_ldat.hdr.opcode == DAT_SNP_DATA_S;
-  assign ldat_known   = ldat_shared || (i_ldat.hdr.opcode == DAT_SNP_DATA_I);
+  assign ldat_shared = i_ldat.hdr.opcode == DAT_SNP_DATA_S;
+  assign ldat_known = ldat_shared || (i_ldat.hdr.opcode == DAT_SNP_DATA_I);
 
   always_comb begin
     ldat_take  = 1'b0;
@@ -598,7 +658,7 @@ module dcb_filter_snoop
   end
 
   // far data is kept in the slot of the entry that answers with it
-  assign buf_wr     = ldat_fire && ldat_take;
+  assign buf_wr = ldat_fire && ldat_take;
   assign buf_wr_idx = ((ent_r[ldat_idx].kind != KIND_HOME) && ent_r[ldat_idx].has_joiner) ?
                       ent_r[ldat_idx].joiner : ldat_idx;
 
@@ -608,33 +668,33 @@ module dcb_filter_snoop
   logic       hrsp_take;
 
   // the home sends no data to these ids, and the fabric is trusted
-  logic unused_hdat;
+  logic       unused_hdat;
 
   assign o_hrsp_ready = i_rst_n;
   assign o_hdat_ready = i_rst_n;
-  assign unused_hdat  = i_hdat_valid ^ (^i_hdat);
-  assign hrsp_id      = bridge_id_t'(i_hrsp.id);
-  assign hrsp_idx     = snoop_idx_t'(hrsp_id.entry);
+  assign unused_hdat = i_hdat_valid ^ (^i_hdat);
+  assign hrsp_id = bridge_id_t'(i_hrsp.id);
+  assign hrsp_idx = snoop_idx_t'(hrsp_id.entry);
   assign hrsp_take    = i_hrsp_valid && (hrsp_id.unit == BID_SNP) && (32'(hrsp_id.entry) < DEPTH)
                         && (ent_r[hrsp_idx].state == ST_WB_WAIT)
                         && ((i_hrsp.opcode == FRSP_COMP) || (i_hrsp.opcode == FRSP_COMP_DBID));
 
   // expiry
-  logic   exp_valid;
-  logic   exp_sent;
-  logic   exp_answered;
-  logic   exp_resend;
-  logic   exp_final;
-  logic   exp_gen_ok;
-  gen_t   exp_gen;
-  assign exp_sent     = ent_r[i_expire_idx].state == ST_SENT;
+  logic exp_valid;
+  logic exp_sent;
+  logic exp_answered;
+  logic exp_resend;
+  logic exp_final;
+  logic exp_gen_ok;
+  gen_t exp_gen;
+  assign exp_sent = ent_r[i_expire_idx].state == ST_SENT;
   assign exp_answered = (lrsp_fire && lrsp_take && (lrsp_idx == i_expire_idx))
                         || (ldat_fire && ldat_take && (ldat_idx == i_expire_idx));
   assign exp_valid    = i_expire_valid && (ent_r[i_expire_idx].state != ST_FREE) && !i_drain && !exp_answered;
   assign {exp_gen_ok, exp_gen} = gen_after(
       gen_r[i_expire_idx], stale_r[i_expire_idx] | (NUM_GEN'(1) << gen_r[i_expire_idx])
   );
-  assign exp_resend   = exp_valid && exp_sent && !ent_r[i_expire_idx].expired && exp_gen_ok;
+  assign exp_resend = exp_valid && exp_sent && !ent_r[i_expire_idx].expired && exp_gen_ok;
   assign exp_final    = exp_valid && ((exp_sent && !exp_resend)
                                       || ((ent_r[i_expire_idx].state == ST_SEND) && ent_r[i_expire_idx].expired));
 
@@ -645,7 +705,7 @@ module dcb_filter_snoop
   gen_t new_gen;
 
   assign {fsnp_gen_ok, fsnp_gen} = gen_after(gen_r[high_idx], stale_r[high_idx]);
-  assign {new_gen_ok, new_gen} = gen_after(gen_r[low_idx], stale_r[low_idx]);
+  assign {new_gen_ok, new_gen}   = gen_after(gen_r[low_idx], stale_r[low_idx]);
 
   // an entry gives up on the far socket and answers for the line itself
   function automatic entry_t lost_self(input entry_t x, input snoop_idx_t e);
@@ -718,8 +778,14 @@ module dcb_filter_snoop
     if (i_new_valid) begin
       ent_nxt[low_idx] = '{
           state: (i_new.kind == NEW_SWEEP) ? ST_WB_REQ : ST_CFL_Q,
-          kind: (i_new.kind == NEW_SWEEP) ? KIND_SWEEP :
-                ((i_new.kind == NEW_BEFORE_READ) ? KIND_BEFORE_READ : KIND_BACK_INVAL),
+          kind:
+          (
+          i_new.kind == NEW_SWEEP
+          ) ?
+          KIND_SWEEP
+          : (
+          (i_new.kind == NEW_BEFORE_READ) ? KIND_BEFORE_READ : KIND_BACK_INVAL
+          ),
           unique_snoop: i_new.unique_snoop,
           held_e: i_new.held_e,
           zero: i_new.kind == NEW_SWEEP,
@@ -756,7 +822,7 @@ module dcb_filter_snoop
         ent_nxt[i_cfl_res.entry].keep  = i_cfl_res.keep_grant;
         ent_nxt[i_cfl_res.entry].state = ST_FLT_Q;
         if (i_cfl_res.outcome == CRES_JOIN) begin
-          j    = i_cfl_res.join_entry;
+          j = i_cfl_res.join_entry;
           if (((ent_r[j].kind == KIND_BACK_INVAL) || (ent_r[j].kind == KIND_BEFORE_READ))
               && !ent_r[j].has_joiner) begin
             if ((ent_r[j].state == ST_CFL_Q) || (ent_r[j].state == ST_CFL_WAIT) || (ent_r[j].state == ST_SEND)
@@ -773,9 +839,9 @@ module dcb_filter_snoop
               ent_nxt[i_cfl_res.entry].res_shared = 1'b0;
               ent_nxt[i_cfl_res.entry].zero       = ent_r[j].zero;
               ent_nxt[i_cfl_res.entry].res_poison = ent_r[j].res_poison;
-              ent_nxt[j].hold = 1'b1;
-              ent_nxt[j].has_joiner = 1'b1;
-              ent_nxt[j].joiner = i_cfl_res.entry;
+              ent_nxt[j].hold                     = 1'b1;
+              ent_nxt[j].has_joiner               = 1'b1;
+              ent_nxt[j].joiner                   = i_cfl_res.entry;
             end
           end
         end
@@ -852,7 +918,7 @@ module dcb_filter_snoop
             ent_nxt[ent_r[ldat_idx].joiner].res_data   = 1'b1;
             ent_nxt[ent_r[ldat_idx].joiner].res_poison = i_ldat.hdr.poison;
             ent_nxt[ent_r[ldat_idx].joiner].state      = ST_DAT_DUE;
-            ent_nxt[ldat_idx].state             = ST_FREE;
+            ent_nxt[ldat_idx].state                    = ST_FREE;
           end else begin
             ent_nxt[ldat_idx].state = ST_WB_REQ;
           end
@@ -894,7 +960,8 @@ module dcb_filter_snoop
       end
       lost_ent = ent_nxt[i_expire_idx];
       if ((lost_ent.kind != KIND_HOME) && lost_ent.has_joiner) begin
-        ent_nxt[lost_ent.joiner] = lost_joiner(lost_ent.held_e, ent_nxt[lost_ent.joiner], lost_ent.joiner);
+        ent_nxt[lost_ent.joiner] =
+            lost_joiner(lost_ent.held_e, ent_nxt[lost_ent.joiner], lost_ent.joiner);
       end
       ent_nxt[i_expire_idx] = lost_self(lost_ent, i_expire_idx);
       lost = 1'b1;
@@ -908,8 +975,8 @@ module dcb_filter_snoop
         if ((ent_nxt[e].state == ST_SEND) || (ent_nxt[e].state == ST_SENT)) begin
           lost_ent = ent_nxt[e];
           if ((lost_ent.kind != KIND_HOME) && lost_ent.has_joiner) begin
-            ent_nxt[lost_ent.joiner] = lost_joiner(lost_ent.held_e, ent_nxt[lost_ent.joiner],
-                                                   lost_ent.joiner);
+            ent_nxt[lost_ent.joiner] =
+                lost_joiner(lost_ent.held_e, ent_nxt[lost_ent.joiner], lost_ent.joiner);
           end
           ent_nxt[e] = lost_self(lost_ent, snoop_idx_t'(e));
         end
@@ -1007,23 +1074,29 @@ module dcb_filter_snoop
   end
 
   assign o_timer_start = restart;
-  assign o_lost        = lost;
+  assign o_lost = lost;
   assign o_idle        = (free_vec == '1) && !cfl_valid_r && !op_valid_r && !tx_valid_r
                          && !freq_valid_r && !frsp_valid_r && !fd_valid_r && fdat_empty
                          && !go_valid_r;
 
   // fault records
-  logic     [NUM_ERR_SRC-1:0] err_push;
-  err_rec_t [NUM_ERR_SRC-1:0] err_push_data;
-  logic     [NUM_ERR_SRC-1:0] err_full;
-  logic     [NUM_ERR_SRC-1:0] err_empty;
-  err_rec_t [NUM_ERR_SRC-1:0] err_head;
-  logic     [NUM_ERR_SRC-1:0] err_pop;
-  logic     [DEPTH-1:0]       exhausted_r;
-  logic                       exh_any;
-  snoop_idx_t                 exh_idx;
+  logic       [NUM_ERR_SRC-1:0] err_push;
+  err_rec_t   [NUM_ERR_SRC-1:0] err_push_data;
+  logic       [NUM_ERR_SRC-1:0] err_full;
+  logic       [NUM_ERR_SRC-1:0] err_empty;
+  err_rec_t   [NUM_ERR_SRC-1:0] err_head;
+  logic       [NUM_ERR_SRC-1:0] err_pop;
+  logic       [      DEPTH-1:0] exhausted_r;
+  logic                         exh_any;
+  snoop_idx_t                   exh_idx;
 
-  dcb_filter_pick #(.N(DEPTH)) u_pick_exh (.i_bits(exhausted_r), .o_any(exh_any), .o_idx(exh_idx));
+  dcb_pick #(
+      .WIDTH(DEPTH)
+  ) u_pick_exh (
+      .i_bits (exhausted_r),
+      .o_valid(exh_any),
+      .o_idx  (exh_idx)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -1113,27 +1186,37 @@ module dcb_filter_snoop
   // assertions
   property p_fsnp_stable;
     @(posedge i_clk) disable iff (!i_rst_n)
-      i_fsnp_valid && !o_fsnp_ready |=> i_fsnp_valid && $stable(i_fsnp);
+      i_fsnp_valid && !o_fsnp_ready |=> i_fsnp_valid && $stable(
+        i_fsnp
+    );
   endproperty
 
   property p_tx_stable;
     @(posedge i_clk) disable iff (!i_rst_n)
-      o_tx_snp_valid && !i_tx_snp_ready |=> o_tx_snp_valid && $stable(o_tx_snp);
+      o_tx_snp_valid && !i_tx_snp_ready |=> o_tx_snp_valid && $stable(
+        o_tx_snp
+    );
   endproperty
 
   property p_freq_stable;
     @(posedge i_clk) disable iff (!i_rst_n)
-      o_freq_valid && !i_freq_ready |=> o_freq_valid && $stable(o_freq);
+      o_freq_valid && !i_freq_ready |=> o_freq_valid && $stable(
+        o_freq
+    );
   endproperty
 
   property p_frsp_stable;
     @(posedge i_clk) disable iff (!i_rst_n)
-      o_frsp_valid && !i_frsp_ready |=> o_frsp_valid && $stable(o_frsp);
+      o_frsp_valid && !i_frsp_ready |=> o_frsp_valid && $stable(
+        o_frsp
+    );
   endproperty
 
   property p_cfl_stable;
     @(posedge i_clk) disable iff (!i_rst_n)
-      o_cfl_req_valid && !i_cfl_req_ready |=> o_cfl_req_valid && $stable(o_cfl_req);
+      o_cfl_req_valid && !i_cfl_req_ready |=> o_cfl_req_valid && $stable(
+        o_cfl_req
+    );
   endproperty
 
   property p_new_room;

@@ -7,6 +7,7 @@ rtl/dcb_fifo.sv
 rtl/dcb_rr_arb.sv
 rtl/dcb_ram_1p.sv
 rtl/dcb_ram_1r1w.sv
+rtl/dcb_pick.sv
 rtl/dcb_in_tracker.sv
 rtl/dcb_in_tracker_alloc.sv
 rtl/dcb_in_tracker_map.sv
@@ -39,14 +40,12 @@ rtl/dcb_contain_cancel.sv
 rtl/dcb_contain_log.sv
 rtl/dcb_contain_drain.sv
 rtl/dcb_contain.sv
-rtl/dcb_filter_pick.sv
 rtl/dcb_filter_store.sv
 rtl/dcb_filter_decide.sv
 rtl/dcb_filter_snoop.sv
 rtl/dcb_filter_cfl.sv
 rtl/dcb_filter_contain.sv
 rtl/dcb_filter.sv
-rtl/dcb_conflict_pick.sv
 rtl/dcb_conflict_wake.sv
 rtl/dcb_conflict.sv
 rtl/dcb_fab_in.sv
