@@ -52,7 +52,7 @@ Units
    * - ``dcb_regs``
      - APB slave, configuration, status, error log access, counters, interrupt
 
-Shared primitives are ``dcb_skid``, ``dcb_fifo`` (flop based, first-word
+Shared primitives are ``dcb_skid``, ``dcb_pick`` (lowest set bit), ``dcb_fifo`` (flop based, first-word
 fall-through), ``dcb_rr_arb`` (combinational grant, pointer advance on
 request), and the RAM wrappers ``dcb_ram_1p`` and ``dcb_ram_1r1w``. Both RAM
 wrappers register their read data, which is valid in the cycle after the read.
