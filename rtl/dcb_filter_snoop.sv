@@ -152,10 +152,6 @@ module dcb_filter_snoop
     return result;
   endfunction
 
-  function automatic fab_id_t snoop_bridge_id(input snoop_idx_t idx);
-    return fab_id_t'(bridge_id_t'{unit: BID_SNP, entry: BID_ENTRY_W'(idx)});
-  endfunction
-
   // entry table
   entry_t     [  DEPTH-1:0]              ent_r;
   entry_t     [  DEPTH-1:0]              ent_nxt;
@@ -447,7 +443,7 @@ module dcb_filter_snoop
 
   always_ff @(posedge i_clk) begin
     if (freq_take) begin
-      freq_r <= '{opcode: FREQ_WRITE_BACK, id: snoop_bridge_id(wb_idx), addr: line_r[wb_idx]};
+      freq_r <= '{opcode: FREQ_WRITE_BACK, id: bridge_id(BID_SNP, BID_ENTRY_W'(wb_idx)), addr: line_r[wb_idx]};
     end
   end
 
@@ -500,7 +496,7 @@ module dcb_filter_snoop
     dat_hdr = '{
         opcode: DAT_WRITE_DATA,
         id: home_r[dat_idx],
-        idx: snoop_bridge_id(dat_idx),
+        idx: bridge_id(BID_SNP, BID_ENTRY_W'(dat_idx)),
         poison: ent_r[dat_idx].zero ? '1 : ent_r[dat_idx].res_poison,
         data: '0
     };

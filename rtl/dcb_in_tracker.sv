@@ -168,10 +168,6 @@ module dcb_in_tracker
     endcase
   endfunction
 
-  function automatic fab_id_t bridge_id(input logic [ENTRY_W-1:0] entry);
-    return fab_id_t'(bridge_id_t'{unit: BID_IN, entry: BID_ENTRY_W'(entry)});
-  endfunction
-
   // entry table
   entry_state_e [TRACKER_DEPTH-1:0] state_r;
   entry_state_e [TRACKER_DEPTH-1:0] state_nxt;
@@ -203,7 +199,7 @@ module dcb_in_tracker
   logic               svc_valid;
   logic [ENTRY_W-1:0] svc_idx;
 
-  dcb_in_tracker_pick #(
+  dcb_pick_staged #(
       .DEPTH(TRACKER_DEPTH)
   ) u_free_pick (
       .i_clk  (i_clk),
@@ -213,7 +209,7 @@ module dcb_in_tracker
       .o_idx  (free_idx)
   );
 
-  dcb_in_tracker_pick #(
+  dcb_pick_staged #(
       .DEPTH(TRACKER_DEPTH)
   ) u_svc_pick (
       .i_clk  (i_clk),
@@ -256,7 +252,7 @@ module dcb_in_tracker
           dat: '{
               opcode: DAT_WRITE_DATA,
               id: home_r[svc_idx],
-              idx: bridge_id(svc_idx),
+              idx: bridge_id(BID_IN, BID_ENTRY_W'(svc_idx)),
               poison: '1,
               data: '0
           }
@@ -633,7 +629,7 @@ module dcb_in_tracker
           dat: '{
               opcode: DAT_WRITE_DATA,
               id: home_r[wdat_entry],
-              idx: bridge_id(wdat_entry),
+              idx: bridge_id(BID_IN, BID_ENTRY_W'(wdat_entry)),
               poison: i_ldat.hdr.poison,
               data: i_ldat.data
           }
@@ -704,7 +700,7 @@ module dcb_in_tracker
 
   always_ff @(posedge i_clk) begin
     if (cack_pop)
-      frsp_r <= '{opcode: FRSP_COMP_ACK, id: home_r[cack_head], idx: bridge_id(cack_head)};
+      frsp_r <= '{opcode: FRSP_COMP_ACK, id: home_r[cack_head], idx: bridge_id(BID_IN, BID_ENTRY_W'(cack_head))};
   end
 
   assign o_frsp_valid = frsp_valid_r;

@@ -59,7 +59,7 @@ module dcb_in_tracker_filter
   logic               far_valid_r;
   far_req_t           far_r;
 
-  dcb_in_tracker_pick #(
+  dcb_pick_staged #(
       .DEPTH(TRACKER_DEPTH)
   ) u_pick (
       .i_clk  (i_clk),

@@ -151,13 +151,6 @@ module dcb_out_tracker
     return result;
   endfunction
 
-  function automatic fab_id_t bridge_id(input bid_unit_e unit, input logic [BID_ENTRY_W-1:0] entry);
-    bridge_id_t id;
-    id.unit  = unit;
-    id.entry = entry;
-    return fab_id_t'(id);
-  endfunction
-
   // entry table
   logic        [TRACKER_DEPTH-1:0][STATE_W-1:0] state_r;
   logic        [TRACKER_DEPTH-1:0][STATE_W-1:0] state_nxt;

@@ -53,6 +53,13 @@ package dcb_pkg;
     logic [BID_ENTRY_W-1:0] entry;
   } bridge_id_t;
 
+  function automatic fab_id_t bridge_id(input bid_unit_e unit, input logic [BID_ENTRY_W-1:0] entry);
+    bridge_id_t id;
+    id.unit  = unit;
+    id.entry = entry;
+    return fab_id_t'(id);
+  endfunction
+
   // fabric opcodes
   typedef enum logic [1:0] {
     FREQ_READ_SHARED = 2'd0,

@@ -1,4 +1,4 @@
-module dcb_in_tracker_pick #(
+module dcb_pick_staged #(
     parameter  int unsigned DEPTH       = 128,
     localparam int unsigned IDX_W       = $clog2(DEPTH),
     localparam int unsigned GROUP_W     = 16,
