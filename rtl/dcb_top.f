@@ -49,6 +49,7 @@ rtl/dcb_filter.sv
 rtl/dcb_conflict_wake.sv
 rtl/dcb_conflict.sv
 rtl/dcb_fab_in.sv
+rtl/dcb_fab_out_hold.sv
 rtl/dcb_fab_out.sv
 rtl/dcb_regs.sv
 rtl/dcb_top.sv
