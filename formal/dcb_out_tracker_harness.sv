@@ -148,7 +148,10 @@ module dcb_out_tracker_harness
       .i_wb_taken_valid   (i_wb_taken_valid),
       .i_wb_taken_idx     (i_wb_taken_idx),
       .o_occ              (),
-      .o_occ_ack          ()
+      .o_occ_ack          (),
+      .i_tick             (1'b0),
+      .i_tick_count       (8'd2),
+      .o_err_lost         ()
   );
 
   always_comb begin

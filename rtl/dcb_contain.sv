@@ -9,7 +9,8 @@ module dcb_contain
     localparam int unsigned AGE_W         = 8,
     localparam int unsigned STOPS         = 2,
     localparam int unsigned LOG_COUNT_W   = $clog2(LOG_DEPTH + 1),
-    localparam int unsigned LOST_W        = 16
+    localparam int unsigned LOST_W        = 16,
+    localparam int unsigned OUT_LOST_W    = 2
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -21,11 +22,10 @@ module dcb_contain
     input logic [   AGE_W-1:0] i_cfg_tick_count,
 
     // status
-    output logic       o_link_en,
-    output logic       o_link_en_clear,
-    output logic       o_draining,
-    output logic       o_quiesced,
-    output logic [1:0] o_drain_state,
+    output logic o_link_en,
+    output logic o_link_en_clear,
+    output logic o_draining,
+    output logic o_quiesced,
 
     // link units
     input  logic             i_link_up,
@@ -76,26 +76,11 @@ module dcb_contain
     // snoop-tracker entry timers; a resent snoop starts with the resend flag
     input  logic                                i_snp_start_valid,
     input  logic [SNP_IDX_W-1:0]                i_snp_start_idx,
-    input  gen_t                                i_snp_start_gen,
     input  logic                                i_snp_start_resend,
     input  logic [    STOPS-1:0]                i_snp_stop_valid,
     input  logic [    STOPS-1:0][SNP_IDX_W-1:0] i_snp_stop_idx,
     output logic                                o_snp_expire_valid,
     output logic [SNP_IDX_W-1:0]                o_snp_expire_idx,
-    output gen_t                                o_snp_expire_gen,
-    output logic                                o_snp_expire_final,
-
-    // snoop-tracker stale marks and snoop cancels
-    input  logic                 i_snp_stale_set_valid,
-    input  logic [SNP_IDX_W-1:0] i_snp_stale_set_idx,
-    input  gen_t                 i_snp_stale_set_gen,
-    input  logic                 i_snp_stale_clear_valid,
-    input  logic [SNP_IDX_W-1:0] i_snp_stale_clear_idx,
-    input  gen_t                 i_snp_stale_clear_gen,
-    output logic                 o_snp_cancel_valid,
-    input  logic                 i_snp_cancel_ready,
-    output logic [SNP_IDX_W-1:0] o_snp_cancel_idx,
-    output gen_t                 o_snp_cancel_gen,
 
     // inbound waits for far data
     input  logic                        i_in_start_valid,
@@ -117,6 +102,11 @@ module dcb_contain
     input logic     i_filter_err_valid,
     input err_rec_t i_filter_err,
 
+    // records dropped at a unit's own full queue
+    input logic [OUT_LOST_W-1:0] i_out_err_lost,
+    input logic                  i_tx_err_lost,
+    input logic                  i_rx_err_lost,
+
     // records for the cause counters, and the log
     output logic                       o_rec_valid,
     output err_rec_t                   o_rec,
@@ -127,11 +117,10 @@ module dcb_contain
     input  logic                       i_log_pop,
     output logic     [LOG_COUNT_W-1:0] o_log_count,
     output logic     [     LOST_W-1:0] o_log_lost,
-    input  logic                       i_log_lost_clear,
-    output logic                       o_link_down_event
+    input  logic                       i_log_lost_clear
 );
 
-  localparam int unsigned SOURCES = 8;
+  localparam int unsigned SOURCES = 7;
 
   // timebase; a period of 0 acts as 1 and a count below 2 as 2
   logic [PERIOD_W-1:0] period_last_r;
@@ -188,25 +177,22 @@ module dcb_contain
       .o_clear        (drain_clear),
       .o_hold_new     (o_hold_new),
       .i_idle         (i_out_idle && i_in_idle && i_filter_idle),
-      .o_quiesced     (o_quiesced),
-      .o_state        (o_drain_state)
+      .o_quiesced     (o_quiesced)
   );
 
   assign o_tx_drain = o_draining;
   assign o_rx_flush = o_draining;
   assign o_clear_stale = drain_clear;
-  assign o_link_down_event = o_link_en_clear;
 
   // outbound timers
+  // The outbound timers carry no flag, and the busy outputs are not needed
+  // because the drain waits on the trackers themselves.
   /* verilator lint_off UNUSEDSIGNAL */
   logic out_flag_unused;
   logic out_busy_unused;
   logic snp_busy_unused;
   logic in_busy_unused;
-  gen_t in_gen_unused;
-  logic in_flag_unused;
   logic out_cancel_busy_unused;
-  logic snp_cancel_busy_unused;
   /* verilator lint_on UNUSEDSIGNAL */
 
   dcb_contain_timers #(
@@ -233,7 +219,17 @@ module dcb_contain
       .o_busy        (out_busy_unused)
   );
 
+  // Snoop-tracker and inbound timers run without a generation, because the
+  // filter and the inbound tracker check their own entry state at expiry.
+  /* verilator lint_off UNUSEDSIGNAL */
+  gen_t snp_gen_unused;
+  gen_t in_gen_unused;
+  logic in_flag_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // snoop-tracker timers
+  logic snp_expire_final;
+
   dcb_contain_timers #(
       .DEPTH(SNOOP_TRACKER_DEPTH),
       .STOPS(STOPS),
@@ -245,7 +241,7 @@ module dcb_contain
       .i_tick_count  (count_r),
       .i_start_valid (i_snp_start_valid),
       .i_start_idx   (i_snp_start_idx),
-      .i_start_gen   (i_snp_start_gen),
+      .i_start_gen   ('0),
       .i_start_flag  (i_snp_start_resend),
       .i_stop_valid  (i_snp_stop_valid),
       .i_stop_idx    (i_snp_stop_idx),
@@ -253,8 +249,8 @@ module dcb_contain
       .o_expire_valid(o_snp_expire_valid),
       .i_expire_ready(1'b1),
       .o_expire_idx  (o_snp_expire_idx),
-      .o_expire_gen  (o_snp_expire_gen),
-      .o_expire_flag (o_snp_expire_final),
+      .o_expire_gen  (snp_gen_unused),
+      .o_expire_flag (snp_expire_final),
       .o_busy        (snp_busy_unused)
   );
 
@@ -286,8 +282,6 @@ module dcb_contain
   // cancel schedules
   logic out_exhausted_valid;
   logic [IDX_W-1:0] out_exhausted_idx;
-  logic snp_exhausted_valid;
-  logic [SNP_IDX_W-1:0] snp_exhausted_idx;
 
   dcb_contain_cancel #(
       .DEPTH(TRACKER_DEPTH),
@@ -314,31 +308,6 @@ module dcb_contain
       .o_busy             (out_cancel_busy_unused)
   );
 
-  dcb_contain_cancel #(
-      .DEPTH(SNOOP_TRACKER_DEPTH),
-      .AGE_W(AGE_W)
-  ) u_snp_cancel (
-      .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
-      .i_tick             (tick_r),
-      .i_tick_count       (count_r),
-      .i_stale_set_valid  (i_snp_stale_set_valid),
-      .i_stale_set_idx    (i_snp_stale_set_idx),
-      .i_stale_set_gen    (i_snp_stale_set_gen),
-      .i_stale_clear_valid(i_snp_stale_clear_valid),
-      .i_stale_clear_idx  (i_snp_stale_clear_idx),
-      .i_stale_clear_gen  (i_snp_stale_clear_gen),
-      .i_clear_all        (drain_clear),
-      .i_hold             (o_draining),
-      .o_cancel_valid     (o_snp_cancel_valid),
-      .i_cancel_ready     (i_snp_cancel_ready),
-      .o_cancel_idx       (o_snp_cancel_idx),
-      .o_cancel_gen       (o_snp_cancel_gen),
-      .o_exhausted_valid  (snp_exhausted_valid),
-      .o_exhausted_idx    (snp_exhausted_idx),
-      .o_busy             (snp_cancel_busy_unused)
-  );
-
   // faults that take the link down
   logic credit_timeout;
 
@@ -348,38 +317,48 @@ module dcb_contain
     if (!i_rst_n) begin
       take_down_r <= 1'b0;
     end else begin
-      take_down_r <= out_exhausted_valid || snp_exhausted_valid || credit_timeout
-          || (o_snp_expire_valid && o_snp_expire_final) || i_out_write_lost;
+      take_down_r <= out_exhausted_valid || credit_timeout
+          || (o_snp_expire_valid && snp_expire_final) || i_out_write_lost;
     end
   end
 
   // records raised here
   err_rec_t out_exhausted_rec;
-  err_rec_t snp_exhausted_rec;
   err_rec_t link_down_rec;
 
   always_comb begin
     out_exhausted_rec = '0;
     out_exhausted_rec.cause = ERR_GENERATIONS_EXHAUSTED;
     out_exhausted_rec.tag = LTAG_W'(out_exhausted_idx);
-    snp_exhausted_rec = '0;
-    snp_exhausted_rec.cause = ERR_GENERATIONS_EXHAUSTED;
-    snp_exhausted_rec.tag = LTAG_W'(snp_exhausted_idx);
     link_down_rec = '0;
     link_down_rec.cause = ERR_LINK_DOWN;
   end
 
+  // unit losses, summed a cycle ahead of the lost count
+  localparam int unsigned UNIT_LOST_W = 3;
+
+  logic [UNIT_LOST_W-1:0] unit_lost_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      unit_lost_r <= '0;
+    end else begin
+      unit_lost_r <= UNIT_LOST_W'(i_out_err_lost) + UNIT_LOST_W'(i_tx_err_lost)
+          + UNIT_LOST_W'(i_rx_err_lost);
+    end
+  end
+
   // error log
   dcb_contain_log #(
-      .SOURCES  (SOURCES),
-      .LOG_DEPTH(LOG_DEPTH),
-      .LOST_W   (LOST_W)
+      .SOURCES    (SOURCES),
+      .LOG_DEPTH  (LOG_DEPTH),
+      .LOST_W     (LOST_W),
+      .UNIT_LOST_W(UNIT_LOST_W)
   ) u_log (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_valid({
         link_fell,
-        snp_exhausted_valid,
         out_exhausted_valid,
         i_filter_err_valid,
         i_in_err_valid,
@@ -388,15 +367,9 @@ module dcb_contain
         i_rx_err_valid
       }),
       .i_rec({
-        link_down_rec,
-        snp_exhausted_rec,
-        out_exhausted_rec,
-        i_filter_err,
-        i_in_err,
-        i_out_err,
-        i_tx_err,
-        i_rx_err
+        link_down_rec, out_exhausted_rec, i_filter_err, i_in_err, i_out_err, i_tx_err, i_rx_err
       }),
+      .i_unit_lost(unit_lost_r),
       .o_rec_valid(o_rec_valid),
       .o_rec(o_rec),
       .o_rec_logged(o_rec_logged),

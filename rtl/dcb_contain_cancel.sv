@@ -51,7 +51,7 @@ module dcb_contain_cancel
 
   always_comb begin
     clear_mask = '0;
-    set_mask = '0;
+    set_mask   = '0;
     if (i_stale_clear_valid) clear_mask[i_stale_clear_gen] = 1'b1;
     if (i_stale_set_valid) set_mask[i_stale_set_gen] = 1'b1;
     set_after = stale_r[i_stale_set_idx] | set_mask;
@@ -90,6 +90,7 @@ module dcb_contain_cancel
   assign timer_stop = i_stale_clear_valid && (clear_after == '0)
       && !(i_stale_set_valid && (i_stale_set_idx == i_stale_clear_idx));
 
+  // a resend covers every generation still stale, so the timer's own is not needed
   /* verilator lint_off UNUSEDSIGNAL */
   gen_t resend_gen_unused;
   logic resend_flag_unused;

@@ -26,9 +26,7 @@ module dcb_contain_drain
     // quiesce
     output logic o_hold_new,
     input  logic i_idle,
-    output logic o_quiesced,
-
-    output logic [1:0] o_state
+    output logic o_quiesced
 );
 
   typedef enum logic [1:0] {
@@ -48,7 +46,7 @@ module dcb_contain_drain
   logic start;
 
   // the link falls, or containment takes it down
-  assign fell = link_up_r && !i_link_up;
+  assign fell  = link_up_r && !i_link_up;
   assign start = (state_r == DR_IDLE) && (fell || i_take_down);
 
   always_ff @(posedge i_clk) begin
@@ -111,10 +109,9 @@ module dcb_contain_drain
     end
   end
 
-  assign o_draining = state_r != DR_IDLE;
+  assign o_draining   = state_r != DR_IDLE;
   assign o_finish_req = state_r != DR_IDLE;
-  assign o_flush_req = ((state_r == DR_FLUSH) || boot_r) && i_rst_n;
-  assign o_state = state_r;
+  assign o_flush_req  = ((state_r == DR_FLUSH) || boot_r) && i_rst_n;
 
   // quiesce
   always_ff @(posedge i_clk) begin

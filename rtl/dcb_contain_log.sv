@@ -5,6 +5,7 @@ module dcb_contain_log
     parameter  int unsigned QUEUE_DEPTH = 4,
     parameter  int unsigned LOG_DEPTH   = 32,
     parameter  int unsigned LOST_W      = 16,
+    parameter  int unsigned UNIT_LOST_W = 3,
     localparam int unsigned COUNT_W     = $clog2(LOG_DEPTH + 1)
 ) (
     input logic i_clk,
@@ -14,6 +15,9 @@ module dcb_contain_log
     input logic     [SOURCES-1:0] i_valid,
     input err_rec_t [SOURCES-1:0] i_rec,
 
+    // records the units dropped at their own full queues
+    input logic [UNIT_LOST_W-1:0] i_unit_lost,
+
     // every merged record, for the cause counters
     output logic     o_rec_valid,
     output err_rec_t o_rec,
@@ -21,17 +25,17 @@ module dcb_contain_log
     output logic     o_rec_lost,
 
     // log head and pop
-    output logic               o_log_valid,
-    output err_rec_t           o_log_head,
-    input  logic               i_log_pop,
-    output logic [COUNT_W-1:0] o_log_count,
-    output logic [ LOST_W-1:0] o_lost_count,
-    input  logic               i_lost_clear
+    output logic                   o_log_valid,
+    output err_rec_t               o_log_head,
+    input  logic                   i_log_pop,
+    output logic     [COUNT_W-1:0] o_log_count,
+    output logic     [ LOST_W-1:0] o_lost_count,
+    input  logic                   i_lost_clear
 );
 
   localparam int unsigned REC_W = $bits(err_rec_t);
   localparam int unsigned SRC_W = (SOURCES > 1) ? $clog2(SOURCES) : 1;
-  localparam int unsigned SUM_W = $clog2(SOURCES + 2);
+  localparam int unsigned SUM_W = $clog2(SOURCES + 2 + (1 << UNIT_LOST_W));
 
   // a queue per source
   logic [SOURCES-1:0] queue_push;
@@ -112,10 +116,10 @@ module dcb_contain_log
 
   // records lost at a full source queue or a full log, saturating
   logic [SUM_W-1:0] lost_now;
-  logic [LOST_W:0] lost_sum;
+  logic [ LOST_W:0] lost_sum;
 
   always_comb begin
-    lost_now = SUM_W'(o_rec_valid && !o_rec_logged);
+    lost_now = SUM_W'(o_rec_valid && !o_rec_logged) + SUM_W'(i_unit_lost);
     for (int s = 0; s < SOURCES; s++) lost_now = lost_now + SUM_W'(queue_drop[s]);
     lost_sum = (LOST_W + 1)'(o_lost_count) + (LOST_W + 1)'(lost_now);
   end
@@ -139,7 +143,9 @@ module dcb_contain_log
   endproperty
 
   property p_merge_onehot;
-    @(posedge i_clk) disable iff (!i_rst_n) $onehot0(queue_pop);
+    @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+        queue_pop
+    );
   endproperty
 
   property p_lost_saturates;

@@ -169,7 +169,8 @@ module dcb_contain_timers
     end
   end
 
-  // second pick stage across the groups
+  // Groups are served round-robin rather than by the lowest-first staged
+  // picker, so a low group that keeps expiring cannot hold back a high one.
   dcb_rr_arb #(
       .N(GROUPS)
   ) u_group_arb (

@@ -1,5 +1,6 @@
 module dcb_out_tracker
   import dcb_pkg::*;
+  import dcb_out_tracker_pkg::*;
 #(
     parameter int unsigned TRACKER_DEPTH = TRACKER_DEPTH_DEFAULT,
     parameter int unsigned LINE_W = LINE_MAX_W,
@@ -7,6 +8,8 @@ module dcb_out_tracker
     localparam int unsigned IDX_W = $clog2(TRACKER_DEPTH),
     localparam int unsigned ACK_IDX_W = $clog2(COMPACK_DEPTH),
     localparam int unsigned STOPS = 2,
+    localparam int unsigned LOST_W = 2,
+    localparam int unsigned AGE_W = 8,
     localparam int unsigned OCC_W = $clog2(TRACKER_DEPTH + 1),
     localparam int unsigned ACK_OCC_W = $clog2(COMPACK_DEPTH + 1)
 ) (
@@ -18,12 +21,10 @@ module dcb_out_tracker
     output logic     o_req_ready,
     input  fab_req_t i_req,
 
-    // local CompAck, whose idx carries nothing for this unit
+    // local CompAck
     input  logic     i_ack_valid,
     output logic     o_ack_ready,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  fab_rsp_t i_ack,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // local write data
     input  logic     i_wdat_valid,
@@ -114,27 +115,14 @@ module dcb_out_tracker
     output logic [    OCC_W-1:0] o_occ,
     output logic [ACK_OCC_W-1:0] o_occ_ack,
 
-    output logic     o_err_valid,
-    output err_rec_t o_err
+    // timebase, seen only by the answer-bound assertion
+    input logic             i_tick,
+    input logic [AGE_W-1:0] i_tick_count,
+
+    output logic                  o_err_valid,
+    output err_rec_t              o_err,
+    output logic     [LOST_W-1:0] o_err_lost
 );
-
-  // answered entries owe their requester a local answer and never send
-  typedef enum logic [3:0] {
-    ENT_IDLE          = 4'd0,
-    ENT_FREE          = 4'd1,
-    ENT_READ          = 4'd2,
-    ENT_DELIVER       = 4'd3,
-    ENT_WRITE         = 4'd4,
-    ENT_WRITE_DATA    = 4'd5,
-    ENT_WRITE_SEND    = 4'd6,
-    ENT_WAIT          = 4'd7,
-    ENT_WAIT_ANSWERED = 4'd8,
-    ENT_ANSWER        = 4'd9,
-    ENT_DROP          = 4'd10
-  } entry_state_e;
-
-  localparam int unsigned STATE_W = $bits(entry_state_e);
-  localparam int unsigned NUM_STATES = 1 << STATE_W;
 
   typedef logic [IDX_W-1:0] idx_t;
   typedef logic [NUM_GEN-1:0] stale_mask_t;
@@ -152,26 +140,28 @@ module dcb_out_tracker
   endfunction
 
   // entry table
-  logic        [TRACKER_DEPTH-1:0][STATE_W-1:0] state_r;
-  logic        [TRACKER_DEPTH-1:0][STATE_W-1:0] state_nxt;
-  logic        [TRACKER_DEPTH-1:0][STATE_W-1:0] state_done;
-  logic        [TRACKER_DEPTH-1:0][  GEN_W-1:0] gen_r;
-  logic        [TRACKER_DEPTH-1:0][  GEN_W-1:0] gen_nxt;
-  stale_mask_t [TRACKER_DEPTH-1:0]              stale_r;
-  stale_mask_t [TRACKER_DEPTH-1:0]              stale_nxt;
-  logic        [TRACKER_DEPTH-1:0]              arrived_r;
-  logic        [TRACKER_DEPTH-1:0]              arrived_nxt;
-  fab_id_t     [TRACKER_DEPTH-1:0]              requester_r;
-  fab_req_op_e [TRACKER_DEPTH-1:0]              op_r;
-  logic        [TRACKER_DEPTH-1:0]              live;
-  logic        [TRACKER_DEPTH-1:0]              used;
-  logic        [TRACKER_DEPTH-1:0]              avail;
+  entry_state_t [TRACKER_DEPTH-1:0] state_r;
+  entry_state_t [TRACKER_DEPTH-1:0] state_nxt;
+  entry_state_t [TRACKER_DEPTH-1:0] state_done;
+  gen_t         [TRACKER_DEPTH-1:0] gen_r;
+  gen_t         [TRACKER_DEPTH-1:0] gen_nxt;
+  stale_mask_t  [TRACKER_DEPTH-1:0] stale_r;
+  stale_mask_t  [TRACKER_DEPTH-1:0] stale_nxt;
+  logic         [TRACKER_DEPTH-1:0] arrived_r;
+  logic         [TRACKER_DEPTH-1:0] arrived_nxt;
+  fab_id_t      [TRACKER_DEPTH-1:0] requester_r;
+  fab_req_op_e  [TRACKER_DEPTH-1:0] op_r;
+  logic         [TRACKER_DEPTH-1:0] live;
+  logic         [TRACKER_DEPTH-1:0] used;
+  logic         [TRACKER_DEPTH-1:0] avail;
+  logic         [TRACKER_DEPTH-1:0] wdat_due;
 
   always_comb begin
     for (int e = 0; e < TRACKER_DEPTH; e++) begin
-      live[e]  = (state_r[e] != ENT_IDLE) && (state_r[e] != ENT_FREE);
-      used[e]  = state_r[e] != ENT_IDLE;
-      avail[e] = !live[e] && (stale_r[e] != '1);
+      live[e]     = (state_r[e] != ENT_IDLE) && (state_r[e] != ENT_FREE);
+      used[e]     = state_r[e] != ENT_IDLE;
+      avail[e]    = !live[e] && (stale_r[e] != '1);
+      wdat_due[e] = state_r[e] == ENT_WRITE_DATA;
     end
   end
 
@@ -195,337 +185,159 @@ module dcb_out_tracker
       .o_next_idx    (next_idx)
   );
 
-  // allocation, conflict lookup stage 1; an Evict, and every request while the link
-  // is disabled, is answered at once without an entry
+  // allocation and conflict lookup stage 1; an Evict, and every request while
+  // the link is disabled, is answered at once without an entry
   logic req_at_once;
+  logic at_once_ready;
   logic at_once_fire;
-  logic at_once_valid_r;
-  fab_rsp_t at_once_rsp_r;
-  logic at_once_taken;
+  fab_rsp_t at_once_rsp;
   gen_t alloc_gen;
-  logic tx_req_valid_r;
-  msg_hdr_t tx_req_r;
-  logic tx_req_free;
-  logic look_proceed;
-  logic look_send;
-  idx_t look_idx;
-  logic cancel_load;
 
   assign req_at_once = (i_req.opcode == FREQ_EVICT) || !i_link_en;
-  assign tx_req_free = !tx_req_valid_r || i_tx_req_ready;
   assign o_req_ready  = i_rst_n
-                        && (req_at_once ? (!at_once_valid_r || at_once_taken)
+                        && (req_at_once ? at_once_ready
                                         : (next_valid && i_look_ready && !i_hold_new));
   assign alloc_fire = i_req_valid && o_req_ready && !req_at_once;
   assign at_once_fire = i_req_valid && o_req_ready && req_at_once;
   assign alloc_gen = gen_advance(gen_r[next_idx], stale_r[next_idx]);
 
+  assign at_once_rsp = '{
+          opcode: (i_req.opcode == FREQ_EVICT) ? FRSP_COMP : FRSP_ERR_RESP,
+          id: i_req.id,
+          idx: '0
+      };
+
   assign o_look_valid = alloc_fire;
   assign o_look_entry = next_idx;
   assign o_look_addr = i_req.addr[LINE_W-1:0];
 
-  // A waiting Cancel holds the lookup results back, so it never meets a request
-  // for the send register.
-  assign o_look_hold = !tx_req_free || i_cancel_valid;
-  assign cancel_load = tx_req_free && i_cancel_valid;
-  assign o_cancel_ready = cancel_load;
-
   // lookup stage 2: a request goes to the link only when its line is clear, and
   // an entry already answered leaves without sending
+  logic look_proceed;
+  logic look_send;
+  idx_t look_idx;
+  logic send_busy;
+  logic wdat_expected;
+  logic wdat_forward;
+  logic wdat_drop;
+  idx_t wdat_idx;
+
   assign look_proceed = i_look_res_valid && i_look_res_proceed;
   assign look_idx = i_look_res_entry;
   assign look_send = look_proceed && (state_r[look_idx] == ENT_WAIT);
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      tx_req_valid_r  <= 1'b0;
-      at_once_valid_r <= 1'b0;
-    end else begin
-      if (tx_req_free) tx_req_valid_r <= look_send || cancel_load;
-      if (at_once_fire) at_once_valid_r <= 1'b1;
-      else if (at_once_taken) at_once_valid_r <= 1'b0;
-    end
-  end
+  dcb_out_tracker_send #(
+      .DEPTH(TRACKER_DEPTH)
+  ) u_send (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_look_send    (look_send),
+      .i_look_idx     (look_idx),
+      .i_look_op      (op_r[look_idx]),
+      .i_look_gen     (gen_r[look_idx]),
+      .i_look_addr    (line_addr_t'(i_look_res_addr)),
+      .o_look_hold    (o_look_hold),
+      .i_cancel_valid (i_cancel_valid),
+      .o_cancel_ready (o_cancel_ready),
+      .i_cancel_idx   (i_cancel_idx),
+      .i_cancel_gen   (i_cancel_gen),
+      .i_stale        (stale_r),
+      .o_tx_req_valid (o_tx_req_valid),
+      .i_tx_req_ready (i_tx_req_ready),
+      .o_tx_req       (o_tx_req),
+      .i_wdat_valid   (i_wdat_valid),
+      .o_wdat_ready   (o_wdat_ready),
+      .i_wdat         (i_wdat),
+      .i_wdat_due     (wdat_due),
+      .i_gen          (gen_r),
+      .i_drain        (i_drain),
+      .o_wdat_expected(wdat_expected),
+      .o_wdat_forward (wdat_forward),
+      .o_wdat_drop    (wdat_drop),
+      .o_wdat_idx     (wdat_idx),
+      .o_tx_dat_valid (o_tx_dat_valid),
+      .i_tx_dat_ready (i_tx_dat_ready),
+      .o_tx_dat       (o_tx_dat),
+      .o_busy         (send_busy)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (cancel_load) begin
-      tx_req_r.opcode <= LOP_CANCEL;
-      tx_req_r.shared <= 1'b0;
-      tx_req_r.tag    <= LTAG_W'(i_cancel_idx);
-      tx_req_r.gen    <= i_cancel_gen;
-      tx_req_r.addr   <= '0;
-    end else if (look_send) begin
-      case (op_r[look_idx])
-        FREQ_READ_UNIQUE: tx_req_r.opcode <= LOP_READ_UNIQUE;
-        FREQ_WRITE_BACK:  tx_req_r.opcode <= LOP_WRITE_BACK;
-        default:          tx_req_r.opcode <= LOP_READ_SHARED;
-      endcase
-      tx_req_r.shared <= 1'b0;
-      tx_req_r.tag    <= LTAG_W'(look_idx);
-      tx_req_r.gen    <= gen_r[look_idx];
-      tx_req_r.addr   <= line_addr_t'(i_look_res_addr);
-    end
-    if (at_once_fire) begin
-      at_once_rsp_r.opcode <= (i_req.opcode == FREQ_EVICT) ? FRSP_COMP : FRSP_ERR_RESP;
-      at_once_rsp_r.id     <= i_req.id;
-      at_once_rsp_r.idx    <= '0;
-    end
-  end
-
-  assign o_tx_req_valid = tx_req_valid_r;
-  assign o_tx_req       = tx_req_r;
-
-  // link responses
-  logic lrsp_valid_r;
-  rx_msg_t lrsp_r;
-  logic lrsp_advance;
+  // link responses and read data
   logic lrsp_fire;
-  logic [NUM_STATES-1:0] lrsp_accept;
-  logic lrsp_cancel_ack;
-  logic lrsp_check_take;
   logic lrsp_take;
+  logic lrsp_cancel_ack;
   logic lrsp_clear_stale;
-  err_cause_e lrsp_check_cause;
-  err_cause_e lrsp_cause;
   idx_t lrsp_idx;
-  logic link_rsp_valid_r;
-  fab_rsp_t link_rsp_r;
-  logic link_rsp_taken;
-  logic ldat_take;
-  idx_t ldat_idx;
-  logic ldat_valid_r;
-  logic ldat_advance;
-  logic lrsp_order_hold;
-
-  // a CancelAck waits until the data message ahead of it has been judged, so a late
-  // CompData always meets its stale mark
-  assign lrsp_order_hold = lrsp_valid_r && (lrsp_r.hdr.opcode == LOP_CANCEL_ACK) && ldat_valid_r
-                           && !ldat_advance;
-  assign lrsp_advance = (!link_rsp_valid_r || link_rsp_taken) && !lrsp_order_hold;
-  assign o_lrsp_ready = i_rst_n && (!lrsp_valid_r || lrsp_advance);
-  assign lrsp_fire = lrsp_valid_r && lrsp_advance;
-  assign lrsp_idx = IDX_W'(lrsp_r.hdr.tag);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) lrsp_valid_r <= 1'b0;
-    else if (o_lrsp_ready) lrsp_valid_r <= i_lrsp_valid;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (o_lrsp_ready && i_lrsp_valid) lrsp_r <= i_lrsp;
-  end
-
-  always_comb begin
-    lrsp_accept = '0;
-    lrsp_cancel_ack = 1'b0;
-    case (lrsp_r.hdr.opcode)
-      LOP_COMP, LOP_COMP_DBID: lrsp_accept[ENT_WRITE] = 1'b1;
-      LOP_ERR_RESP: begin
-        lrsp_accept[ENT_READ]  = 1'b1;
-        lrsp_accept[ENT_WRITE] = 1'b1;
-      end
-      LOP_CANCEL_ACK: lrsp_cancel_ack = 1'b1;
-      default: ;
-    endcase
-  end
-
-  dcb_out_tracker_check #(
-      .DEPTH  (TRACKER_DEPTH),
-      .STATE_W(STATE_W)
-  ) u_lrsp_check (
-      .i_tag        (lrsp_r.hdr.tag),
-      .i_gen        (lrsp_r.hdr.gen),
-      .i_accept     (lrsp_accept),
-      .i_cancel_ack (lrsp_cancel_ack),
-      .i_live       (live),
-      .i_used       (used),
-      .i_state      (state_r),
-      .i_gen_table  (gen_r),
-      .i_stale      (stale_r),
-      .o_take       (lrsp_check_take),
-      .o_clear_stale(lrsp_clear_stale),
-      .o_cause      (lrsp_check_cause)
-  );
-
-  // read data wins when an ErrResp names the same read in the same cycle
-  always_comb begin
-    lrsp_take  = lrsp_fire && lrsp_check_take;
-    lrsp_cause = lrsp_check_cause;
-    if (lrsp_take && !lrsp_cancel_ack && ldat_take && (lrsp_idx == ldat_idx)) begin
-      lrsp_take  = 1'b0;
-      lrsp_cause = ERR_DUPLICATE_RESPONSE;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      link_rsp_valid_r <= 1'b0;
-    end else if (lrsp_advance) begin
-      link_rsp_valid_r <= lrsp_take && !lrsp_cancel_ack;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (lrsp_advance && lrsp_take) begin
-      case (lrsp_r.hdr.opcode)
-        LOP_COMP_DBID: link_rsp_r.opcode <= FRSP_COMP_DBID;
-        LOP_ERR_RESP:  link_rsp_r.opcode <= FRSP_ERR_RESP;
-        default:       link_rsp_r.opcode <= FRSP_COMP;
-      endcase
-      link_rsp_r.id  <= requester_r[lrsp_idx];
-      link_rsp_r.idx <= bridge_id(BID_OUT, BID_ENTRY_W'(lrsp_idx));
-    end
-  end
-
-  // link read data
-  rx_dat_t ldat_r;
+  link_op_e lrsp_opcode;
+  gen_t lrsp_gen;
+  logic lrsp_err_valid;
+  err_rec_t lrsp_err;
   logic ldat_fire;
-  logic [NUM_STATES-1:0] ldat_accept;
-  logic ldat_check_take;
+  logic ldat_take;
   logic ldat_clear_stale;
-  err_cause_e ldat_cause;
-  logic ack_next_valid;
-  logic [ACK_IDX_W-1:0] ack_next_idx;
-  logic [COMPACK_DEPTH-1:0] ack_live;
-  logic dat_valid_r;
-  fab_dat_t dat_r;
-  idx_t dat_idx_r;
+  idx_t ldat_idx;
+  gen_t ldat_gen;
+  logic ldat_err_valid;
+  err_rec_t ldat_err;
+  logic link_rsp_valid;
+  logic link_rsp_taken;
+  fab_rsp_t link_rsp;
   logic dat_taken;
+  idx_t dat_idx;
+  logic [COMPACK_DEPTH-1:0] ack_live;
+  logic recv_busy;
 
-  assign dat_taken    = dat_valid_r && i_dat_ready;
-  assign ldat_advance = (!dat_valid_r || dat_taken) && ack_next_valid;
-  assign o_ldat_ready = i_rst_n && (!ldat_valid_r || ldat_advance);
-  assign ldat_fire    = ldat_valid_r && ldat_advance;
-  assign ldat_idx     = IDX_W'(ldat_r.hdr.tag);
-  assign ldat_take    = ldat_fire && ldat_check_take;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) ldat_valid_r <= 1'b0;
-    else if (o_ldat_ready) ldat_valid_r <= i_ldat_valid;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (o_ldat_ready && i_ldat_valid) ldat_r <= i_ldat;
-  end
-
-  always_comb begin
-    ldat_accept = '0;
-    if ((ldat_r.hdr.opcode == DAT_COMP_DATA_S) || (ldat_r.hdr.opcode == DAT_COMP_DATA_E)) begin
-      ldat_accept[ENT_READ] = 1'b1;
-    end
-  end
-
-  dcb_out_tracker_check #(
-      .DEPTH  (TRACKER_DEPTH),
-      .STATE_W(STATE_W)
-  ) u_ldat_check (
-      .i_tag        (ldat_r.hdr.tag),
-      .i_gen        (ldat_r.hdr.gen),
-      .i_accept     (ldat_accept),
-      .i_cancel_ack (1'b0),
-      .i_live       (live),
-      .i_used       (used),
-      .i_state      (state_r),
-      .i_gen_table  (gen_r),
-      .i_stale      (stale_r),
-      .o_take       (ldat_check_take),
-      .o_clear_stale(ldat_clear_stale),
-      .o_cause      (ldat_cause)
+  dcb_out_tracker_recv #(
+      .DEPTH(TRACKER_DEPTH)
+  ) u_recv (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_lrsp_valid      (i_lrsp_valid),
+      .o_lrsp_ready      (o_lrsp_ready),
+      .i_lrsp            (i_lrsp),
+      .i_ldat_valid      (i_ldat_valid),
+      .o_ldat_ready      (o_ldat_ready),
+      .i_ldat            (i_ldat),
+      .i_live            (live),
+      .i_used            (used),
+      .i_state           (state_r),
+      .i_gen             (gen_r),
+      .i_stale           (stale_r),
+      .i_requester       (requester_r),
+      .o_lrsp_fire       (lrsp_fire),
+      .o_lrsp_take       (lrsp_take),
+      .o_lrsp_cancel_ack (lrsp_cancel_ack),
+      .o_lrsp_clear_stale(lrsp_clear_stale),
+      .o_lrsp_idx        (lrsp_idx),
+      .o_lrsp_opcode     (lrsp_opcode),
+      .o_lrsp_gen        (lrsp_gen),
+      .o_lrsp_err_valid  (lrsp_err_valid),
+      .o_lrsp_err        (lrsp_err),
+      .o_ldat_fire       (ldat_fire),
+      .o_ldat_take       (ldat_take),
+      .o_ldat_clear_stale(ldat_clear_stale),
+      .o_ldat_idx        (ldat_idx),
+      .o_ldat_gen        (ldat_gen),
+      .o_ldat_err_valid  (ldat_err_valid),
+      .o_ldat_err        (ldat_err),
+      .o_link_rsp_valid  (link_rsp_valid),
+      .i_link_rsp_taken  (link_rsp_taken),
+      .o_link_rsp        (link_rsp),
+      .o_dat_valid       (o_dat_valid),
+      .i_dat_ready       (i_dat_ready),
+      .o_dat             (o_dat),
+      .o_dat_taken       (dat_taken),
+      .o_dat_idx         (dat_idx),
+      .i_ack_valid       (i_ack_valid),
+      .o_ack_ready       (o_ack_ready),
+      .i_ack             (i_ack),
+      .o_ack_alloc_valid (o_ack_alloc_valid),
+      .o_ack_alloc_entry (o_ack_alloc_entry),
+      .o_ack_alloc_from  (o_ack_alloc_from),
+      .o_ack_free_valid  (o_ack_free_valid),
+      .o_ack_free_entry  (o_ack_free_entry),
+      .o_ack_live        (ack_live),
+      .o_busy            (recv_busy)
   );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      dat_valid_r <= 1'b0;
-    end else if (!dat_valid_r || dat_taken) begin
-      dat_valid_r <= ldat_take;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (ldat_take) begin
-      dat_r.opcode <= ldat_r.hdr.opcode;
-      dat_r.id     <= requester_r[ldat_idx];
-      dat_r.idx    <= bridge_id(BID_ACK, BID_ENTRY_W'(ack_next_idx));
-      dat_r.poison <= ldat_r.hdr.poison;
-      dat_r.data   <= ldat_r.data;
-      dat_idx_r    <= ldat_idx;
-    end
-  end
-
-  assign o_dat_valid = dat_valid_r;
-  assign o_dat       = dat_r;
-
-  // CompAck table
-  logic ack_entry_ok;
-  logic ack_free;
-  logic [ACK_IDX_W-1:0] ack_idx;
-
-  assign o_ack_ready = i_rst_n;
-  assign ack_idx = ACK_IDX_W'(i_ack.id[BID_ENTRY_W-1:0]);
-  assign ack_entry_ok = (i_ack.opcode == FRSP_COMP_ACK)
-                        && (i_ack.id[FAB_ID_W-1-:2] == BID_ACK)
-                        && (32'(i_ack.id[BID_ENTRY_W-1:0]) < COMPACK_DEPTH)
-                        && ack_live[ack_idx];
-  assign ack_free = i_ack_valid && o_ack_ready && ack_entry_ok;
-
-  dcb_out_tracker_ack #(
-      .DEPTH(COMPACK_DEPTH)
-  ) u_ack (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_take      (ldat_take),
-      .i_free_valid(ack_free),
-      .i_free_idx  (ack_idx),
-      .o_next_valid(ack_next_valid),
-      .o_next_idx  (ack_next_idx),
-      .o_live      (ack_live)
-  );
-
-  assign o_ack_alloc_valid = ldat_take;
-  assign o_ack_alloc_entry = ack_next_idx;
-  assign o_ack_alloc_from  = ldat_idx;
-  assign o_ack_free_valid  = ack_free;
-  assign o_ack_free_entry  = ack_idx;
-
-  // local write data to the link; during a drain it is taken and dropped
-  logic wdat_entry_ok;
-  logic wdat_fire;
-  logic wdat_forward;
-  logic wdat_drop;
-  idx_t wdat_idx;
-  logic tx_dat_valid_r;
-  tx_dat_t tx_dat_r;
-
-  assign wdat_idx = IDX_W'(i_wdat.id[BID_ENTRY_W-1:0]);
-  assign wdat_entry_ok = (i_wdat.id[FAB_ID_W-1-:2] == BID_OUT)
-                         && (32'(i_wdat.id[BID_ENTRY_W-1:0]) < TRACKER_DEPTH)
-                         && (state_r[wdat_idx] == ENT_WRITE_DATA);
-  assign o_wdat_ready = i_rst_n && (!tx_dat_valid_r || i_tx_dat_ready);
-  assign wdat_fire = i_wdat_valid && o_wdat_ready;
-  assign wdat_forward = wdat_fire && wdat_entry_ok && !i_drain;
-  assign wdat_drop = wdat_fire && wdat_entry_ok && i_drain;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      tx_dat_valid_r <= 1'b0;
-    end else if (!tx_dat_valid_r || i_tx_dat_ready) begin
-      tx_dat_valid_r <= wdat_forward;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (wdat_forward) begin
-      tx_dat_r.hdr.opcode <= DAT_WRITE_DATA;
-      tx_dat_r.hdr.tag    <= LTAG_W'(wdat_idx);
-      tx_dat_r.hdr.gen    <= gen_r[wdat_idx];
-      tx_dat_r.hdr.poison <= i_wdat.poison;
-      tx_dat_r.handle     <= HANDLE_W'(wdat_idx);
-      tx_dat_r.data       <= i_wdat.data;
-    end
-  end
-
-  assign o_tx_dat_valid = tx_dat_valid_r;
-  assign o_tx_dat       = tx_dat_r;
 
   // write data left on the link, or was discarded by a drain
   logic sent_free;
@@ -539,8 +351,8 @@ module dcb_out_tracker
   // freed entries offered straight to the allocation
   always_comb begin
     bypass_valid = 1'b0;
-    bypass_idx   = dat_idx_r;
-    if (dat_taken && (stale_r[dat_idx_r] != '1)) begin
+    bypass_idx   = dat_idx;
+    if (dat_taken && (stale_r[dat_idx] != '1)) begin
       bypass_valid = 1'b1;
     end else if (sent_free && (stale_r[sent_idx] != '1)) begin
       bypass_valid = 1'b1;
@@ -572,55 +384,46 @@ module dcb_out_tracker
     end
   end
 
-  // local answers owed by containment
+  // local answers: owed answers, link responses and at-once answers
   logic [TRACKER_DEPTH-1:0] answer_set;
   logic [TRACKER_DEPTH-1:0] answer_comp;
   logic [TRACKER_DEPTH-1:0] answer_pending;
-  logic answer_valid;
-  logic answer_ready;
-  idx_t answer_idx;
-  logic answer_is_comp;
-  logic answer_rsp_valid_r;
-  fab_rsp_t answer_rsp_r;
-  idx_t answer_rsp_idx_r;
   logic answer_taken;
+  idx_t answer_idx;
   logic answer_done;
+  logic answer_busy;
 
   dcb_out_tracker_answer #(
       .DEPTH(TRACKER_DEPTH)
   ) u_answer (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_set     (answer_set),
-      .i_set_comp(answer_comp),
-      .o_valid   (answer_valid),
-      .i_ready   (answer_ready),
-      .o_idx     (answer_idx),
-      .o_comp    (answer_is_comp),
-      .o_pending (answer_pending)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_set          (answer_set),
+      .i_set_comp     (answer_comp),
+      .i_requester    (requester_r),
+      .o_pending      (answer_pending),
+      .i_at_once_valid(at_once_fire),
+      .o_at_once_ready(at_once_ready),
+      .i_at_once      (at_once_rsp),
+      .i_link_valid   (link_rsp_valid),
+      .o_link_taken   (link_rsp_taken),
+      .i_link         (link_rsp),
+      .o_answer_taken (answer_taken),
+      .o_answer_idx   (answer_idx),
+      .o_rsp_valid    (o_rsp_valid),
+      .i_rsp_ready    (i_rsp_ready),
+      .o_rsp          (o_rsp),
+      .o_busy         (answer_busy)
   );
 
-  assign answer_ready = !answer_rsp_valid_r || answer_taken;
-  assign answer_done  = answer_taken && (state_r[answer_rsp_idx_r] == ENT_ANSWER);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) answer_rsp_valid_r <= 1'b0;
-    else if (answer_ready) answer_rsp_valid_r <= answer_valid;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (answer_ready && answer_valid) begin
-      answer_rsp_r.opcode <= answer_is_comp ? FRSP_COMP : FRSP_ERR_RESP;
-      answer_rsp_r.id     <= requester_r[answer_idx];
-      answer_rsp_r.idx    <= bridge_id(BID_OUT, BID_ENTRY_W'(answer_idx));
-      answer_rsp_idx_r    <= answer_idx;
-    end
-  end
+  assign answer_done = answer_taken && (state_r[answer_idx] == ENT_ANSWER);
 
   // timer expiry; a link response taken for the entry in the same cycle wins
   logic expire_hit;
   logic expire_sent;
   logic wb_taken_hit;
+  logic stale_set;
+  logic write_lost;
 
   assign expire_hit = i_expire_valid && live[i_expire_idx] && (gen_r[i_expire_idx] == i_expire_gen)
                       && ((state_r[i_expire_idx] == ENT_WAIT)
@@ -637,40 +440,83 @@ module dcb_out_tracker
                         && !(look_send && (look_idx == i_wb_taken_idx))
                         && !(expire_hit && (i_expire_idx == i_wb_taken_idx));
 
-  assign o_stale_set_valid = expire_hit && expire_sent;
-  assign o_stale_set_idx = i_expire_idx;
-  assign o_stale_set_gen = i_expire_gen;
+  assign stale_set = expire_hit && expire_sent;
 
   // a WriteBack that left and timed out may have lost its line, so the link goes down
-  assign o_write_lost = o_stale_set_valid && (op_r[i_expire_idx] == FREQ_WRITE_BACK);
+  assign write_lost = stale_set && (op_r[i_expire_idx] == FREQ_WRITE_BACK);
 
-  assign o_stale_clear_valid = lrsp_fire && lrsp_clear_stale;
-  assign o_stale_clear_idx = lrsp_idx;
-  assign o_stale_clear_gen = lrsp_r.hdr.gen;
+  // Events for containment are registered here. A stale mark set in the cycle
+  // of the drain's clear is dropped, as it is in the table.
+  logic stale_set_valid_r;
+  idx_t stale_set_idx_r;
+  gen_t stale_set_gen_r;
+  logic write_lost_r;
+  logic stale_clear_valid_r;
+  idx_t stale_clear_idx_r;
+  gen_t stale_clear_gen_r;
+  logic start_valid_r;
+  idx_t start_idx_r;
+  gen_t start_gen_r;
+  logic [STOPS-1:0] stop_valid_r;
+  idx_t [STOPS-1:0] stop_idx_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stale_set_valid_r   <= 1'b0;
+      write_lost_r        <= 1'b0;
+      stale_clear_valid_r <= 1'b0;
+      start_valid_r       <= 1'b0;
+      stop_valid_r        <= '0;
+    end else begin
+      stale_set_valid_r   <= stale_set && !i_clear_stale;
+      write_lost_r        <= write_lost;
+      stale_clear_valid_r <= lrsp_fire && lrsp_clear_stale && !i_clear_stale;
+      start_valid_r       <= alloc_fire;
+      stop_valid_r        <= {ldat_take, lrsp_take && !lrsp_cancel_ack};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    stale_set_idx_r   <= i_expire_idx;
+    stale_set_gen_r   <= i_expire_gen;
+    stale_clear_idx_r <= lrsp_idx;
+    stale_clear_gen_r <= lrsp_gen;
+    start_idx_r       <= next_idx;
+    start_gen_r       <= alloc_gen;
+    stop_idx_r        <= {ldat_idx, lrsp_idx};
+  end
+
+  assign o_stale_set_valid = stale_set_valid_r;
+  assign o_stale_set_idx = stale_set_idx_r;
+  assign o_stale_set_gen = stale_set_gen_r;
+  assign o_write_lost = write_lost_r;
+  assign o_stale_clear_valid = stale_clear_valid_r;
+  assign o_stale_clear_idx = stale_clear_idx_r;
+  assign o_stale_clear_gen = stale_clear_gen_r;
 
   // timers start at allocation and stop when the far response is taken
-  assign o_start_valid = alloc_fire;
-  assign o_start_idx = next_idx;
-  assign o_start_gen = alloc_gen;
-  assign o_stop_valid = {ldat_take, lrsp_take && !lrsp_cancel_ack};
-  assign o_stop_idx = {ldat_idx, lrsp_idx};
+  assign o_start_valid = start_valid_r;
+  assign o_start_idx = start_idx_r;
+  assign o_start_gen = start_gen_r;
+  assign o_stop_valid = stop_valid_r;
+  assign o_stop_idx = stop_idx_r;
 
   // response-side updates, which never meet an entry that waits for its lookup
   always_comb begin
     state_done = state_r;
     if (lrsp_take) begin
-      case (lrsp_r.hdr.opcode)
+      case (lrsp_opcode)
         LOP_COMP_DBID:  state_done[lrsp_idx] = ENT_WRITE_DATA;
         LOP_CANCEL_ACK: ;
         default:        state_done[lrsp_idx] = ENT_FREE;
       endcase
     end
     if (ldat_take) state_done[ldat_idx] = ENT_DELIVER;
-    if (dat_taken) state_done[dat_idx_r] = ENT_FREE;
+    if (dat_taken) state_done[dat_idx] = ENT_FREE;
     if (wdat_forward) state_done[wdat_idx] = ENT_WRITE_SEND;
     if (wdat_drop) state_done[wdat_idx] = ENT_FREE;
     if (sent_free) state_done[sent_idx] = ENT_FREE;
-    if (answer_done) state_done[answer_rsp_idx_r] = ENT_FREE;
+    if (answer_done) state_done[answer_idx] = ENT_FREE;
     for (int e = 0; e < TRACKER_DEPTH; e++) begin
       if (state_r[e] == ENT_DROP) state_done[e] = ENT_FREE;
     end
@@ -697,7 +543,7 @@ module dcb_out_tracker
     if (look_send) state_nxt[look_idx] = (op_r[look_idx] == FREQ_WRITE_BACK) ? ENT_WRITE : ENT_READ;
     if (look_proceed && (state_r[look_idx] == ENT_WAIT_ANSWERED)) begin
       state_nxt[look_idx] = (answer_pending[look_idx]
-                             && !(answer_taken && (answer_rsp_idx_r == look_idx)))
+                             && !(answer_taken && (answer_idx == look_idx)))
                             ? ENT_ANSWER : ENT_DROP;
     end
 
@@ -724,8 +570,8 @@ module dcb_out_tracker
       end
     end
 
-    if (lrsp_fire && lrsp_clear_stale) stale_nxt[lrsp_idx][lrsp_r.hdr.gen] = 1'b0;
-    if (ldat_fire && ldat_clear_stale) stale_nxt[ldat_idx][ldat_r.hdr.gen] = 1'b0;
+    if (lrsp_fire && lrsp_clear_stale) stale_nxt[lrsp_idx][lrsp_gen] = 1'b0;
+    if (ldat_fire && ldat_clear_stale) stale_nxt[ldat_idx][ldat_gen] = 1'b0;
     if (i_clear_stale) stale_nxt = '0;
   end
 
@@ -782,8 +628,7 @@ module dcb_out_tracker
     for (int e = 0; e < COMPACK_DEPTH; e++) occ_ack_sum = occ_ack_sum + ACK_OCC_W'(ack_live[e]);
   end
 
-  assign pipe_empty = !tx_req_valid_r && !tx_dat_valid_r && !at_once_valid_r && !link_rsp_valid_r
-                      && !dat_valid_r && !answer_rsp_valid_r && !answer_valid;
+  assign pipe_empty = !send_busy && !recv_busy && !answer_busy;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -804,106 +649,23 @@ module dcb_out_tracker
   assign o_idle    = idle_r;
   assign o_drained = drained_r;
 
-  // responses to local requesters: at-once answers, link responses and
-  // containment answers in turn
-  localparam int unsigned RSP_SOURCES = 3;
-  localparam int unsigned SRC_AT_ONCE = 0;
-  localparam int unsigned SRC_LINK = 1;
-  localparam int unsigned SRC_ANSWER = 2;
-
-  logic [RSP_SOURCES-1:0] rsp_req;
-  logic [RSP_SOURCES-1:0] rsp_grant;
-  logic [RSP_SOURCES-1:0] rsp_hold_grant_r;
-  logic rsp_hold_r;
-  logic [RSP_SOURCES-1:0] rsp_arb_grant;
-  logic [$clog2(RSP_SOURCES)-1:0] rsp_arb_idx_unused;
-
-  assign rsp_req[SRC_AT_ONCE] = at_once_valid_r;
-  assign rsp_req[SRC_LINK]    = link_rsp_valid_r;
-  assign rsp_req[SRC_ANSWER]  = answer_rsp_valid_r;
-
-  dcb_rr_arb #(
-      .N(RSP_SOURCES)
-  ) u_rsp_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (rsp_req),
-      .i_advance  (o_rsp_valid && i_rsp_ready),
-      .o_grant    (rsp_arb_grant),
-      .o_grant_idx(rsp_arb_idx_unused)
-  );
-
-  assign rsp_grant   = rsp_hold_r ? rsp_hold_grant_r : rsp_arb_grant;
-  assign o_rsp_valid = rsp_req != '0;
-
-  always_comb begin
-    o_rsp = link_rsp_r;
-    if (rsp_grant[SRC_AT_ONCE]) o_rsp = at_once_rsp_r;
-    else if (rsp_grant[SRC_ANSWER]) o_rsp = answer_rsp_r;
-  end
-
-  assign at_once_taken  = i_rsp_ready && rsp_grant[SRC_AT_ONCE];
-  assign link_rsp_taken = i_rsp_ready && rsp_grant[SRC_LINK];
-  assign answer_taken   = i_rsp_ready && rsp_grant[SRC_ANSWER];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rsp_hold_r       <= 1'b0;
-      rsp_hold_grant_r <= '0;
-    end else begin
-      rsp_hold_r       <= o_rsp_valid && !i_rsp_ready;
-      rsp_hold_grant_r <= rsp_grant;
-    end
-  end
-
   // error records
-  err_rec_t lrsp_err;
-  err_rec_t ldat_err;
-  err_rec_t expire_err;
-
-  always_comb begin
-    expire_err = '0;
-    expire_err.cause = ERR_TIMEOUT;
-    expire_err.cls = CLS_REQ;
-    case (op_r[i_expire_idx])
-      FREQ_READ_UNIQUE: expire_err.opcode = LOP_READ_UNIQUE;
-      FREQ_WRITE_BACK:  expire_err.opcode = LOP_WRITE_BACK;
-      default:          expire_err.opcode = LOP_READ_SHARED;
-    endcase
-    expire_err.tag = LTAG_W'(i_expire_idx);
-    expire_err.gen = i_expire_gen;
-  end
-
-  assign lrsp_err = '{
-          cause: lrsp_cause,
-          cls: CLS_RSP,
-          opcode: lrsp_r.hdr.opcode,
-          tag: lrsp_r.hdr.tag,
-          gen: lrsp_r.hdr.gen,
-          flit_num: lrsp_r.flit_num
-      };
-  assign ldat_err = '{
-          cause: ldat_cause,
-          cls: CLS_DAT,
-          opcode: LINK_OP_W'(ldat_r.hdr.opcode),
-          tag: ldat_r.hdr.tag,
-          gen: ldat_r.hdr.gen,
-          flit_num: ldat_r.flit_num
-      };
-
   dcb_out_tracker_err #(
       .QUEUE_DEPTH(ERR_QUEUE_DEPTH)
   ) u_err (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_rsp_valid(lrsp_fire && (lrsp_cause != ERR_NONE)),
+      .i_rsp_valid(lrsp_err_valid),
       .i_rsp      (lrsp_err),
-      .i_dat_valid(ldat_fire && (ldat_cause != ERR_NONE)),
+      .i_dat_valid(ldat_err_valid),
       .i_dat      (ldat_err),
       .i_exp_valid(expire_hit),
-      .i_exp      (expire_err),
+      .i_exp_tag  (LTAG_W'(i_expire_idx)),
+      .i_exp_gen  (i_expire_gen),
+      .i_exp_op   (op_r[i_expire_idx]),
       .o_err_valid(o_err_valid),
-      .o_err      (o_err)
+      .o_err      (o_err),
+      .o_lost     (o_err_lost)
   );
 
   // assertions
@@ -912,80 +674,41 @@ module dcb_out_tracker
   end
 
   // stalled transfers
-  logic tx_req_stall;
-  logic tx_dat_stall;
-  logic rsp_stall;
-  logic dat_stall;
-  logic req_stall;
-  logic lrsp_stall;
-  logic ldat_stall;
-  logic wdat_stall;
-
-  assign tx_req_stall = o_tx_req_valid && !i_tx_req_ready;
-  assign tx_dat_stall = o_tx_dat_valid && !i_tx_dat_ready;
-  assign rsp_stall = o_rsp_valid && !i_rsp_ready;
-  assign dat_stall = o_dat_valid && !i_dat_ready;
-  assign req_stall = i_req_valid && !o_req_ready;
-  assign lrsp_stall = i_lrsp_valid && !o_lrsp_ready;
-  assign ldat_stall = i_ldat_valid && !o_ldat_ready;
-  assign wdat_stall = i_wdat_valid && !o_wdat_ready;
-
-  property p_tx_req_stable;
-    @(posedge i_clk) disable iff (!i_rst_n) tx_req_stall |=> o_tx_req_valid && $stable(
-        o_tx_req
-    );
-  endproperty
-
-  property p_tx_dat_stable;
-    @(posedge i_clk) disable iff (!i_rst_n) tx_dat_stall |=> o_tx_dat_valid && $stable(
-        o_tx_dat
-    );
-  endproperty
-
   property p_rsp_stable;
-    @(posedge i_clk) disable iff (!i_rst_n) rsp_stall |=> o_rsp_valid && $stable(
+    @(posedge i_clk) disable iff (!i_rst_n) o_rsp_valid && !i_rsp_ready |=> o_rsp_valid && $stable(
         o_rsp
     );
   endproperty
 
-  property p_dat_stable;
-    @(posedge i_clk) disable iff (!i_rst_n) dat_stall |=> o_dat_valid && $stable(
-        o_dat
-    );
-  endproperty
-
   property p_req_stable;
-    @(posedge i_clk) disable iff (!i_rst_n) req_stall |=> i_req_valid && $stable(
+    @(posedge i_clk) disable iff (!i_rst_n) i_req_valid && !o_req_ready |=> i_req_valid && $stable(
         i_req
     );
   endproperty
 
   property p_lrsp_stable;
-    @(posedge i_clk) disable iff (!i_rst_n) lrsp_stall |=> i_lrsp_valid && $stable(
+    @(posedge i_clk) disable iff (!i_rst_n) i_lrsp_valid && !o_lrsp_ready |=> i_lrsp_valid
+        && $stable(
         i_lrsp
     );
   endproperty
 
   property p_ldat_stable;
-    @(posedge i_clk) disable iff (!i_rst_n) ldat_stall |=> i_ldat_valid && $stable(
+    @(posedge i_clk) disable iff (!i_rst_n) i_ldat_valid && !o_ldat_ready |=> i_ldat_valid
+        && $stable(
         i_ldat
     );
   endproperty
 
   property p_wdat_stable;
-    @(posedge i_clk) disable iff (!i_rst_n) wdat_stall |=> i_wdat_valid && $stable(
+    @(posedge i_clk) disable iff (!i_rst_n) i_wdat_valid && !o_wdat_ready |=> i_wdat_valid
+        && $stable(
         i_wdat
     );
   endproperty
 
-  a_tx_req_stable :
-  assert property (p_tx_req_stable);
-  a_tx_dat_stable :
-  assert property (p_tx_dat_stable);
   a_rsp_stable :
   assert property (p_rsp_stable);
-  a_dat_stable :
-  assert property (p_dat_stable);
   m_req_stable :
   assume property (p_req_stable);
   m_lrsp_stable :
@@ -1013,23 +736,11 @@ module dcb_out_tracker
   endproperty
 
   property p_wdat_expected;
-    @(posedge i_clk) disable iff (!i_rst_n) i_wdat_valid |-> wdat_entry_ok;
+    @(posedge i_clk) disable iff (!i_rst_n) i_wdat_valid |-> wdat_expected;
   endproperty
 
   property p_sent_expected;
     @(posedge i_clk) disable iff (!i_rst_n) i_sent_valid |-> sent_free;
-  endproperty
-
-  property p_ack_expected;
-    @(posedge i_clk) disable iff (!i_rst_n) i_ack_valid |-> ack_entry_ok;
-  endproperty
-
-  property p_lrsp_routed;
-    @(posedge i_clk) disable iff (!i_rst_n) lrsp_valid_r |-> (lrsp_accept != '0) || lrsp_cancel_ack;
-  endproperty
-
-  property p_ldat_routed;
-    @(posedge i_clk) disable iff (!i_rst_n) ldat_valid_r |-> ldat_accept != '0;
   endproperty
 
   property p_look_waiting;
@@ -1037,36 +748,17 @@ module dcb_out_tracker
         i_look_res_valid |-> (state_r[look_idx] == ENT_WAIT) || (state_r[look_idx] == ENT_WAIT_ANSWERED);
   endproperty
 
-  property p_cancel_apart;
-    @(posedge i_clk) disable iff (!i_rst_n) cancel_load |-> !i_look_res_valid;
-  endproperty
-
   property p_stale_clear_marked;
     @(posedge i_clk) disable iff (!i_rst_n)
-        o_stale_clear_valid |-> stale_r[o_stale_clear_idx][o_stale_clear_gen];
+        lrsp_fire && lrsp_clear_stale |-> stale_r[lrsp_idx][lrsp_gen];
   endproperty
 
   property p_stale_set_fresh;
-    @(posedge i_clk) disable iff (!i_rst_n)
-        o_stale_set_valid |-> !stale_r[o_stale_set_idx][o_stale_set_gen];
-  endproperty
-
-  property p_answer_one_source;
-    @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-        rsp_grant
-    ) && (o_rsp_valid == (rsp_grant != '0));
+    @(posedge i_clk) disable iff (!i_rst_n) stale_set |-> !stale_r[i_expire_idx][i_expire_gen];
   endproperty
 
   property p_drained_idle;
     @(posedge i_clk) disable iff (!i_rst_n) o_drained |-> o_idle;
-  endproperty
-
-  property p_deliver_state;
-    @(posedge i_clk) disable iff (!i_rst_n) dat_valid_r |-> state_r[dat_idx_r] == ENT_DELIVER;
-  endproperty
-
-  property p_ack_outstanding;
-    @(posedge i_clk) disable iff (!i_rst_n) dat_valid_r |-> ack_live[dat_r.idx[ACK_IDX_W-1:0]];
   endproperty
 
   a_ready_low_in_reset :
@@ -1081,27 +773,124 @@ module dcb_out_tracker
   assert property (p_wdat_expected);
   a_sent_expected :
   assert property (p_sent_expected);
-  a_ack_expected :
-  assert property (p_ack_expected);
-  a_lrsp_routed :
-  assert property (p_lrsp_routed);
-  a_ldat_routed :
-  assert property (p_ldat_routed);
-  a_deliver_state :
-  assert property (p_deliver_state);
   a_look_waiting :
   assert property (p_look_waiting);
-  a_cancel_apart :
-  assert property (p_cancel_apart);
   a_stale_clear_marked :
   assert property (p_stale_clear_marked);
   a_stale_set_fresh :
   assert property (p_stale_set_fresh);
-  a_answer_one_source :
-  assert property (p_answer_one_source);
   a_drained_idle :
   assert property (p_drained_idle);
-  a_ack_outstanding :
-  assert property (p_ack_outstanding);
+
+  // Every entry is freed exactly once per allocation. The owed bits follow
+  // the allocation and free events alone, apart from the state table.
+  logic [TRACKER_DEPTH-1:0] owed_r;
+  logic [TRACKER_DEPTH-1:0][2:0] free_count;
+  logic [COMPACK_DEPTH-1:0] ack_owed_r;
+
+  always_comb begin
+    free_count = '0;
+    if (lrsp_take && (lrsp_opcode != LOP_COMP_DBID) && (lrsp_opcode != LOP_CANCEL_ACK)) begin
+      free_count[lrsp_idx] = free_count[lrsp_idx] + 1'b1;
+    end
+    if (dat_taken) free_count[dat_idx] = free_count[dat_idx] + 1'b1;
+    if (wdat_drop) free_count[wdat_idx] = free_count[wdat_idx] + 1'b1;
+    if (sent_free) free_count[sent_idx] = free_count[sent_idx] + 1'b1;
+    if (answer_done) free_count[answer_idx] = free_count[answer_idx] + 1'b1;
+    for (int e = 0; e < TRACKER_DEPTH; e++) begin
+      if (state_r[e] == ENT_DROP) free_count[e] = free_count[e] + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owed_r     <= '0;
+      ack_owed_r <= '0;
+    end else begin
+      for (int e = 0; e < TRACKER_DEPTH; e++) begin
+        if (free_count[e] != '0) owed_r[e] <= 1'b0;
+      end
+      if (alloc_fire) owed_r[next_idx] <= 1'b1;
+      if (o_ack_free_valid) ack_owed_r[o_ack_free_entry] <= 1'b0;
+      if (o_ack_alloc_valid) ack_owed_r[o_ack_alloc_entry] <= 1'b1;
+    end
+  end
+
+  property p_free_once(int e);
+    @(posedge i_clk) disable iff (!i_rst_n) (free_count[e] <= 3'd1) && ((free_count[e] == '0) || owed_r[e])
+        && !(alloc_fire && (next_idx == IDX_W'(e)) && owed_r[e]) && (owed_r[e] == live[e]);
+  endproperty
+
+  property p_ack_free_once;
+    @(posedge i_clk) disable iff (!i_rst_n) (!o_ack_free_valid || ack_owed_r[o_ack_free_entry])
+        && (!o_ack_alloc_valid || !ack_owed_r[o_ack_alloc_entry])
+        && !(o_ack_alloc_valid && o_ack_free_valid && (o_ack_alloc_entry == o_ack_free_entry))
+        && (ack_owed_r == ack_live);
+  endproperty
+
+  // Every accepted request is answered within TICK_COUNT ticks of the timer
+  // start plus ANSWER_LATENCY cycles. Cycles in which the response or data
+  // output is stalled by the fabric are not counted.
+  localparam int unsigned ANSWER_LATENCY = TRACKER_DEPTH + 16;
+  localparam int unsigned LATE_W = 16;
+
+  logic [TRACKER_DEPTH-1:0] accepted_r;
+  logic [TRACKER_DEPTH-1:0] timing_r;
+  logic [TRACKER_DEPTH-1:0][AGE_W-1:0] ticks_r;
+  logic [TRACKER_DEPTH-1:0][LATE_W-1:0] late_r;
+  logic [TRACKER_DEPTH-1:0] answered;
+  logic output_stall;
+
+  always_comb begin
+    answered = '0;
+    if (link_rsp_taken) answered[IDX_W'(link_rsp.idx[BID_ENTRY_W-1:0])] = 1'b1;
+    if (dat_taken) answered[dat_idx] = 1'b1;
+    if (answer_taken) answered[answer_idx] = 1'b1;
+  end
+
+  assign output_stall = (o_rsp_valid && !i_rsp_ready) || (o_dat_valid && !i_dat_ready);
+
+  // the timer starts a cycle after acceptance, so ticks count from the cycle after that
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      accepted_r <= '0;
+      timing_r   <= '0;
+      ticks_r    <= '0;
+      late_r     <= '0;
+    end else begin
+      for (int e = 0; e < TRACKER_DEPTH; e++) begin
+        timing_r[e] <= accepted_r[e] && !answered[e];
+        if (answered[e]) begin
+          accepted_r[e] <= 1'b0;
+        end
+        if (timing_r[e] && i_tick && (ticks_r[e] < i_tick_count)) begin
+          ticks_r[e] <= ticks_r[e] + 1'b1;
+        end
+        if (timing_r[e] && (ticks_r[e] >= i_tick_count) && !output_stall && (late_r[e] != '1)) begin
+          late_r[e] <= late_r[e] + 1'b1;
+        end
+      end
+      if (alloc_fire) begin
+        accepted_r[next_idx] <= 1'b1;
+        timing_r[next_idx]   <= 1'b0;
+        ticks_r[next_idx]    <= '0;
+        late_r[next_idx]     <= '0;
+      end
+    end
+  end
+
+  property p_answer_bound(int e);
+    @(posedge i_clk) disable iff (!i_rst_n) accepted_r[e] |-> 32'(late_r[e]) <= ANSWER_LATENCY;
+  endproperty
+
+  for (genvar e = 0; e < TRACKER_DEPTH; e++) begin : g_entry_assert
+    a_free_once :
+    assert property (p_free_once(e));
+    a_answer_bound :
+    assert property (p_answer_bound(e));
+  end
+
+  a_ack_free_once :
+  assert property (p_ack_free_once);
 
 endmodule

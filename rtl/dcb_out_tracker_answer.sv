@@ -1,77 +1,75 @@
-module dcb_out_tracker_answer #(
-    parameter  int unsigned DEPTH       = 128,
-    localparam int unsigned IDX_W       = $clog2(DEPTH),
-    localparam int unsigned GROUP_W     = 16,
-    localparam int unsigned SUB_W       = $clog2(GROUP_W),
-    localparam int unsigned NUM_GROUPS  = (DEPTH + GROUP_W - 1) / GROUP_W,
-    localparam int unsigned GROUP_IDX_W = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 1
+module dcb_out_tracker_answer
+  import dcb_pkg::*;
+#(
+    parameter  int unsigned DEPTH = 128,
+    localparam int unsigned IDX_W = $clog2(DEPTH)
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
-    // entries that owe their requester a local answer
-    input logic [DEPTH-1:0] i_set,
-    input logic [DEPTH-1:0] i_set_comp,
+    // entries that owe their requester a Comp or else an ErrResp
+    input  logic    [DEPTH-1:0] i_set,
+    input  logic    [DEPTH-1:0] i_set_comp,
+    input  fab_id_t [DEPTH-1:0] i_requester,
+    output logic    [DEPTH-1:0] o_pending,
 
-    // one answer at a time, Comp or else ErrResp
-    output logic             o_valid,
-    input  logic             i_ready,
-    output logic [IDX_W-1:0] o_idx,
-    output logic             o_comp,
+    // answers given without an entry
+    input  logic     i_at_once_valid,
+    output logic     o_at_once_ready,
+    input  fab_rsp_t i_at_once,
 
-    // answer owed and not yet taken
-    output logic [DEPTH-1:0] o_pending
+    // link responses
+    input  logic     i_link_valid,
+    output logic     o_link_taken,
+    input  fab_rsp_t i_link,
+
+    // owed answers leaving, and the entry they belong to
+    output logic             o_answer_taken,
+    output logic [IDX_W-1:0] o_answer_idx,
+
+    // responses to local requesters
+    output logic     o_rsp_valid,
+    input  logic     i_rsp_ready,
+    output fab_rsp_t o_rsp,
+
+    output logic o_busy
 );
 
-  localparam int unsigned PAD_DEPTH = NUM_GROUPS * GROUP_W;
+  // owed answers
+  logic     [DEPTH-1:0] flag_r;
+  logic     [DEPTH-1:0] comp_r;
+  logic                 offer_valid;
+  logic     [IDX_W-1:0] offer_idx;
+  logic                 answer_valid_r;
+  logic     [IDX_W-1:0] answer_idx_r;
+  fab_rsp_t             answer_r;
+  logic                 answer_taken;
+  logic                 load;
 
-  logic [      DEPTH-1:0]            flag_r;
-  logic [      DEPTH-1:0]            comp_r;
-  logic                              out_valid_r;
-  logic [      IDX_W-1:0]            out_idx_r;
-  logic                              out_comp_r;
-  logic                              load;
+  dcb_pick_staged #(
+      .DEPTH(DEPTH)
+  ) u_pick (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_bits (flag_r),
+      .o_valid(offer_valid),
+      .o_idx  (offer_idx)
+  );
 
-  // lowest flag per group, then lowest group
-  logic [  PAD_DEPTH-1:0]            flags;
-  logic [ NUM_GROUPS-1:0]            group_any;
-  logic [ NUM_GROUPS-1:0][SUB_W-1:0] group_first;
-  logic                              pick_any;
-  logic [GROUP_IDX_W-1:0]            pick_group;
-  logic [      IDX_W-1:0]            pick_idx;
-
-  always_comb begin
-    flags = '0;
-    flags[DEPTH-1:0] = flag_r;
-    for (int g = 0; g < NUM_GROUPS; g++) begin
-      group_any[g]   = |flags[g*GROUP_W+:GROUP_W];
-      group_first[g] = '0;
-      for (int b = GROUP_W - 1; b >= 0; b--) begin
-        if (flags[g*GROUP_W+b]) group_first[g] = SUB_W'(b);
-      end
-    end
-    pick_group = '0;
-    for (int g = NUM_GROUPS - 1; g >= 0; g--) begin
-      if (group_any[g]) pick_group = GROUP_IDX_W'(g);
-    end
-  end
-
-  assign pick_any = |group_any;
-  assign pick_idx = IDX_W'({pick_group, group_first[pick_group]});
-  assign load     = pick_any && (!out_valid_r || i_ready);
+  assign load = offer_valid && (!answer_valid_r || answer_taken);
 
   // flags clear as their answer moves to the output register
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      flag_r      <= '0;
-      out_valid_r <= 1'b0;
+      flag_r         <= '0;
+      answer_valid_r <= 1'b0;
     end else begin
       for (int e = 0; e < DEPTH; e++) begin
         if (i_set[e]) flag_r[e] <= 1'b1;
-        else if (load && (pick_idx == IDX_W'(e))) flag_r[e] <= 1'b0;
+        else if (load && (offer_idx == IDX_W'(e))) flag_r[e] <= 1'b0;
       end
-      if (load) out_valid_r <= 1'b1;
-      else if (i_ready) out_valid_r <= 1'b0;
+      if (load) answer_valid_r <= 1'b1;
+      else if (answer_taken) answer_valid_r <= 1'b0;
     end
   end
 
@@ -80,36 +78,121 @@ module dcb_out_tracker_answer #(
       if (i_set[e]) comp_r[e] <= i_set_comp[e];
     end
     if (load) begin
-      out_idx_r  <= pick_idx;
-      out_comp_r <= comp_r[pick_idx];
+      answer_r.opcode <= comp_r[offer_idx] ? FRSP_COMP : FRSP_ERR_RESP;
+      answer_r.id     <= i_requester[offer_idx];
+      answer_r.idx    <= bridge_id(BID_OUT, BID_ENTRY_W'(offer_idx));
+      answer_idx_r    <= offer_idx;
     end
   end
 
-  assign o_valid = out_valid_r;
-  assign o_idx   = out_idx_r;
-  assign o_comp  = out_comp_r;
-
   always_comb begin
     o_pending = flag_r;
-    if (out_valid_r) o_pending[out_idx_r] = 1'b1;
+    if (answer_valid_r) o_pending[answer_idx_r] = 1'b1;
   end
+
+  assign o_answer_taken = answer_taken;
+  assign o_answer_idx   = answer_idx_r;
+
+  // at-once answers keep a registered ready toward the request port
+  logic     at_once_valid;
+  fab_rsp_t at_once;
+  logic     at_once_taken;
+
+  dcb_skid #(
+      .WIDTH($bits(fab_rsp_t))
+  ) u_at_once (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_at_once_valid),
+      .o_ready(o_at_once_ready),
+      .i_data (i_at_once),
+      .o_valid(at_once_valid),
+      .i_ready(at_once_taken),
+      .o_data (at_once)
+  );
+
+  // at-once answers, link responses and owed answers take turns
+  localparam int unsigned RSP_SOURCES = 3;
+  localparam int unsigned SRC_AT_ONCE = 0;
+  localparam int unsigned SRC_LINK = 1;
+  localparam int unsigned SRC_ANSWER = 2;
+
+  logic [RSP_SOURCES-1:0] rsp_req;
+  logic [RSP_SOURCES-1:0] rsp_grant;
+  logic [RSP_SOURCES-1:0] rsp_arb_grant;
+  logic [RSP_SOURCES-1:0] hold_grant_r;
+  logic hold_r;
+  logic [$clog2(RSP_SOURCES)-1:0] rsp_arb_idx;
+
+  assign rsp_req[SRC_AT_ONCE] = at_once_valid;
+  assign rsp_req[SRC_LINK]    = i_link_valid;
+  assign rsp_req[SRC_ANSWER]  = answer_valid_r;
+
+  dcb_rr_arb #(
+      .N(RSP_SOURCES)
+  ) u_rsp_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (rsp_req),
+      .i_advance  (o_rsp_valid && i_rsp_ready),
+      .o_grant    (rsp_arb_grant),
+      .o_grant_idx(rsp_arb_idx)
+  );
+
+  // a stalled response keeps its grant
+  assign rsp_grant   = hold_r ? hold_grant_r : rsp_arb_grant;
+  assign o_rsp_valid = rsp_req != '0;
+
+  always_comb begin
+    o_rsp = i_link;
+    if (rsp_grant[SRC_AT_ONCE]) o_rsp = at_once;
+    else if (rsp_grant[SRC_ANSWER]) o_rsp = answer_r;
+  end
+
+  assign at_once_taken = i_rsp_ready && rsp_grant[SRC_AT_ONCE];
+  assign o_link_taken  = i_rsp_ready && rsp_grant[SRC_LINK];
+  assign answer_taken  = i_rsp_ready && rsp_grant[SRC_ANSWER];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_r       <= 1'b0;
+      hold_grant_r <= '0;
+    end else begin
+      hold_r       <= o_rsp_valid && !i_rsp_ready;
+      hold_grant_r <= rsp_grant;
+    end
+  end
+
+  assign o_busy = at_once_valid || answer_valid_r || (flag_r != '0);
 
   // assertions
   property p_set_once;
     @(posedge i_clk) disable iff (!i_rst_n) (i_set & o_pending) == '0;
   endproperty
 
-  property p_out_stable;
-    @(posedge i_clk) disable iff (!i_rst_n) o_valid && !i_ready |=> o_valid && $stable(
-        o_idx
-    ) && $stable(
-        o_comp
+  property p_one_source;
+    @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+        rsp_grant
+    ) && (o_rsp_valid == (rsp_grant != '0));
+  endproperty
+
+  property p_rsp_stable;
+    @(posedge i_clk) disable iff (!i_rst_n) o_rsp_valid && !i_rsp_ready |=> o_rsp_valid && $stable(
+        o_rsp
     );
+  endproperty
+
+  property p_grant_index;
+    @(posedge i_clk) disable iff (!i_rst_n) (rsp_arb_grant != '0) |-> rsp_arb_grant[rsp_arb_idx];
   endproperty
 
   a_set_once :
   assert property (p_set_once);
-  a_out_stable :
-  assert property (p_out_stable);
+  a_one_source :
+  assert property (p_one_source);
+  a_rsp_stable :
+  assert property (p_rsp_stable);
+  a_grant_index :
+  assert property (p_grant_index);
 
 endmodule

@@ -1,7 +1,9 @@
 module dcb_out_tracker_err
   import dcb_pkg::*;
 #(
-    parameter int unsigned QUEUE_DEPTH = 4
+    parameter  int unsigned QUEUE_DEPTH = 4,
+    localparam int unsigned NUM_SOURCES = 3,
+    localparam int unsigned LOST_W      = $clog2(NUM_SOURCES + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -13,30 +15,53 @@ module dcb_out_tracker_err
     input err_rec_t i_dat,
 
     // entry timeouts
-    input logic     i_exp_valid,
-    input err_rec_t i_exp,
+    input logic        i_exp_valid,
+    input ltag_t       i_exp_tag,
+    input gen_t        i_exp_gen,
+    input fab_req_op_e i_exp_op,
 
     output logic     o_err_valid,
-    output err_rec_t o_err
+    output err_rec_t o_err,
+
+    // records dropped at a full queue, counted in the cycle after
+    output logic [LOST_W-1:0] o_lost
 );
 
-  localparam int unsigned NUM_SOURCES = 3;
   localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1);
 
+  // timeout record
+  err_rec_t exp_rec;
+
+  always_comb begin
+    exp_rec = '0;
+    exp_rec.cause = ERR_TIMEOUT;
+    exp_rec.cls = CLS_REQ;
+    case (i_exp_op)
+      FREQ_READ_UNIQUE: exp_rec.opcode = LOP_READ_UNIQUE;
+      FREQ_WRITE_BACK:  exp_rec.opcode = LOP_WRITE_BACK;
+      default:          exp_rec.opcode = LOP_READ_SHARED;
+    endcase
+    exp_rec.tag = i_exp_tag;
+    exp_rec.gen = i_exp_gen;
+  end
+
+  // one queue per source
+  logic     [NUM_SOURCES-1:0] offer;
   logic     [NUM_SOURCES-1:0] push;
+  logic     [NUM_SOURCES-1:0] drop;
   err_rec_t [NUM_SOURCES-1:0] push_data;
   logic     [NUM_SOURCES-1:0] full;
   logic     [NUM_SOURCES-1:0] empty;
   logic     [NUM_SOURCES-1:0] pop;
   err_rec_t [NUM_SOURCES-1:0] pop_data;
 
-  assign push_data = {i_exp, i_dat, i_rsp};
-
-  // a record that finds its queue full is dropped
-  assign push = {i_exp_valid, i_dat_valid, i_rsp_valid} & ~full;
+  assign offer = {i_exp_valid, i_dat_valid, i_rsp_valid};
+  assign push_data = {exp_rec, i_dat, i_rsp};
+  assign push = offer & ~full;
+  assign drop = offer & full;
 
   for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_queue
-    // fill level is not needed, full and empty say enough
+    // full and empty are enough here
     /* verilator lint_off UNUSEDSIGNAL */
     logic [COUNT_W-1:0] count;
     /* verilator lint_on UNUSEDSIGNAL */
@@ -56,6 +81,16 @@ module dcb_out_tracker_err
         .o_count    (count)
     );
   end
+
+  // dropped records
+  logic [LOST_W-1:0] lost_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) lost_r <= '0;
+    else lost_r <= LOST_W'(drop[0]) + LOST_W'(drop[1]) + LOST_W'(drop[2]);
+  end
+
+  assign o_lost = lost_r;
 
   // the queues take turns, one record a cycle
   logic     [$clog2(NUM_SOURCES)-1:0] select;
@@ -86,28 +121,16 @@ module dcb_out_tracker_err
   assign o_err       = err_r;
 
   // assertions
-  property p_rsp_no_drop;
-    @(posedge i_clk) disable iff (!i_rst_n) i_rsp_valid |-> !full[0];
-  endproperty
-
-  property p_dat_no_drop;
-    @(posedge i_clk) disable iff (!i_rst_n) i_dat_valid |-> !full[1];
-  endproperty
-
-  property p_exp_no_drop;
-    @(posedge i_clk) disable iff (!i_rst_n) i_exp_valid |-> !full[2];
+  property p_lost_counted;
+    @(posedge i_clk) disable iff (!i_rst_n) (drop != '0) |=> (o_lost != '0);
   endproperty
 
   property p_cause_set;
     @(posedge i_clk) disable iff (!i_rst_n) o_err_valid |-> (o_err.cause != ERR_NONE);
   endproperty
 
-  a_rsp_no_drop :
-  assert property (p_rsp_no_drop);
-  a_dat_no_drop :
-  assert property (p_dat_no_drop);
-  a_exp_no_drop :
-  assert property (p_exp_no_drop);
+  a_lost_counted :
+  assert property (p_lost_counted);
   a_cause_set :
   assert property (p_cause_set);
 

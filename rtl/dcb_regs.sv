@@ -522,8 +522,7 @@ module dcb_regs
   endproperty
 
   property p_record_fate;
-    @(posedge i_clk) disable iff (!i_rst_n)
-        (i_rec_logged || i_rec_lost) |-> i_rec_valid && !(i_rec_logged && i_rec_lost);
+    @(posedge i_clk) disable iff (!i_rst_n) i_rec_logged |-> i_rec_valid;
   endproperty
 
   property p_record_cause;

@@ -2,6 +2,7 @@ rtl/dcb_pkg.sv
 rtl/dcb_conflict_pkg.sv
 rtl/dcb_regs_pkg.sv
 rtl/dcb_filter_pkg.sv
+rtl/dcb_out_tracker_pkg.sv
 rtl/dcb_skid.sv
 rtl/dcb_fifo.sv
 rtl/dcb_rr_arb.sv
@@ -35,6 +36,8 @@ rtl/dcb_out_tracker_alloc.sv
 rtl/dcb_out_tracker_check.sv
 rtl/dcb_out_tracker_err.sv
 rtl/dcb_out_tracker_answer.sv
+rtl/dcb_out_tracker_send.sv
+rtl/dcb_out_tracker_recv.sv
 rtl/dcb_contain_timers.sv
 rtl/dcb_contain_cancel.sv
 rtl/dcb_contain_log.sv

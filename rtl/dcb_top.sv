@@ -430,6 +430,7 @@ module dcb_top
   fab_dat_t out_dat;
   logic out_err_valid;
   err_rec_t out_err;
+  logic [1:0] out_err_lost;
   logic out_drained;
   logic out_idle;
   logic out_expire_valid;
@@ -544,8 +545,11 @@ module dcb_top
       .i_wb_taken_idx    (out_wb_taken_idx),
       .o_occ             (out_occ),
       .o_occ_ack         (out_occ_ack),
+      .i_tick            (contain_tick),
+      .i_tick_count      (contain_tick_count),
       .o_err_valid       (out_err_valid),
-      .o_err             (out_err)
+      .o_err             (out_err),
+      .o_err_lost        (out_err_lost)
   );
 
   // inbound tracker
@@ -889,27 +893,23 @@ module dcb_top
   logic regs_log_pop;
   logic regs_log_lost_clear;
 
-  // containment; the tracker and filter hooks are tied off until those units have them
-  localparam int unsigned SNP_IDX_W = $clog2(SNOOP_TRACKER_DEPTH);
+  // records dropped by the link units at their own full error queues
+  logic link_tx_err_lost;
+  logic link_rx_err_lost;
 
-  /* verilator lint_off UNUSEDSIGNAL */
+  assign link_tx_err_lost = 1'b0;
+  assign link_rx_err_lost = 1'b0;
+
+  // containment
   logic contain_quiesced;
-  logic [1:0] contain_drain_state;
-  gen_t snp_expire_gen;
-  logic snp_expire_final;
-  logic snp_cancel_valid;
-  logic [SNP_IDX_W-1:0] snp_cancel_idx;
-  gen_t snp_cancel_gen;
-  logic rec_valid;
-  err_rec_t rec;
-  logic rec_logged;
-  logic rec_lost;
+  logic contain_rec_valid;
+  err_rec_t contain_rec;
+  logic contain_rec_logged;
+  logic contain_rec_lost;
   logic log_valid;
   err_rec_t log_head;
   logic [5:0] log_count;
   logic [15:0] log_lost;
-  logic link_down_event;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   dcb_contain #(
       .TRACKER_DEPTH(TRACKER_DEPTH)
@@ -924,7 +924,6 @@ module dcb_top
       .o_link_en_clear        (contain_link_en_clear),
       .o_draining             (contain_draining),
       .o_quiesced             (contain_quiesced),
-      .o_drain_state          (contain_drain_state),
       .i_link_up              (i_link_up),
       .o_tick                 (contain_tick),
       .o_tick_count           (contain_tick_count),
@@ -963,24 +962,11 @@ module dcb_top
       .o_out_cancel_gen       (out_cancel_gen),
       .i_snp_start_valid      (snp_start_valid),
       .i_snp_start_idx        (snp_start_idx),
-      .i_snp_start_gen        ('0),
       .i_snp_start_resend     (snp_start_resend),
       .i_snp_stop_valid       (snp_stop_valid),
       .i_snp_stop_idx         (snp_stop_idx),
       .o_snp_expire_valid     (snp_expire_valid),
       .o_snp_expire_idx       (snp_expire_idx),
-      .o_snp_expire_gen       (snp_expire_gen),
-      .o_snp_expire_final     (snp_expire_final),
-      .i_snp_stale_set_valid  (1'b0),
-      .i_snp_stale_set_idx    ('0),
-      .i_snp_stale_set_gen    ('0),
-      .i_snp_stale_clear_valid(1'b0),
-      .i_snp_stale_clear_idx  ('0),
-      .i_snp_stale_clear_gen  ('0),
-      .o_snp_cancel_valid     (snp_cancel_valid),
-      .i_snp_cancel_ready     (1'b1),
-      .o_snp_cancel_idx       (snp_cancel_idx),
-      .o_snp_cancel_gen       (snp_cancel_gen),
       .i_in_start_valid       (in_start_valid),
       .i_in_start_idx         (in_start_idx),
       .i_in_stop_valid        (in_stop_valid),
@@ -997,17 +983,19 @@ module dcb_top
       .i_in_err               (in_err),
       .i_filter_err_valid     (flt_err_valid),
       .i_filter_err           (flt_err),
-      .o_rec_valid            (rec_valid),
-      .o_rec                  (rec),
-      .o_rec_logged           (rec_logged),
-      .o_rec_lost             (rec_lost),
+      .i_out_err_lost         (out_err_lost),
+      .i_tx_err_lost          (link_tx_err_lost),
+      .i_rx_err_lost          (link_rx_err_lost),
+      .o_rec_valid            (contain_rec_valid),
+      .o_rec                  (contain_rec),
+      .o_rec_logged           (contain_rec_logged),
+      .o_rec_lost             (contain_rec_lost),
       .o_log_valid            (log_valid),
       .o_log_head             (log_head),
       .i_log_pop              (regs_log_pop),
       .o_log_count            (log_count),
       .o_log_lost             (log_lost),
-      .i_log_lost_clear       (regs_log_lost_clear),
-      .o_link_down_event      (link_down_event)
+      .i_log_lost_clear       (regs_log_lost_clear)
   );
 
   // occupancy and message counts are tied off until the trackers and link units export them
@@ -1047,10 +1035,10 @@ module dcb_top
       .o_log_pop           (regs_log_pop),
       .i_log_overflow      (log_lost),
       .o_log_overflow_clear(regs_log_lost_clear),
-      .i_rec_valid         (rec_valid),
-      .i_rec               (rec),
-      .i_rec_logged        (rec_logged),
-      .i_rec_lost          (rec_lost),
+      .i_rec_valid         (contain_rec_valid),
+      .i_rec               (contain_rec),
+      .i_rec_logged        (contain_rec_logged),
+      .i_rec_lost          (contain_rec_lost),
       .i_tx_count          (tx_count),
       .i_rx_count          (rx_count)
   );

@@ -1,0 +1,198 @@
+module dcb_out_tracker_send
+  import dcb_pkg::*;
+#(
+    parameter  int unsigned DEPTH = 128,
+    localparam int unsigned IDX_W = $clog2(DEPTH)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // a request whose lookup proceeded, sent unless already answered
+    input  logic                    i_look_send,
+    input  logic        [IDX_W-1:0] i_look_idx,
+    input  fab_req_op_e             i_look_op,
+    input  gen_t                    i_look_gen,
+    input  line_addr_t              i_look_addr,
+    output logic                    o_look_hold,
+
+    // Cancels from containment
+    input  logic                          i_cancel_valid,
+    output logic                          o_cancel_ready,
+    input  logic [IDX_W-1:0]              i_cancel_idx,
+    input  gen_t                          i_cancel_gen,
+    input  logic [DEPTH-1:0][NUM_GEN-1:0] i_stale,
+
+    // REQ messages to link transmit
+    output logic     o_tx_req_valid,
+    input  logic     i_tx_req_ready,
+    output msg_hdr_t o_tx_req,
+
+    // local write data, taken and dropped during a drain; its opcode and idx
+    // carry nothing here
+    input  logic                            i_wdat_valid,
+    output logic                            o_wdat_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  fab_dat_t                        i_wdat,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic     [DEPTH-1:0]            i_wdat_due,
+    input  logic     [DEPTH-1:0][GEN_W-1:0] i_gen,
+    input  logic                            i_drain,
+    output logic                            o_wdat_expected,
+    output logic                            o_wdat_forward,
+    output logic                            o_wdat_drop,
+    output logic     [IDX_W-1:0]            o_wdat_idx,
+
+    // WriteData lines to link transmit
+    output logic    o_tx_dat_valid,
+    input  logic    i_tx_dat_ready,
+    output tx_dat_t o_tx_dat,
+
+    output logic o_busy
+);
+
+  // Cancel waiting for the send register
+  logic                 cancel_valid_r;
+  logic     [IDX_W-1:0] cancel_idx_r;
+  gen_t                 cancel_gen_r;
+  logic                 cancel_stale;
+  logic                 cancel_load;
+  logic                 cancel_done;
+
+  // REQ send register with a spare, so its ready is a register
+  logic                 req_ready;
+  logic                 req_valid;
+  msg_hdr_t             req;
+
+  assign o_cancel_ready = i_rst_n && !cancel_valid_r;
+
+  // a mark cleared meanwhile by its CancelAck or the drain needs no Cancel
+  assign cancel_stale = i_stale[cancel_idx_r][cancel_gen_r];
+  assign cancel_load = cancel_valid_r && cancel_stale && req_ready;
+  assign cancel_done = cancel_load || (cancel_valid_r && !cancel_stale);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cancel_valid_r <= 1'b0;
+    end else if (i_cancel_valid && o_cancel_ready) begin
+      cancel_valid_r <= 1'b1;
+    end else if (cancel_done) begin
+      cancel_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_cancel_valid && o_cancel_ready) begin
+      cancel_idx_r <= i_cancel_idx;
+      cancel_gen_r <= i_cancel_gen;
+    end
+  end
+
+  // A waiting Cancel holds the lookup results back, so it never meets a
+  // request for the send register.
+  assign o_look_hold = !req_ready || cancel_valid_r;
+  assign req_valid   = i_look_send || cancel_load;
+
+  always_comb begin
+    req = '0;
+    if (cancel_load) begin
+      req.opcode = LOP_CANCEL;
+      req.tag    = LTAG_W'(cancel_idx_r);
+      req.gen    = cancel_gen_r;
+    end else begin
+      case (i_look_op)
+        FREQ_READ_UNIQUE: req.opcode = LOP_READ_UNIQUE;
+        FREQ_WRITE_BACK:  req.opcode = LOP_WRITE_BACK;
+        default:          req.opcode = LOP_READ_SHARED;
+      endcase
+      req.tag  = LTAG_W'(i_look_idx);
+      req.gen  = i_look_gen;
+      req.addr = i_look_addr;
+    end
+  end
+
+  dcb_skid #(
+      .WIDTH($bits(msg_hdr_t))
+  ) u_req_out (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(req_valid),
+      .o_ready(req_ready),
+      .i_data (req),
+      .o_valid(o_tx_req_valid),
+      .i_ready(i_tx_req_ready),
+      .o_data (o_tx_req)
+  );
+
+  // write data for an entry given CompDBID
+  logic                wdat_ready;
+  logic                wdat_fire;
+  logic    [IDX_W-1:0] wdat_idx;
+  tx_dat_t             wdat_line;
+
+  assign wdat_idx = IDX_W'(i_wdat.id[BID_ENTRY_W-1:0]);
+  assign o_wdat_expected = (i_wdat.id[FAB_ID_W-1-:2] == BID_OUT)
+                           && (32'(i_wdat.id[BID_ENTRY_W-1:0]) < DEPTH)
+                           && i_wdat_due[wdat_idx];
+  assign o_wdat_ready = wdat_ready;
+  assign wdat_fire = i_wdat_valid && wdat_ready;
+  assign o_wdat_forward = wdat_fire && o_wdat_expected && !i_drain;
+  assign o_wdat_drop = wdat_fire && o_wdat_expected && i_drain;
+  assign o_wdat_idx = wdat_idx;
+
+  always_comb begin
+    wdat_line.hdr.opcode = DAT_WRITE_DATA;
+    wdat_line.hdr.tag    = LTAG_W'(wdat_idx);
+    wdat_line.hdr.gen    = i_gen[wdat_idx];
+    wdat_line.hdr.poison = i_wdat.poison;
+    wdat_line.handle     = HANDLE_W'(wdat_idx);
+    wdat_line.data       = i_wdat.data;
+  end
+
+  dcb_skid #(
+      .WIDTH($bits(tx_dat_t))
+  ) u_dat_out (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(o_wdat_forward),
+      .o_ready(wdat_ready),
+      .i_data (wdat_line),
+      .o_valid(o_tx_dat_valid),
+      .i_ready(i_tx_dat_ready),
+      .o_data (o_tx_dat)
+  );
+
+  assign o_busy = o_tx_req_valid || o_tx_dat_valid || cancel_valid_r;
+
+  // assertions
+  property p_send_apart;
+    @(posedge i_clk) disable iff (!i_rst_n) !(i_look_send && cancel_load);
+  endproperty
+
+  property p_send_room;
+    @(posedge i_clk) disable iff (!i_rst_n) i_look_send |-> req_ready;
+  endproperty
+
+  property p_tx_req_stable;
+    @(posedge i_clk) disable iff (!i_rst_n) o_tx_req_valid && !i_tx_req_ready |=> o_tx_req_valid
+        && $stable(
+        o_tx_req
+    );
+  endproperty
+
+  property p_tx_dat_stable;
+    @(posedge i_clk) disable iff (!i_rst_n) o_tx_dat_valid && !i_tx_dat_ready |=> o_tx_dat_valid
+        && $stable(
+        o_tx_dat
+    );
+  endproperty
+
+  a_send_apart :
+  assert property (p_send_apart);
+  a_send_room :
+  assert property (p_send_room);
+  a_tx_req_stable :
+  assert property (p_tx_req_stable);
+  a_tx_dat_stable :
+  assert property (p_tx_dat_stable);
+
+endmodule
