@@ -1302,8 +1302,9 @@ so of *N* entries that expire in one cycle the last is reported *N* - 1
 cycles after the first. Each answer is presented on the fabric output within
 16 cycles of its report when the output is ready. A local request is
 therefore answered within ``TICK_COUNT`` times ``TICK_PERIOD`` plus
-``TRACKER_DEPTH`` + 15 cycles of its acceptance, unless its far response
-has been decoded by then.
+``TRACKER_DEPTH`` + 17 cycles of its acceptance, unless its far response
+has been decoded by then. Cycles in which the fabric holds the bridge's
+response or data output (valid high, ready low) are not counted.
 
 The timer of an outbound entry starts when its request is accepted at the
 fabric port and runs in every state, while it waits on another entry, in a
@@ -1521,9 +1522,13 @@ flit's own number. Fields that do not apply are zero. A field taken from a
 slot that failed its CRC is recorded as received.
 
 Every record that reaches the log increments the counter of its cause, also
-when the log is full and the record is lost. A unit can find faults faster
-than the log takes them, and a record lost in the unit's own queue before the
-log counts only in ``ERR_LOG_STATUS.OVERFLOW``.
+when the log is full and the record is lost. Units can find faults faster
+than the log takes them, and each queues its records on the way to the log.
+A record dropped at a full queue, in a unit (the outbound tracker, link
+transmit under a flood of excess credits, link receive) or at the log's own
+input, counts only in ``ERR_LOG_STATUS.OVERFLOW`` and raises
+``IRQ_STATUS.OVERFLOW``. Its cause counter is not incremented, because the
+record never reaches the log.
 
 .. list-table::
    :header-rows: 1
@@ -1794,7 +1799,7 @@ WC (any write clears) and RP (read pops).
      - ``OVERFLOW``
      - WC
      - 0
-     - records lost because the log or a unit's queue before it was full, saturating
+     - records lost at a full log or at a full queue in a unit before it, saturating. Several losses in one cycle all count.
    * - ``ERR_LOG_HEAD0``
      - [4:0], [9:8], [20:16], [31]
      - ``CAUSE``, ``CLASS``, ``OPCODE``, ``VALID``
@@ -1818,7 +1823,7 @@ WC (any write clears) and RP (read pops).
      - ``OVERFLOW``
      - W1C
      - 0
-     - a record was lost
+     - a record was lost, at the log or in a unit
    * - ``IRQ_STATUS``
      - [2]
      - ``LINK_DOWN``

@@ -24,8 +24,10 @@ Units
      - skid buffers on the four fabric inputs, routing of responses and data
        by the unit field of their bridge id
    * - ``dcb_fab_out``
-     - round-robin arbitration between the sources of each fabric output, and
-       the output registers
+     - a hold register per source (``dcb_fab_out_hold``), which gives each
+       source a registered ready without adding a cycle, round-robin
+       arbitration between the sources of each fabric output, and the output
+       registers
    * - ``dcb_link_rx``
      - descrambling, flit classification, header CRC checks, decode and
        format checks, header pool and data pool, credit return and running-count
@@ -301,14 +303,65 @@ Trackers
 
 The outbound tracker holds, per entry, the state, the requester's id, the line
 address, the opcode, the generation, the eight-bit stale mask and the
-response-arrived mark. The free entry is picked in two stages, a priority pick
-within groups and then across the groups, one cycle ahead of need. The
-generation of a new allocation is the next one not marked stale, found from
-the stale mask in the same pick. Three update ports take an allocation, a link
+response-arrived mark. Three update ports take an allocation, a link
 response and a fabric event in one cycle, each writing only its own fields of
 the entry. The CompAck table has 32 entries with their own free list. A read
 entry moves to it when its data is accepted by the fabric output stage, and
 the outbound entry can be allocated again in the next cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - module
+     - contents
+   * - ``dcb_out_tracker``
+     - entry table and its updates, allocation and conflict lookup, timer
+       expiry, drain, occupancy
+   * - ``dcb_out_tracker_alloc``
+     - free-entry offer register
+   * - ``dcb_out_tracker_send``
+     - REQ messages and Cancels to link transmit, WriteData lines
+   * - ``dcb_out_tracker_recv``
+     - link responses and read data, their judgement, the CompAck table
+   * - ``dcb_out_tracker_check``
+     - judgement of one link response against the entry table
+   * - ``dcb_out_tracker_ack``
+     - CompAck-table free list
+   * - ``dcb_out_tracker_answer``
+     - answers owed after a timeout, wb-taken or drain, answers given at once
+       without an entry, and the choice among them and link responses
+   * - ``dcb_out_tracker_err``
+     - error-record queues
+
+The free entry is offered from a register one cycle ahead of need, and the
+shared staged picker (``dcb_pick_staged``) refills it. The offered entry is
+held out of the pick until it is taken. An entry freed in a cycle with no
+other entry free is loaded into the offer register directly, so a waiting
+request takes it in the next cycle. The generation of a new allocation is the
+next one not marked stale in the entry's mask. Answers owed by containment
+use the same picker over their flags.
+
+The outbound tracker puts a register on its own side of every handshake
+except the request port. The link response and data inputs, the REQ and
+WriteData outputs and the at-once answers pass through skid buffers, so each
+ready seen by another unit is a register. A CancelAck waits while the data
+skid holds a message in its spare as well as one at its output, because both
+arrived before it. A Cancel is taken into a register before it meets the REQ
+output, and it is dropped there when its stale mark has cleared in the
+meantime. The events for containment (timer start and stop, stale set and
+clear, WriteBack lost) leave from registers, one cycle after the update that
+caused them. A stale set in the cycle of the drain's clear is dropped, as it
+is in the entry table.
+
+The request port has no cycle to spare, so three paths still cross two unit
+boundaries within one cycle. The conflict unit's port A ready and its result
+both depend on the tracker's hold register, and the request register of the
+fabric input stage feeds the port A lookup through the tracker.
+
+The error queue holds four records for each of the link response, link data
+and timeout sources. A record that finds its queue full is dropped, and the
+number dropped in a cycle is sent to containment one cycle later.
 
 When the local caches answer a far snoop with data, the inbound tracker names
 the snoop entry to the conflict unit. Over the next three cycles the conflict
@@ -424,14 +477,24 @@ A timebase counts ``TICK_PERIOD`` cycles and pulses a tick. Each timed entry
 has an age counter of 8 bits that advances on a tick and is compared with
 ``TICK_COUNT``. An expiry needs no divider and no wide compare. Expiries
 are picked one per cycle per tracker and scheduled as ErrResp, Cancel,
-resend or poisoned write. The error log is a 32-entry FIFO fed by a
-round-robin merge of the unit fault streams, with a per-cause saturating
+resend or poisoned write. The expiry pick holds one candidate per group of 16
+entries and serves the groups round-robin rather than lowest first, because
+an entry allocated and expiring again at the shortest timeout could otherwise
+hold back an entry of a higher group without bound.
+
+The error log is a 32-entry FIFO fed by a round-robin merge of the unit fault
+streams, each through a four-record queue, with a per-cause saturating
 counter that counts every record that reaches the merge, including records
-lost to a full log. A record lost in a unit's own queue before the merge
-counts only in the overflow count. The drain sequencer stops the transmitter,
-asks the trackers to finish their entries, sweeps the filter one set per cycle
-through the write queue, raises the fabric flush, and reports quiesced when
-all steps have finished and link up is low.
+lost to a full log. The lost count adds records dropped at a full log, at a
+full merge queue and, reported by the units, at a full queue in the outbound
+tracker, link transmit or link receive. The unit counts are summed in a
+register first, which adds one cycle.
+
+The drain sequencer stops the transmitter, asks the trackers to finish their
+entries, sweeps the filter one set per cycle through the write queue, raises
+the fabric flush, and reports quiesced when all steps have finished and link
+up is low. SnpCancel and the snoop-tracker stale marks are kept in the filter,
+so containment schedules Cancels for the outbound tracker only.
 
 RAM mapping
 -----------
