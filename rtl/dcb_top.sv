@@ -998,7 +998,7 @@ module dcb_top
       .i_log_lost_clear       (regs_log_lost_clear)
   );
 
-  // occupancy and message counts are tied off until the trackers and link units export them
+  // apb registers
   dcb_regs #(
       .TRACKER_DEPTH(TRACKER_DEPTH),
       .FILTER_SETS  (FILTER_SETS),
