@@ -184,9 +184,8 @@ module dcb_contain
   assign o_rx_flush = o_draining;
   assign o_clear_stale = drain_clear;
 
-  // outbound timers
-  // The outbound timers carry no flag, and the busy outputs are not needed
-  // because the drain waits on the trackers themselves.
+  // The outbound timers carry no flag, and no busy output is needed because
+  // the drain waits on the trackers themselves.
   /* verilator lint_off UNUSEDSIGNAL */
   logic out_flag_unused;
   logic out_busy_unused;
@@ -195,6 +194,7 @@ module dcb_contain
   logic out_cancel_busy_unused;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // outbound timers
   dcb_contain_timers #(
       .DEPTH(TRACKER_DEPTH),
       .STOPS(STOPS),
@@ -279,7 +279,7 @@ module dcb_contain
       .o_busy        (in_busy_unused)
   );
 
-  // cancel schedules
+  // outbound Cancel schedule
   logic out_exhausted_valid;
   logic [IDX_W-1:0] out_exhausted_idx;
 

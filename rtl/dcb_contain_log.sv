@@ -114,7 +114,7 @@ module dcb_contain_log
 
   assign o_log_valid = !log_empty;
 
-  // records lost at a full source queue or a full log, saturating
+  // records lost in a unit, at a full source queue or at a full log, saturating
   logic [SUM_W-1:0] lost_now;
   logic [ LOST_W:0] lost_sum;
 
