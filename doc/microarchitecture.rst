@@ -343,7 +343,8 @@ next one not marked stale in the entry's mask. Answers owed by containment
 use the same picker over their flags.
 
 The outbound tracker puts a register on its own side of every handshake
-except the request port. The link response and data inputs, the REQ and
+except the request port and conflict port A, which carry the request path.
+The link response and data inputs, the REQ and
 WriteData outputs and the at-once answers pass through skid buffers, so each
 ready seen by another unit is a register. A CancelAck waits while the data
 skid holds a message in its spare as well as one at its output, because both
@@ -354,10 +355,15 @@ clear, WriteBack lost) leave from registers, one cycle after the update that
 caused them. A stale set in the cycle of the drain's clear is dropped, as it
 is in the entry table.
 
-The request port has no cycle to spare, so three paths still cross two unit
+The request path has no cycle to spare, so some paths still cross two unit
 boundaries within one cycle. The conflict unit's port A ready and its result
-both depend on the tracker's hold register, and the request register of the
-fabric input stage feeds the port A lookup through the tracker.
+both depend on the tracker's hold register, the request register of the
+fabric input stage feeds the port A lookup through the tracker, and the
+request port's ready also takes containment's hold and link enable. The
+entry frees seen by the conflict unit (``o_look_free``) are formed in the
+cycle of the update, from the fabric output's readies, the data-flit-sent
+stream and the drain, because a waiter must wake before its entry can be
+allocated again.
 
 The error queue holds four records for each of the link response, link data
 and timeout sources. A record that finds its queue full is dropped, and the
