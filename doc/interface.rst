@@ -1234,6 +1234,23 @@ far socket returns to the local home with a WriteBack under its own bridge id
 A far WriteBack is accepted only for a line the filter holds in E. Otherwise
 it is answered Comp and its data is never taken.
 
+A far WriteBack can meet the back-invalidation of its own line, because the
+far socket may write a line back while this bridge evicts it. The outcome
+depends on whether the back-invalidation has passed its conflict lookup when
+the WriteBack reaches the filter.
+
+- When it has not, the WriteBack is accepted as for a line held E. It gets
+  CompDBID and its data goes to the local home. The back-invalidation then
+  finds the far-request entry, waits for it to free, and sends SnpUnique
+  only after the write, which the far socket answers SnpResp_I.
+- When it has, the WriteBack found the back-invalidation in its own lookup and
+  waited for it to free. The far socket answers the SnpUnique with the data of
+  its outstanding WriteBack, the back-invalidation writes that data to the
+  local home, and the WriteBack then finds the line absent and is answered
+  Comp, so the far requester drops its write.
+
+In both orders the line is written to the local home once, with the far data.
+
 Operations on one filter set take effect in the order they leave the lookup,
 and a lookup sees every earlier update of its set. Operations on different
 sets are independent and their relative order is free. A lookup and an update
@@ -1485,9 +1502,16 @@ The drain runs these steps:
    every line held E, and every entry is cleared. The sweep skips a line held
    E that has a live far-request or snoop-tracker entry, because that entry
    writes the poisoned line itself. A local-home snoop during the drain is
-   answered without a far snoop, with poisoned SnpRespData_I for a line held E
-   not yet written by the sweep and SnpResp_I otherwise. Every line held E is
-   written poisoned exactly once, by the sweep, by its entry or as snoop data.
+   answered without a far snoop. It gets poisoned SnpRespData_I when its line
+   is held E and the local home has not yet taken the line from a WriteBack of
+   the sweep, and SnpResp_I otherwise. A line that the sweep has read but whose
+   WriteBack has not yet been issued counts as held E, and that WriteBack is
+   then dropped. A WriteBack already issued goes on, and the home answers it
+   Comp because it ordered its own snoop first. A snoop that misses the filter
+   while the sweep still holds lines read from it without a snoop-tracker
+   entry looks the filter up again once they have one. The local home
+   therefore never grants a line held E with its old value as good, in
+   whatever order it takes the snoop and the WriteBack.
 6. ``o_flush_req`` is raised, and the drain waits for ``i_flush_done``.
 7. Stale marks clear, transmit credit counters clear, and the scrambler
    returns to its seed.

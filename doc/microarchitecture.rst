@@ -407,15 +407,34 @@ The snoop tracker has 32 entries, of which 8 are reserved for
 back-invalidations. It issues far snoops into the SNP send queue, answers the
 local home, and issues WriteBack and WriteData under its own bridge ids. A
 back-invalidation wins a snoop-tracker entry over a new local-home snoop in
-the same cycle.
+the same cycle. The entry table and its updates are in ``dcb_filter_snoop``.
+The link side (far snoops, SnpCancel and the judgement of far answers) is in
+``dcb_filter_snoop_link``, and the home side (snoop responses, WriteBack,
+snoop data and WriteData) in ``dcb_filter_snoop_home``.
+
+Every stream that leaves the snoop tracker for another unit (conflict lookup,
+SNP send queue, fabric request and response) leaves through a skid buffer, so
+the ready of the receiver stops at that buffer. Conflict results are
+registered in ``dcb_filter_cfl`` before they reach the table, and the wake-up
+of far requests that wait for a filter way leaves from a register. Far snoop
+data that arrives in the same cycle as a response for the same entry is held
+for one cycle, and both link readies are low while it is held.
 
 A local-home snoop joins a back-invalidation only after the
 back-invalidation has sent its snoop. If the back-invalidation's write is
 already issued, the joining snoop is answered at once with its data. A
 local-home snoop that misses the filter is compared by line with every
-back-invalidation entry and joins the one it finds. A local-home snoop that
-finds a snoop before read of its line joins it in the same way, and the
-snoop-tracker entry is linked to the joiner and answers it from its result.
+back-invalidation and sweep write that has not finished, and joins the one it
+finds. When that entry has already issued its WriteBack, the snoop is answered
+at once with the entry's data, poisoned for a sweep write, and an entry whose
+WriteBack is not yet issued skips it. When the snoop finds none while the
+sweep queue still holds lines without an entry, it returns to the filter queue
+and looks up again. A local-home snoop that finds a snoop before read of its
+line joins it in the same way, and the snoop-tracker entry is linked to the
+joiner and answers it from its result.
+
+A far WriteBack check that misses the filter while a back-invalidation of its
+line has not yet passed its conflict lookup is answered as held E.
 
 Containment
 -----------

@@ -109,6 +109,7 @@ module dcb_filter
   logic                         snp_res_valid;
   snoop_res_t                   snp_res;
   logic                         snp_join_valid;
+  logic                         inval_waiting;
   snoop_idx_t                   snp_join_idx;
   way_mask_t                    snp_pins;
   logic                         snp_free;
@@ -116,6 +117,8 @@ module dcb_filter
   logic                         new_valid;
   snoop_new_t                   new_entry;
   logic                         snp_idle;
+  logic                         sweep_empty;
+  logic                         sweep_wait;
 
   // stage 0: sweep, then snoop tracker operations, then far requests
   logic                         rd_room;
@@ -251,26 +254,27 @@ module dcb_filter
   dcb_filter_decide #(
       .WAY_W(WAY_W)
   ) u_decide (
-      .i_op        (s2_r.op),
-      .i_tag       (s2_r.addr[LINE_W-1:SET_W]),
-      .i_word      (word),
-      .i_pins      (pins),
-      .i_spare     (snp_spare),
-      .i_free      (snp_free),
-      .i_drain     (i_drain),
-      .i_downgrade (s2_r.downgrade),
-      .o_hit       (hit),
-      .o_held_e    (held_e),
-      .o_way       (way),
-      .o_outcome   (outcome),
-      .o_write     (write),
-      .o_new_word  (wr_word),
-      .o_new_valid (dec_new),
-      .o_new_kind  (dec_new_kind),
-      .o_new_unique(dec_new_unique),
-      .o_new_held_e(dec_new_held_e),
-      .o_new_tag   (dec_new_tag),
-      .o_sweep_mask(sweep_mask)
+      .i_op           (s2_r.op),
+      .i_tag          (s2_r.addr[LINE_W-1:SET_W]),
+      .i_word         (word),
+      .i_pins         (pins),
+      .i_spare        (snp_spare),
+      .i_free         (snp_free),
+      .i_drain        (i_drain),
+      .i_downgrade    (s2_r.downgrade),
+      .i_inval_waiting(inval_waiting),
+      .o_hit          (hit),
+      .o_held_e       (held_e),
+      .o_way          (way),
+      .o_outcome      (outcome),
+      .o_write        (write),
+      .o_new_word     (wr_word),
+      .o_new_valid    (dec_new),
+      .o_new_kind     (dec_new_kind),
+      .o_new_unique   (dec_new_unique),
+      .o_new_held_e   (dec_new_held_e),
+      .o_new_tag      (dec_new_tag),
+      .o_sweep_mask   (sweep_mask)
   );
 
   assign far_op   = (s2_r.op == OP_READ_SHARED) || (s2_r.op == OP_READ_UNIQUE)
@@ -286,11 +290,15 @@ module dcb_filter
           way: way
       };
 
+  // A drain snoop that misses while the sweep still holds lines without an entry looks
+  // again later, because its line may be among them and must be answered with poison.
+  assign sweep_wait = i_drain && !hit && !snp_join_valid && !sweep_empty;
   assign snp_res_valid = s2_valid_r && snoop_op;
   assign snp_res = '{
           entry: snoop_idx_t'(s2_r.entry),
           hit: hit,
           held_e: held_e,
+          retry: sweep_wait,
           join_found: snp_join_valid,
           join_idx: snp_join_idx,
           set: set_idx_t'(s2_r.addr[SET_W-1:0]),
@@ -316,7 +324,6 @@ module dcb_filter
   logic      sweep_push;
   sweep_t    sweep_in;
   sweep_t    sweep_head;
-  logic      sweep_empty;
   logic      sweep_full;
   logic      sweep_pop;
   logic      sweep_loaded_r;
@@ -434,6 +441,7 @@ module dcb_filter
       .i_join_addr    (s2_r.addr),
       .o_join_valid   (snp_join_valid),
       .o_join_idx     (snp_join_idx),
+      .o_inval_waiting(inval_waiting),
       .i_pin_set      (o_pin_set),
       .o_pin_ways     (snp_pins),
       .o_cfl_req_valid(o_cfl_req_valid),

@@ -12,32 +12,32 @@ module dcb_filter_cfl
     input logic i_rst_n,
 
     // filter side
-    input  logic              i_cfl_req_valid,
-    output logic              o_cfl_req_ready,
-    input  cfl_req_t          i_cfl_req,
-    output logic              o_cfl_res_valid,
-    output cfl_res_t          o_cfl_res,
-    input  logic [SNOOPS-1:0] i_cfl_freed,
+    input  logic                  i_cfl_req_valid,
+    output logic                  o_cfl_req_ready,
+    input  cfl_req_t              i_cfl_req,
+    output logic                  o_cfl_res_valid,
+    output cfl_res_t              o_cfl_res,
+    input  logic     [SNOOPS-1:0] i_cfl_freed,
 
     // conflict unit port B, filter half
-    output logic                 o_bf_valid,
-    input  logic                 i_bf_ready,
-    output snoop_idx_t           o_bf_entry,
-    output logic                 o_bf_back_inv,
-    output logic    [LINE_W-1:0] o_bf_addr,
-    output logic                 o_room_st,
-    input  logic                 i_res_valid,
-    input  look_kind_e           i_res_kind,
+    output logic                     o_bf_valid,
+    input  logic                     i_bf_ready,
+    output snoop_idx_t               o_bf_entry,
+    output logic                     o_bf_back_inv,
+    output logic       [ LINE_W-1:0] o_bf_addr,
+    output logic                     o_room_st,
+    input  logic                     i_res_valid,
+    input  look_kind_e               i_res_kind,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic   [ENTRY_W-1:0] i_res_entry,
+    input  logic       [ENTRY_W-1:0] i_res_entry,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  outcome_e             i_res_outcome,
-    input  snoop_idx_t           i_res_join,
-    input  logic                 i_res_keep,
-    output logic                 o_st_alloc_valid,
-    output snoop_idx_t           o_st_alloc_entry,
-    output logic    [LINE_W-1:0] o_st_alloc_addr,
-    output logic    [SNOOPS-1:0] o_st_free
+    input  outcome_e                 i_res_outcome,
+    input  snoop_idx_t               i_res_join,
+    input  logic                     i_res_keep,
+    output logic                     o_st_alloc_valid,
+    output snoop_idx_t               o_st_alloc_entry,
+    output logic       [ LINE_W-1:0] o_st_alloc_addr,
+    output logic       [ SNOOPS-1:0] o_st_free
 );
 
   // a snoop before a read is registered without a lookup and always proceeds
@@ -81,20 +81,35 @@ module dcb_filter_cfl
     if (br_take) br_entry_r <= i_cfl_req.entry;
   end
 
-  assign o_cfl_res_valid = lookup_res || br_valid_r;
+  // results are registered here, so the conflict unit's stage 2 ends at this boundary
+  logic     res_valid_r;
+  cfl_res_t res_r;
+  cfl_res_t res;
 
   always_comb begin
     if (lookup_res) begin
-      o_cfl_res = '{
+      res = '{
           entry: snoop_idx_t'(i_res_entry),
           outcome: (i_res_outcome == OUTCOME_JOIN) ? CRES_JOIN : CRES_PROCEED,
           join_entry: i_res_join,
           keep_grant: i_res_keep
       };
     end else begin
-      o_cfl_res = '{entry: br_entry_r, outcome: CRES_PROCEED, join_entry: '0, keep_grant: 1'b0};
+      res = '{entry: br_entry_r, outcome: CRES_PROCEED, join_entry: '0, keep_grant: 1'b0};
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) res_valid_r <= 1'b0;
+    else res_valid_r <= lookup_res || br_valid_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (lookup_res || br_valid_r) res_r <= res;
+  end
+
+  assign o_cfl_res_valid = res_valid_r;
+  assign o_cfl_res       = res_r;
 
   // assertions
   property p_br_held;

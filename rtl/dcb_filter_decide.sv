@@ -6,37 +6,38 @@ module dcb_filter_decide
     localparam int unsigned TAG_W    = WAY_W - 2,
     localparam int unsigned SET_BITS = WORDS_PER_SET * WAYS_PER_WORD * WAY_W
 ) (
-    input flt_op_e             i_op,
-    input logic    [TAG_W-1:0] i_tag,
-    input logic [SET_BITS-1:0] i_word,
-    input way_mask_t           i_pins,
-    input logic                i_spare,
-    input logic                i_free,
-    input logic                i_drain,
-    input logic                i_downgrade,
+    input flt_op_e                  i_op,
+    input logic      [   TAG_W-1:0] i_tag,
+    input logic      [SET_BITS-1:0] i_word,
+    input way_mask_t                i_pins,
+    input logic                     i_spare,
+    input logic                     i_free,
+    input logic                     i_drain,
+    input logic                     i_downgrade,
+    input logic                     i_inval_waiting,
 
-    output logic                o_hit,
-    output logic                o_held_e,
-    output way_idx_t            o_way,
-    output far_outcome_e        o_outcome,
-    output logic                o_write,
-    output logic [SET_BITS-1:0] o_new_word,
-    output logic                o_new_valid,
-    output snoop_new_kind_e     o_new_kind,
-    output logic                o_new_unique,
-    output logic                o_new_held_e,
-    output logic [   TAG_W-1:0] o_new_tag,
-    output way_mask_t           o_sweep_mask
+    output logic                           o_hit,
+    output logic                           o_held_e,
+    output way_idx_t                       o_way,
+    output far_outcome_e                   o_outcome,
+    output logic                           o_write,
+    output logic            [SET_BITS-1:0] o_new_word,
+    output logic                           o_new_valid,
+    output snoop_new_kind_e                o_new_kind,
+    output logic                           o_new_unique,
+    output logic                           o_new_held_e,
+    output logic            [   TAG_W-1:0] o_new_tag,
+    output way_mask_t                      o_sweep_mask
 );
 
   localparam int unsigned RR_LSB = FILTER_WAYS * WAY_W;
 
-  flt_state_e [FILTER_WAYS-1:0] state;
+  flt_state_e [FILTER_WAYS-1:0]            state;
   logic       [FILTER_WAYS-1:0][TAG_W-1:0] tag;
-  way_mask_t                    hit_vec;
-  way_mask_t                    valid_vec;
-  way_mask_t                    e_vec;
-  way_idx_t                     rr;
+  way_mask_t                               hit_vec;
+  way_mask_t                               valid_vec;
+  way_mask_t                               e_vec;
+  way_idx_t                                rr;
 
   always_comb begin
     for (int w = 0; w < FILTER_WAYS; w++) begin
@@ -66,13 +67,13 @@ module dcb_filter_decide
   assign o_held_e  = hit_state == FST_E;
 
   // victim: invalid way first, then round robin over unpinned ways
-  logic                         inv_any;
-  way_idx_t                     inv_way;
-  way_mask_t                    cand;
-  way_mask_t                    cand_rot;
-  logic                         rr_any;
-  way_idx_t                     rr_step;
-  way_idx_t                     rr_way;
+  logic      inv_any;
+  way_idx_t  inv_way;
+  way_mask_t cand;
+  way_mask_t cand_rot;
+  logic      rr_any;
+  way_idx_t  rr_step;
+  way_idx_t  rr_way;
 
   always_comb begin
     inv_way = '0;
@@ -81,14 +82,14 @@ module dcb_filter_decide
     end
   end
 
-  assign inv_any    = valid_vec != '1;
-  assign cand       = ~i_pins;
+  assign inv_any = valid_vec != '1;
+  assign cand    = ~i_pins;
 
   always_comb begin
     for (int w = 0; w < FILTER_WAYS; w++) cand_rot[w] = cand[rr+way_idx_t'(w)];
   end
 
-  assign rr_any     = cand != '0;
+  assign rr_any = cand != '0;
 
   always_comb begin
     rr_step = '0;
@@ -146,20 +147,23 @@ module dcb_filter_decide
           o_write    = 1'b1;
           o_new_word = set_way(i_word, inv_way, grant, i_tag);
         end else if (rr_any && i_free) begin
-          o_way                        = rr_way;
-          o_write                      = 1'b1;
-          o_new_word                   = set_way(i_word, rr_way, grant, i_tag);
-          o_new_word[RR_LSB+:RR_W]     = rr_way + 1'b1;
-          o_new_valid                  = 1'b1;
-          o_new_kind                   = NEW_BACK_INVAL;
-          o_new_held_e                 = state[rr_way] == FST_E;
-          o_new_tag                    = tag[rr_way];
+          o_way                    = rr_way;
+          o_write                  = 1'b1;
+          o_new_word               = set_way(i_word, rr_way, grant, i_tag);
+          o_new_word[RR_LSB+:RR_W] = rr_way + 1'b1;
+          o_new_valid              = 1'b1;
+          o_new_kind               = NEW_BACK_INVAL;
+          o_new_held_e             = state[rr_way] == FST_E;
+          o_new_tag                = tag[rr_way];
         end else begin
           o_outcome = FRES_RETRY;
         end
       end
       OP_WRITE_CHECK: begin
-        o_outcome = (o_hit && (hit_state == FST_E)) ? FRES_HELD_E : FRES_NOT_E;
+        // A victim whose back-invalidation has not passed its conflict lookup is still
+        // owned by the far socket. The write is taken, and the snoop waits behind it.
+        if (o_hit) o_outcome = (hit_state == FST_E) ? FRES_HELD_E : FRES_NOT_E;
+        else o_outcome = i_inval_waiting ? FRES_HELD_E : FRES_NOT_E;
       end
       OP_REMOVE: begin
         o_outcome  = FRES_REMOVED;

@@ -56,14 +56,14 @@ package dcb_filter_pkg;
 
   // conflict unit port B
   typedef enum logic [1:0] {
-    CK_SNP_SHARED = 2'd0,
-    CK_SNP_UNIQUE = 2'd1,
-    CK_BACK_INVAL = 2'd2,
+    CK_SNP_SHARED  = 2'd0,
+    CK_SNP_UNIQUE  = 2'd1,
+    CK_BACK_INVAL  = 2'd2,
     CK_BEFORE_READ = 2'd3
   } cfl_kind_e;
 
   typedef struct packed {
-    cfl_kind_e kind;
+    cfl_kind_e  kind;
     snoop_idx_t entry;
     line_addr_t addr;
   } cfl_req_t;
@@ -103,6 +103,7 @@ package dcb_filter_pkg;
     snoop_idx_t entry;
     logic hit;
     logic held_e;
+    logic retry;
     logic join_found;
     snoop_idx_t join_idx;
     set_idx_t set;

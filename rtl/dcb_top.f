@@ -42,6 +42,9 @@ rtl/dcb_contain_drain.sv
 rtl/dcb_contain.sv
 rtl/dcb_filter_store.sv
 rtl/dcb_filter_decide.sv
+rtl/dcb_filter_snoop_pkg.sv
+rtl/dcb_filter_snoop_link.sv
+rtl/dcb_filter_snoop_home.sv
 rtl/dcb_filter_snoop.sv
 rtl/dcb_filter_cfl.sv
 rtl/dcb_filter_contain.sv

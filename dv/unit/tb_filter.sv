@@ -217,12 +217,18 @@ module tb_filter;
   cfl_req_t cfl_q[$];
   bit auto_proceed = 1;
   bit auto_home = 1;
+  int n_freq = 0;
+  longint hold_addr = -1;
+  bit hold_seen = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (far_res_valid) res_q.push_back(far_res);
       if (tx_valid && tx_ready) snp_q.push_back(tx);
-      if (freq_valid) freq_q.push_back(freq);
+      if (freq_valid) begin
+        freq_q.push_back(freq);
+        n_freq++;
+      end
       if (frsp_valid) frsp_q.push_back(frsp);
       if (fdat_valid) fdat_q.push_back(fdat);
       if (err_valid) err_q.push_back(err);
@@ -242,12 +248,19 @@ module tb_filter;
     end
   end
 
-  // home stub: every WriteBack gets CompDBID
+  // home stub: every WriteBack gets CompDBID, except one held back on request
   always @(posedge clk) begin
     fab_req_t r;
+    int k;
     hrsp_valid <= 1'b0;
-    if (auto_home && freq_q.size() > 0) begin
-      r = freq_q.pop_front();
+    k = -1;
+    foreach (freq_q[i]) begin
+      if (longint'(freq_q[i].addr) == hold_addr) hold_seen = 1;
+      else if (k < 0) k = i;
+    end
+    if (auto_home && k >= 0) begin
+      r = freq_q[k];
+      freq_q.delete(k);
       hrsp_valid <= 1'b1;
       hrsp <= '{opcode: FRSP_COMP_DBID, id: r.id, idx: 10'h155};
     end
@@ -559,6 +572,46 @@ module tb_filter;
     check(freq_q.size() == 0 && hrsp_valid == 0, "back-invalidation skipped its write");
     fdat_q.delete();
 
+    // far WriteBack of a victim whose back-invalidation still waits on its lookup is taken
+    base = 13;
+    for (int i = 0; i < 16; i++) far_read(1, 70, base + longint'(i + 1) * FILTER_SETS, "fill E");
+    tick(5);
+    check(cfl_q.size() == 0, "no lookup left before the race");
+    auto_proceed = 0;
+    line = base + longint'(91) * FILTER_SETS;
+    far_read(0, 71, line, "evict during a far WriteBack");
+    tick(4);
+    check(cfl_q.size() == 1 && cfl_q[0].kind == CK_BACK_INVAL, "back-invalidation waits on its lookup");
+    victim = longint'(cfl_q[0].addr);
+    n = n_freq;
+    far_op(FOP_WRITE_CHECK, 72, victim);
+    wait_res(r);
+    check(r.outcome == FRES_HELD_E, "far WriteBack taken while the back-invalidation waits");
+    auto_proceed = 1;
+    wait_q_snp(m, ok);
+    check(ok && m.opcode == LOP_SNP_UNIQUE && longint'(m.addr) == victim,
+          "back-invalidation sent after the WriteBack");
+    if (ok) send_rsp(LOP_SNP_RESP_I, m);
+    tick(15);
+    check(n_freq == n, "back-invalidation answered I writes nothing");
+
+    // far WriteBack that arrives after the back-invalidation was sent is stale
+    line = base + longint'(92) * FILTER_SETS;
+    far_read(0, 73, line, "evict before a far WriteBack");
+    wait_q_snp(m, ok);
+    check(ok && m.opcode == LOP_SNP_UNIQUE, "back-invalidation sent");
+    far_op(FOP_WRITE_CHECK, 74, longint'(m.addr));
+    wait_res(r);
+    check(r.outcome == FRES_NOT_E, "far WriteBack behind a sent back-invalidation answered Comp");
+    fdat_q.delete();
+    n = n_freq;
+    if (ok) send_dat(DAT_SNP_DATA_I, m, {16{32'h5eed_0001}});
+    tick(20);
+    check(n_freq == n + 1 && fdat_q.size() == 1 && fdat_q[0].opcode == DAT_WRITE_DATA
+          && fdat_q[0].data == {16{32'h5eed_0001}} && fdat_q[0].poison == 0,
+          "far data written once by the back-invalidation");
+    fdat_q.delete();
+
     // orphan and late responses
     send_rsp(LOP_SNP_RESP_I, '{opcode: LOP_SNP_UNIQUE, shared: 0, tag: 8'd200, gen: 0, addr: '0});
     tick(3);
@@ -575,13 +628,40 @@ module tb_filter;
     end
     fdat_q.delete();
     freq_q.delete();
+    line = longint'(FILTER_SETS) * 3 + 16 + 40;
+    check(model_find(line) >= 0 && model_ways[set_of(line)][model_find(line)].state == 2,
+          "model: line held E before the drain");
+    hold_addr = line;
+    hold_seen = 0;
     drain = 1'b1;
     sweep_start = 1'b1;
     tick();
     sweep_start = 1'b0;
     start = int'(cycle);
+    while (!hold_seen && int'(cycle) - start < 4 * FILTER_SETS) tick();
+    check(hold_seen, "sweep issued the write of the held line");
+
+    // a snoop during the drain meets the sweep's write still at the home
+    local_snoop(FSNP_SHARED, 120, line);
     while (!sweep_done && int'(cycle) - start < 4 * FILTER_SETS + 2000) tick();
     check(sweep_done, "sweep finished");
+    tick(20);
+    n = 0;
+    foreach (fdat_q[i]) begin
+      if (fdat_q[i].opcode == DAT_SNP_DATA_I && fdat_q[i].id == 120 && fdat_q[i].poison == 2'b11) n++;
+    end
+    check(n == 1, "snoop of a line the sweep is writing answered with poison");
+    foreach (freq_q[i]) begin
+      if (longint'(freq_q[i].addr) == line) begin
+        hrsp <= '{opcode: FRSP_COMP, id: freq_q[i].id, idx: '0};
+        hrsp_valid <= 1'b1;
+        freq_q.delete(i);
+        break;
+      end
+    end
+    hold_addr = -1;
+    tick();
+    e_count--;
     $display("tb_filter: sweep of %0d sets with %0d lines held E took %0d cycles", FILTER_SETS,
              e_count, int'(cycle) - start);
     tick(200);

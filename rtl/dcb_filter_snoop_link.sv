@@ -1,0 +1,365 @@
+module dcb_filter_snoop_link
+  import dcb_pkg::*;
+  import dcb_filter_pkg::*;
+  import dcb_filter_snoop_pkg::*;
+#(
+    parameter int unsigned DEPTH = SNOOP_TRACKER_DEPTH
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // entry table
+    input snoop_entry_t [DEPTH-1:0]              i_ent,
+    input line_addr_t   [DEPTH-1:0]              i_line,
+    input gen_t         [DEPTH-1:0]              i_gen,
+    input logic         [DEPTH-1:0][NUM_GEN-1:0] i_stale,
+    input logic         [DEPTH-1:0][NUM_GEN-1:0] i_cancel,
+    input logic                                  i_drain,
+
+    // far snoops and cancels
+    output logic       o_send,
+    output snoop_idx_t o_send_idx,
+    output logic       o_cancel,
+    output snoop_idx_t o_cancel_idx,
+    output gen_t       o_cancel_gen,
+    output logic       o_tx_snp_valid,
+    input  logic       i_tx_snp_ready,
+    output msg_hdr_t   o_tx_snp,
+
+    // far answers, judged
+    input  logic       i_lrsp_valid,
+    output logic       o_lrsp_ready,
+    input  rx_msg_t    i_lrsp,
+    input  logic       i_ldat_valid,
+    output logic       o_ldat_ready,
+    input  rx_dat_t    i_ldat,
+    output logic       o_rsp_take,
+    output logic       o_rsp_ack,
+    output snoop_idx_t o_rsp_idx,
+    output logic       o_rsp_shared,
+    output logic       o_dat_take,
+    output snoop_idx_t o_dat_idx,
+    output logic       o_dat_shared,
+    output poison_t    o_dat_poison,
+    output line_data_t o_dat_line,
+
+    // fault records
+    input  logic                 i_exp_err_valid,
+    input  err_rec_t             i_exp_err,
+    input  logic     [DEPTH-1:0] i_exhausted,
+    output logic                 o_err_valid,
+    output err_rec_t             o_err
+);
+
+  localparam int unsigned ERR_DEPTH = 2;
+  localparam int unsigned ERR_CNT_W = $clog2(ERR_DEPTH + 1);
+  localparam int unsigned NUM_ERR_SRC = 4;
+
+  // picks
+  logic [DEPTH-1:0] send_due;
+  logic [DEPTH-1:0] cancel_due;
+  logic             send_any;
+  logic             cancel_any;
+
+  always_comb begin
+    for (int e = 0; e < DEPTH; e++) begin
+      send_due[e]   = (i_ent[e].state == ST_SEND) && !i_drain;
+      // a resent snoop leaves ahead of the SnpCancel for its old generation
+      cancel_due[e] = (i_cancel[e] != '0) && !i_drain && (i_ent[e].state != ST_SEND);
+    end
+  end
+
+  dcb_pick #(
+      .WIDTH(DEPTH)
+  ) u_pick_send (
+      .i_bits (send_due),
+      .o_valid(send_any),
+      .o_idx  (o_send_idx)
+  );
+
+  dcb_pick #(
+      .WIDTH(DEPTH)
+  ) u_pick_cancel (
+      .i_bits (cancel_due),
+      .o_valid(cancel_any),
+      .o_idx  (o_cancel_idx)
+  );
+
+  always_comb begin
+    o_cancel_gen = '0;
+    for (int g = NUM_GEN - 1; g >= 0; g--) begin
+      if (i_cancel[o_cancel_idx][g]) o_cancel_gen = gen_t'(g);
+    end
+  end
+
+  // snoops and cancels in turn
+  logic     tx_room;
+  logic     cancel_turn_r;
+  msg_hdr_t tx_msg;
+
+  assign o_cancel = tx_room && cancel_any && (cancel_turn_r || !send_any);
+  assign o_send   = tx_room && send_any && !o_cancel;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) cancel_turn_r <= 1'b0;
+    else if (o_send) cancel_turn_r <= 1'b1;
+    else if (o_cancel) cancel_turn_r <= 1'b0;
+  end
+
+  always_comb begin
+    if (o_cancel) begin
+      tx_msg = '{
+          opcode: LOP_SNP_CANCEL,
+          shared: 1'b0,
+          tag: ltag_t'(o_cancel_idx),
+          gen: o_cancel_gen,
+          addr: '0
+      };
+    end else begin
+      tx_msg = '{
+          opcode: i_ent[o_send_idx].unique_snoop ? LOP_SNP_UNIQUE : LOP_SNP_SHARED,
+          shared: 1'b0,
+          tag: ltag_t'(o_send_idx),
+          gen: i_gen[o_send_idx],
+          addr: i_line[o_send_idx]
+      };
+    end
+  end
+
+  dcb_skid #(
+      .WIDTH($bits(msg_hdr_t))
+  ) u_tx_out (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(o_send || o_cancel),
+      .o_ready(tx_room),
+      .i_data (tx_msg),
+      .o_valid(o_tx_snp_valid),
+      .i_ready(i_tx_snp_ready),
+      .o_data (o_tx_snp)
+  );
+
+  // Far snoop data that meets a response to the same entry is held a cycle, so the response
+  // is judged first. Both readies drop while it is held, which keeps arrival order.
+  logic    held_valid_r;
+  rx_dat_t held_r;
+  logic    collide;
+  rx_dat_t ldat;
+
+  assign collide = i_ldat_valid && i_lrsp_valid && !held_valid_r
+                   && (i_lrsp.hdr.tag == i_ldat.hdr.tag);
+  assign ldat = held_valid_r ? held_r : i_ldat;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) held_valid_r <= 1'b0;
+    else held_valid_r <= collide;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (collide) held_r <= i_ldat;
+  end
+
+  // far responses, judged against the entry and its generations
+  logic       lrsp_fire;
+  logic       lrsp_range;
+  logic       lrsp_stale;
+  logic       lrsp_live;
+  logic       lrsp_cancel_ack;
+  logic       lrsp_take;
+  logic       lrsp_ack;
+  err_cause_e lrsp_cause;
+
+  assign o_lrsp_ready = i_rst_n && !held_valid_r;
+  assign lrsp_fire = i_lrsp_valid && o_lrsp_ready;
+  assign lrsp_range = 32'(i_lrsp.hdr.tag) < DEPTH;
+  assign o_rsp_idx = snoop_idx_t'(i_lrsp.hdr.tag);
+  assign lrsp_stale = lrsp_range && i_stale[o_rsp_idx][i_lrsp.hdr.gen];
+  assign lrsp_live       = lrsp_range && (i_ent[o_rsp_idx].state != ST_FREE)
+                           && (i_gen[o_rsp_idx] == i_lrsp.hdr.gen);
+  assign lrsp_cancel_ack = i_lrsp.hdr.opcode == LOP_SNP_CANCEL_ACK;
+  assign o_rsp_shared = i_lrsp.hdr.opcode == LOP_SNP_RESP_S;
+
+  always_comb begin
+    lrsp_take  = 1'b0;
+    lrsp_ack   = 1'b0;
+    lrsp_cause = ERR_NONE;
+    if (!lrsp_range) begin
+      lrsp_cause = ERR_ORPHAN_RESPONSE;
+    end else if (lrsp_stale) begin
+      if (lrsp_cancel_ack) lrsp_ack = 1'b1;
+      else lrsp_cause = ERR_LATE_RESPONSE;
+    end else if (lrsp_live && !lrsp_cancel_ack && (i_ent[o_rsp_idx].state == ST_SENT)) begin
+      if (o_rsp_shared && i_ent[o_rsp_idx].unique_snoop) lrsp_cause = ERR_ILLEGAL_SNOOP_RESULT;
+      else lrsp_take = 1'b1;
+    end else if (lrsp_live || (i_gen[o_rsp_idx] == i_lrsp.hdr.gen)) begin
+      lrsp_cause = ERR_DUPLICATE_RESPONSE;
+    end else begin
+      lrsp_cause = ERR_ORPHAN_RESPONSE;
+    end
+  end
+
+  assign o_rsp_take = lrsp_fire && lrsp_take;
+  assign o_rsp_ack  = lrsp_fire && lrsp_ack;
+
+  // far snoop data
+  logic       ldat_fire;
+  logic       ldat_range;
+  logic       ldat_stale;
+  logic       ldat_live;
+  logic       ldat_known;
+  logic       ldat_take;
+  err_cause_e ldat_cause;
+
+  assign o_ldat_ready = i_rst_n && !held_valid_r;
+  assign ldat_fire = held_valid_r || (i_ldat_valid && o_ldat_ready && !collide);
+  assign ldat_range = 32'(ldat.hdr.tag) < DEPTH;
+  assign o_dat_idx = snoop_idx_t'(ldat.hdr.tag);
+  assign ldat_stale = ldat_range && i_stale[o_dat_idx][ldat.hdr.gen];
+  assign ldat_live    = ldat_range && (i_ent[o_dat_idx].state != ST_FREE)
+                        && (i_gen[o_dat_idx] == ldat.hdr.gen);
+  assign o_dat_shared = ldat.hdr.opcode == DAT_SNP_DATA_S;
+  assign ldat_known = o_dat_shared || (ldat.hdr.opcode == DAT_SNP_DATA_I);
+
+  always_comb begin
+    ldat_take  = 1'b0;
+    ldat_cause = ERR_NONE;
+    if (!ldat_range || !ldat_known) begin
+      ldat_cause = ERR_ORPHAN_RESPONSE;
+    end else if (ldat_stale) begin
+      ldat_cause = ERR_LATE_RESPONSE;
+    end else if (ldat_live && (i_ent[o_dat_idx].state == ST_SENT)) begin
+      if ((o_dat_shared && i_ent[o_dat_idx].unique_snoop) || !i_ent[o_dat_idx].held_e) begin
+        ldat_cause = ERR_ILLEGAL_SNOOP_RESULT;
+      end else begin
+        ldat_take = 1'b1;
+      end
+    end else if (ldat_live || (i_gen[o_dat_idx] == ldat.hdr.gen)) begin
+      ldat_cause = ERR_DUPLICATE_RESPONSE;
+    end else begin
+      ldat_cause = ERR_ORPHAN_RESPONSE;
+    end
+  end
+
+  assign o_dat_take   = ldat_fire && ldat_take;
+  assign o_dat_poison = ldat.hdr.poison;
+  assign o_dat_line   = ldat.data;
+
+  // fault records, one queue per source
+  logic       [      DEPTH-1:0] exhausted_r;
+  logic                         exh_any;
+  snoop_idx_t                   exh_idx;
+  logic       [NUM_ERR_SRC-1:0] err_push;
+  err_rec_t   [NUM_ERR_SRC-1:0] err_push_data;
+  logic       [NUM_ERR_SRC-1:0] err_full;
+  logic       [NUM_ERR_SRC-1:0] err_empty;
+  err_rec_t   [NUM_ERR_SRC-1:0] err_head;
+  logic       [NUM_ERR_SRC-1:0] err_pop;
+
+  dcb_pick #(
+      .WIDTH(DEPTH)
+  ) u_pick_exh (
+      .i_bits (exhausted_r),
+      .o_valid(exh_any),
+      .o_idx  (exh_idx)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      exhausted_r <= '0;
+    end else begin
+      for (int e = 0; e < DEPTH; e++) begin
+        if (i_exhausted[e]) exhausted_r[e] <= 1'b1;
+      end
+      if (exh_any && !err_full[3]) exhausted_r[exh_idx] <= 1'b0;
+    end
+  end
+
+  assign err_push = {
+    exh_any && !err_full[3],
+    i_exp_err_valid,
+    ldat_fire && !ldat_take,
+    lrsp_fire && !lrsp_take && !lrsp_ack
+  };
+
+  assign err_push_data[0] = '{
+          cause: lrsp_cause,
+          cls: CLS_RSP,
+          opcode: i_lrsp.hdr.opcode,
+          tag: i_lrsp.hdr.tag,
+          gen: i_lrsp.hdr.gen,
+          flit_num: i_lrsp.flit_num
+      };
+  assign err_push_data[1] = '{
+          cause: ldat_cause,
+          cls: CLS_DAT,
+          opcode: LINK_OP_W'(ldat.hdr.opcode),
+          tag: ldat.hdr.tag,
+          gen: ldat.hdr.gen,
+          flit_num: ldat.flit_num
+      };
+  assign err_push_data[2] = i_exp_err;
+  assign err_push_data[3] = '{
+          cause: ERR_GENERATIONS_EXHAUSTED,
+          cls: CLS_SNP,
+          opcode: '0,
+          tag: ltag_t'(exh_idx),
+          gen: '0,
+          flit_num: '0
+      };
+
+  for (genvar s = 0; s < NUM_ERR_SRC; s++) begin : g_err
+    logic [ERR_CNT_W-1:0] unused_count;
+
+    dcb_fifo #(
+        .DEPTH(ERR_DEPTH),
+        .WIDTH($bits(err_rec_t))
+    ) u_err (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_push     (err_push[s] && !err_full[s]),
+        .i_push_data(err_push_data[s]),
+        .o_full     (err_full[s]),
+        .i_pop      (err_pop[s]),
+        .o_pop_data (err_head[s]),
+        .o_empty    (err_empty[s]),
+        .o_count    (unused_count)
+    );
+  end
+
+  always_comb begin
+    err_pop     = '0;
+    o_err_valid = 1'b0;
+    o_err       = err_head[0];
+    for (int s = NUM_ERR_SRC - 1; s >= 0; s--) begin
+      if (!err_empty[s]) begin
+        err_pop     = NUM_ERR_SRC'(1) << s;
+        o_err_valid = 1'b1;
+        o_err       = err_head[s];
+      end
+    end
+  end
+
+  // assertions
+  property p_tx_stable;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      o_tx_snp_valid && !i_tx_snp_ready |=> o_tx_snp_valid && $stable(
+        o_tx_snp
+    );
+  endproperty
+
+  property p_held_alone;
+    @(posedge i_clk) disable iff (!i_rst_n) held_valid_r |-> !lrsp_fire;
+  endproperty
+
+  property p_err_room;
+    @(posedge i_clk) disable iff (!i_rst_n) (err_push & err_full) == '0;
+  endproperty
+
+  a_tx_stable :
+  assert property (p_tx_stable);
+  a_held_alone :
+  assert property (p_held_alone);
+  a_err_room :
+  assert property (p_err_room);
+
+endmodule
