@@ -1507,7 +1507,7 @@ The drain runs these steps:
    the sweep, and SnpResp_I otherwise. A line that the sweep has read but whose
    WriteBack has not yet been issued counts as held E, and that WriteBack is
    then dropped. A WriteBack already issued goes on, and the home answers it
-   Comp because it ordered its own snoop first. A snoop that misses the filter
+   Comp when it has ordered its own snoop first. A snoop that misses the filter
    while the sweep still holds lines read from it without a snoop-tracker
    entry looks the filter up again once they have one. The local home
    therefore never grants a line held E with its old value as good, in

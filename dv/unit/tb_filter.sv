@@ -612,6 +612,34 @@ module tb_filter;
           "far data written once by the back-invalidation");
     fdat_q.delete();
 
+    // a response and data for one snoop in the same cycle: the response is judged first
+    line = longint'(FILTER_SETS) * 6 + 201;
+    far_read(1, 75, line, "read unique for a double answer");
+    local_snoop(FSNP_SHARED, 104, line);
+    wait_q_snp(m, ok);
+    check(ok && m.opcode == LOP_SNP_SHARED, "hit forwarded for the double answer");
+    err_q.delete();
+    frsp_q.delete();
+    lrsp_valid = 1'b1;
+    lrsp = '{hdr: '{opcode: LOP_SNP_RESP_I, shared: 1'b0, tag: m.tag, gen: m.gen, addr: '0}, flit_num: 16'd11};
+    ldat_valid = 1'b1;
+    ldat = '{hdr: '{opcode: DAT_SNP_DATA_I, tag: m.tag, gen: m.gen, poison: 2'b00}, flit_num: 16'd12, data: '0};
+    #1;
+    check(lrsp_ready && ldat_ready, "response and data taken in one cycle");
+    @(posedge clk);
+    #1;
+    lrsp_valid = 1'b0;
+    ldat_valid = 1'b0;
+    check(!lrsp_ready && !ldat_ready, "link readies low while the data is held");
+    tick(15);
+    check(frsp_q.size() == 1 && frsp_q[0].opcode == FRSP_SNP_RESP_I && frsp_q[0].id == 104,
+          "response judged ahead of the data");
+    check(err_q.size() == 1 && err_q[0].cause == ERR_DUPLICATE_RESPONSE && err_q[0].flit_num == 12,
+          "data behind the response is a duplicate");
+    err_q.delete();
+    frsp_q.delete();
+    model_ways[set_of(line)][model_find(line)].valid = 0;
+
     // orphan and late responses
     send_rsp(LOP_SNP_RESP_I, '{opcode: LOP_SNP_UNIQUE, shared: 0, tag: 8'd200, gen: 0, addr: '0});
     tick(3);
