@@ -114,20 +114,24 @@ module dcb_filter_contain
   // sweep at the start of a drain, drained once it and every snoop are done
   logic drain_r;
   logic swept_r;
+  logic drained_r;
 
   assign o_sweep_start = i_drain && !drain_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      drain_r <= 1'b0;
-      swept_r <= 1'b0;
+      drain_r   <= 1'b0;
+      swept_r   <= 1'b0;
+      drained_r <= 1'b0;
     end else begin
-      drain_r <= i_drain;
-      swept_r <= i_drain && drain_r;
+      drain_r   <= i_drain;
+      swept_r   <= i_drain && drain_r;
+      drained_r <= i_drain && swept_r && i_sweep_done && i_idle;
     end
   end
 
-  assign o_drained = i_drain && swept_r && i_sweep_done && i_idle;
+  // registered, because the drain request that gates it comes from containment
+  assign o_drained = drained_r;
 
   // assertions
   property p_start_wins;
