@@ -227,6 +227,13 @@ next flit is computed one flit ahead, and descrambling is then one XOR. Decode
 turns the four slots into up to four messages and the compact groups into a
 queue of expected data headers.
 
+Both link units build every CRC from one primitive (``dcb_crc``) and the
+scrambler mask from another (``dcb_scrambler``). The CRCs and the scrambler are
+linear, so each output bit is the parity of the input bits that a constant row
+selects. The rows are computed at elaboration from the bit-serial definitions
+in ``dcb_pkg``, and an assertion in each user compares the result with those
+definitions.
+
 Receive pools
 ~~~~~~~~~~~~~
 

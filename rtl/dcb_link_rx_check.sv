@@ -29,74 +29,6 @@ module dcb_link_rx_check
   localparam int unsigned SLOTS_W = NUM_SLOTS * SLOT_W;
   localparam logic [FLIT_W-1:0] SEED_MASK = scramble_mask(SCRAMBLE_SEED);
 
-  // The crcs and the scrambler are linear, so each output bit is taken as the parity of a fixed
-  // set of input bits found from the package functions at elaboration. This gives balanced trees
-  // in place of the bit-serial chains.
-  localparam logic [CRC24_W-1:0] CTRL_C0 = crc24_ctrl('0);
-  localparam logic [CRC24_W-1:0] GROUP_C0 = crc24_group('0);
-  localparam logic [CRC16_W-1:0] SLOT_C0 = crc16_slot('0);
-  localparam logic [CHECK_W-1:0] CHECK_C0 = crc7_line('0);
-
-  function automatic logic [CRC24_W-1:0][CTRL_BODY_W-1:0] ctrl_rows();
-    logic [CRC24_W-1:0][CTRL_BODY_W-1:0] rows;
-    logic [CRC24_W-1:0] col;
-    for (int i = 0; i < CTRL_BODY_W; i++) begin
-      col = crc24_ctrl(CTRL_BODY_W'(1) << i) ^ CTRL_C0;
-      for (int j = 0; j < CRC24_W; j++) rows[j][i] = col[j];
-    end
-    return rows;
-  endfunction
-
-  // The two wide crcs step a single one through the zero bits that follow it, because a call per
-  // input bit runs past the elaboration step limit.
-  function automatic logic [CRC24_W-1:0][SLOTS_W-1:0] group_rows();
-    logic [CRC24_W-1:0][SLOTS_W-1:0] rows;
-    logic [CRC24_W-1:0] col;
-    col = CRC24_POLY;
-    for (int i = 0; i < SLOTS_W; i++) begin
-      for (int j = 0; j < CRC24_W; j++) rows[j][i] = col[j];
-      col = {col[CRC24_W-2:0], 1'b0} ^ (col[CRC24_W-1] ? CRC24_POLY : '0);
-    end
-    return rows;
-  endfunction
-
-  function automatic logic [CRC16_W-1:0][FULL_BODY_W-1:0] slot_rows();
-    logic [CRC16_W-1:0][FULL_BODY_W-1:0] rows;
-    logic [CRC16_W-1:0] col;
-    for (int i = 0; i < FULL_BODY_W; i++) begin
-      col = crc16_slot(FULL_BODY_W'(1) << i) ^ SLOT_C0;
-      for (int j = 0; j < CRC16_W; j++) rows[j][i] = col[j];
-    end
-    return rows;
-  endfunction
-
-  function automatic logic [CHECK_W-1:0][DATA_W-1:0] check_rows();
-    logic [CHECK_W-1:0][DATA_W-1:0] rows;
-    logic [CHECK_W-1:0] col;
-    col = CRC7_POLY;
-    for (int i = 0; i < DATA_W; i++) begin
-      for (int j = 0; j < CHECK_W; j++) rows[j][i] = col[j];
-      col = {col[CHECK_W-2:0], 1'b0} ^ (col[CHECK_W-1] ? CRC7_POLY : '0);
-    end
-    return rows;
-  endfunction
-
-  function automatic logic [FLIT_W-1:0][SCRAMBLE_W-1:0] mask_rows();
-    logic [FLIT_W-1:0][SCRAMBLE_W-1:0] rows;
-    logic [FLIT_W-1:0] col;
-    for (int i = 0; i < SCRAMBLE_W; i++) begin
-      col = scramble_mask(SCRAMBLE_W'(1) << i);
-      for (int j = 0; j < FLIT_W; j++) rows[j][i] = col[j];
-    end
-    return rows;
-  endfunction
-
-  localparam logic [CRC24_W-1:0][CTRL_BODY_W-1:0] CTRL_ROWS = ctrl_rows();
-  localparam logic [CRC24_W-1:0][SLOTS_W-1:0] GROUP_ROWS = group_rows();
-  localparam logic [CRC16_W-1:0][FULL_BODY_W-1:0] SLOT_ROWS = slot_rows();
-  localparam logic [CHECK_W-1:0][DATA_W-1:0] CHECK_ROWS = check_rows();
-  localparam logic [FLIT_W-1:0][SCRAMBLE_W-1:0] MASK_ROWS = mask_rows();
-
   // input register
   logic              in_valid_r;
   logic              in_err_r;
@@ -123,9 +55,10 @@ module dcb_link_rx_check
 
   assign state = mask_r[FLIT_W-1-:SCRAMBLE_W];
 
-  always_comb begin
-    for (int j = 0; j < FLIT_W; j++) mask_nxt[j] = ^(state & MASK_ROWS[j]);
-  end
+  dcb_scrambler u_scrambler (
+      .i_state(state),
+      .o_mask (mask_nxt)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_link_up) mask_r <= SEED_MASK;
@@ -159,9 +92,6 @@ module dcb_link_rx_check
     for (int i = 0; i < NUM_SLOTS; i++) begin
       is_full[i] = (hdr.ctrl.slot_fmt[i] == SLOT_FULL);
       is_compact[i] = (hdr.ctrl.slot_fmt[i] == SLOT_COMPACT);
-      for (int j = 0; j < CRC16_W; j++) begin
-        slot_crc[i][j] = SLOT_C0[j] ^ (^(hdr.slot[i][FULL_BODY_W-1:0] & SLOT_ROWS[j]));
-      end
       slot_ok[i] = (slot_crc[i] == hdr.slot[i][SLOT_W-1-:CRC16_W]);
       if (is_compact[i]) begin
         group_body[i*SLOT_W+:SLOT_W] = hdr.slot[i];
@@ -170,13 +100,47 @@ module dcb_link_rx_check
     end
   end
 
-  always_comb begin
-    for (int j = 0; j < CRC24_W; j++) begin
-      ctrl_crc[j]  = CTRL_C0[j] ^ (^(in_flit_r[CTRL_BODY_W-1:0] & CTRL_ROWS[j]));
-      group_crc[j] = GROUP_C0[j] ^ (^(group_body & GROUP_ROWS[j]));
-    end
-    for (int j = 0; j < CHECK_W; j++) check[j] = CHECK_C0[j] ^ (^(data & CHECK_ROWS[j]));
+  for (genvar i = 0; i < NUM_SLOTS; i++) begin : g_slot_crc
+    dcb_crc #(
+        .DATA_W(FULL_BODY_W),
+        .CRC_W (CRC16_W),
+        .POLY  (CRC16_POLY),
+        .INIT  (CRC16_INIT)
+    ) u_crc (
+        .i_data(hdr.slot[i][FULL_BODY_W-1:0]),
+        .o_crc (slot_crc[i])
+    );
   end
+
+  dcb_crc #(
+      .DATA_W(CTRL_BODY_W),
+      .CRC_W (CRC24_W),
+      .POLY  (CRC24_POLY),
+      .INIT  (CRC24_INIT)
+  ) u_ctrl_crc (
+      .i_data(in_flit_r[CTRL_BODY_W-1:0]),
+      .o_crc (ctrl_crc)
+  );
+
+  dcb_crc #(
+      .DATA_W(SLOTS_W),
+      .CRC_W (CRC24_W),
+      .POLY  (CRC24_POLY),
+      .INIT  (CRC24_INIT)
+  ) u_group_crc (
+      .i_data(group_body),
+      .o_crc (group_crc)
+  );
+
+  dcb_crc #(
+      .DATA_W(DATA_W),
+      .CRC_W (CHECK_W),
+      .POLY  (CRC7_POLY),
+      .INIT  (CRC7_INIT)
+  ) u_check (
+      .i_data(data),
+      .o_crc (check)
+  );
 
   assign sync_ok = (hdr.ctrl.sync == SYNC_PATTERN);
   assign ctrl_ok = (ctrl_crc == hdr.ctrl.ctrl_crc);

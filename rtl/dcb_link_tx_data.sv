@@ -95,7 +95,7 @@ module dcb_link_tx_data
   assign accept = arb_grant != '0;
   assign accepted = arb_idx ? i_dat_in : i_dat_out;
 
-  dcb_link_tx_crc #(
+  dcb_crc #(
       .DATA_W(DATA_W),
       .CRC_W (CHECK_W),
       .POLY  (CRC7_POLY),

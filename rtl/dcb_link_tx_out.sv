@@ -52,7 +52,7 @@ module dcb_link_tx_out
     end
   end
 
-  dcb_link_tx_crc #(
+  dcb_crc #(
       .DATA_W(SLOTS_W),
       .CRC_W (CRC24_W),
       .POLY  (CRC24_POLY),
@@ -73,7 +73,7 @@ module dcb_link_tx_out
     ctrl.ctrl_crc = ctrl_crc;
   end
 
-  dcb_link_tx_crc #(
+  dcb_crc #(
       .DATA_W(CTRL_BODY_W),
       .CRC_W (CRC24_W),
       .POLY  (CRC24_POLY),
@@ -158,11 +158,18 @@ module dcb_link_tx_out
   end
 
   // scrambler, one step per flit on the link
+  logic [FLIT_W-1:0] mask_nxt;
+
+  dcb_scrambler u_scrambler (
+      .i_state(mask_r[FLIT_W-1-:SCRAMBLE_W]),
+      .o_mask (mask_nxt)
+  );
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_link_up) begin
       mask_r <= FIRST_MASK;
     end else if (out_live_nxt) begin
-      mask_r <= scramble_mask(mask_r[FLIT_W-1-:SCRAMBLE_W]);
+      mask_r <= mask_nxt;
     end
   end
 
@@ -197,8 +204,16 @@ module dcb_link_tx_out
         + (i_hdr_fmt[3] == SLOT_COMPACT ? 32'(i_hdr_slot[3][5:3]) : 0));
   endproperty
 
+  property p_mask;
+    @(posedge i_clk) disable iff (!i_rst_n) mask_nxt == scramble_mask(
+        mask_r[FLIT_W-1-:SCRAMBLE_W]
+    );
+  endproperty
+
   a_no_collision :
   assert property (p_no_collision);
+  a_mask :
+  assert property (p_mask);
   a_ctrl_crc :
   assert property (p_ctrl_crc);
   a_group_crc :

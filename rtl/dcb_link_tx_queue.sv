@@ -50,7 +50,7 @@ module dcb_link_tx_queue
     body.crc = body_crc;
   end
 
-  dcb_link_tx_crc #(
+  dcb_crc #(
       .DATA_W(FULL_BODY_W),
       .CRC_W (CRC16_W),
       .POLY  (CRC16_POLY),

@@ -9,6 +9,8 @@ rtl/dcb_ram_1p.sv
 rtl/dcb_ram_1r1w.sv
 rtl/dcb_pick.sv
 rtl/dcb_pick_staged.sv
+rtl/dcb_crc.sv
+rtl/dcb_scrambler.sv
 rtl/dcb_in_tracker.sv
 rtl/dcb_in_tracker_alloc.sv
 rtl/dcb_in_tracker_map.sv
@@ -23,7 +25,6 @@ rtl/dcb_link_rx_err.sv
 rtl/dcb_link_rx_free_list.sv
 rtl/dcb_link_rx_hdr_pool.sv
 rtl/dcb_link_tx.sv
-rtl/dcb_link_tx_crc.sv
 rtl/dcb_link_tx_credit.sv
 rtl/dcb_link_tx_data.sv
 rtl/dcb_link_tx_out.sv

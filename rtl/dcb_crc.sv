@@ -1,4 +1,4 @@
-module dcb_link_tx_crc #(
+module dcb_crc #(
     parameter int unsigned DATA_W = 64,
     parameter int unsigned CRC_W = 16,
     parameter logic [CRC_W-1:0] POLY = '1,
@@ -15,9 +15,9 @@ module dcb_link_tx_crc #(
     return {crc[CRC_W-2:0], 1'b0} ^ (crc[CRC_W-1] ? POLY : '0);
   endfunction
 
-  // data bit i enters DATA_W-1-i bits before the end, so its column is the polynomial
-  // shifted i times; the unrolled serial form is hundreds of gates deep, so each check
-  // bit is built as the parity of the data bits its row selects
+  // Data bit i enters DATA_W-1-i bits before the end, so its column is the polynomial
+  // shifted i times. Each check bit is the parity of the data bits its row selects,
+  // because the unrolled serial form is hundreds of gates deep.
   function automatic row_t [CRC_W-1:0] rows();
     row_t [CRC_W-1:0] mask;
     logic [CRC_W-1:0] column;
