@@ -63,7 +63,9 @@ Internal interfaces
 Every internal stream is valid/ready with the payload stable while valid is
 high and ready low. Fault records (``err_rec_t``) go from each unit to
 containment, at most one per cycle per unit and without ready. A unit that
-finds two faults in one cycle queues the second internally.
+finds two faults in one cycle queues the second internally. Link receive and
+link transmit pulse ``o_err_lost`` (nets ``link_rx_err_lost`` and
+``link_tx_err_lost``) once for every record dropped from their own queues.
 
 .. list-table::
    :header-rows: 1
@@ -297,6 +299,11 @@ accepted, and its data flit 6 cycles after.
 
 Credit returns on ``i_link_crd_ret`` are registered at the port, which adds
 one cycle to the credit loop.
+
+Excess credit and credit-wait records wait in a small count per credit type
+and class, drained one per cycle. A record that finds its count full is
+dropped and reported on ``o_err_lost`` through the same saturating backlog as
+in link receive.
 
 While the link is down, messages stay in their queues. Only a drain discards
 them, paced as on a live link, and every discarded data message is reported

@@ -64,7 +64,8 @@ module dcb_link_rx_harness
       .o_mark_valid   (),
       .o_mark         (),
       .o_err_valid    (),
-      .o_err          ()
+      .o_err          (),
+      .o_err_lost     ()
   );
 
   always_comb begin

@@ -67,7 +67,8 @@ module dcb_link_tx_harness
       .o_sent_valid   (),
       .o_sent         (),
       .o_err_valid    (),
-      .o_err          ()
+      .o_err          (),
+      .o_err_lost     ()
   );
 
   always_comb begin

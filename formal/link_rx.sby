@@ -14,7 +14,7 @@ bmc: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-read_slang --ignore-assertions dcb_pkg.sv dcb_fifo.sv dcb_rr_arb.sv dcb_ram_1r1w.sv dcb_crc.sv dcb_scrambler.sv dcb_link_rx_check.sv dcb_link_rx_classify.sv dcb_link_rx_credit.sv dcb_link_rx_dat_pool.sv dcb_link_rx_err.sv dcb_link_rx_free_list.sv dcb_link_rx_hdr_pool.sv dcb_link_rx.sv dcb_link_rx_harness.sv --top dcb_link_rx_harness
+read_slang --ignore-assertions dcb_pkg.sv dcb_fifo.sv dcb_rr_arb.sv dcb_ram_1r1w.sv dcb_crc.sv dcb_scrambler.sv dcb_err_lost.sv dcb_link_rx_check.sv dcb_link_rx_classify.sv dcb_link_rx_credit.sv dcb_link_rx_dat_pool.sv dcb_link_rx_err.sv dcb_link_rx_free_list.sv dcb_link_rx_hdr_pool.sv dcb_link_rx.sv dcb_link_rx_harness.sv --top dcb_link_rx_harness
 read_slang dcb_pkg.sv dcb_link_rx_props.sv --top dcb_link_rx_props
 hierarchy -top dcb_link_rx_props
 prep -top dcb_link_rx_props
@@ -26,6 +26,7 @@ prep -top dcb_link_rx_props
 ../rtl/dcb_ram_1r1w.sv
 ../rtl/dcb_crc.sv
 ../rtl/dcb_scrambler.sv
+../rtl/dcb_err_lost.sv
 ../rtl/dcb_link_rx_check.sv
 ../rtl/dcb_link_rx_classify.sv
 ../rtl/dcb_link_rx_credit.sv

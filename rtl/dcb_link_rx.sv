@@ -54,7 +54,8 @@ module dcb_link_rx
     output logic [NUM_HDR_CLASSES:0][COUNT_W-1:0] o_count,
 
     output logic     o_err_valid,
-    output err_rec_t o_err
+    output err_rec_t o_err,
+    output logic     o_err_lost
 );
 
   localparam int unsigned SUM_W = 5;
@@ -395,7 +396,8 @@ module dcb_link_rx
       .i_valid    (lane_valid),
       .i_rec      (lane_rec),
       .o_err_valid(o_err_valid),
-      .o_err      (o_err)
+      .o_err      (o_err),
+      .o_err_lost (o_err_lost)
   );
 
   // marks, at most in the cycle the message can leave

@@ -12,7 +12,8 @@ module dcb_link_rx_err
     input err_rec_t [LANES-1:0] i_rec,
 
     output logic     o_err_valid,
-    output err_rec_t o_err
+    output err_rec_t o_err,
+    output logic     o_err_lost
 );
 
   localparam int unsigned REC_W = $bits(err_rec_t);
@@ -27,7 +28,6 @@ module dcb_link_rx_err
   logic     [IDX_W-1:0]                      grant_idx;
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
-    // a record that finds its lane full is dropped
     assign lane_push[l] = i_valid[l] && (!lane_full[l] || lane_pop[l]);
 
     dcb_fifo #(
@@ -45,6 +45,23 @@ module dcb_link_rx_err
         .o_count    (lane_count[l])
     );
   end
+
+  // a record that finds its lane full is dropped and reported as lost
+  logic [$clog2(LANES+1)-1:0] drops;
+
+  always_comb begin
+    drops = '0;
+    for (int l = 0; l < LANES; l++) drops = drops + (i_valid[l] && !lane_push[l]);
+  end
+
+  dcb_err_lost #(
+      .MAX_DROPS(LANES)
+  ) u_err_lost (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_drop_count(drops),
+      .o_lost      (o_err_lost)
+  );
 
   dcb_rr_arb #(
       .N(LANES)
@@ -69,10 +86,6 @@ module dcb_link_rx_err
   end
 
   // assertions
-  property p_no_record_drop;
-    @(posedge i_clk) disable iff (!i_rst_n) (i_valid & ~lane_push) == '0;
-  endproperty
-
   logic [LANES-1:0] lane_count_ok;
 
   always_comb begin
@@ -85,7 +98,5 @@ module dcb_link_rx_err
 
   a_lane_count :
   assert property (p_lane_count);
-  a_no_record_drop :
-  assert property (p_no_record_drop);
 
 endmodule

@@ -47,7 +47,8 @@ module dcb_link_tx
     output logic [NUM_HDR_CLASSES:0][COUNT_W-1:0] o_count,
 
     output logic     o_err_valid,
-    output err_rec_t o_err
+    output err_rec_t o_err,
+    output logic     o_err_lost
 );
 
   localparam int unsigned SEQ_W = $clog2(DATA_DEPTH) + 2;
@@ -301,18 +302,30 @@ module dcb_link_tx
   logic [NUM_EVENTS-1:0] event_pending;
   logic [NUM_EVENTS-1:0] event_grant;
   logic [EVENT_W-1:0] event_idx;
-  logic event_drop;
+  logic [$clog2(NUM_EVENTS+1)-1:0] event_drops;
   err_rec_t record;
 
   assign event_new = {credit_timeout, excess};
 
   always_comb begin
-    event_drop = 1'b0;
+    event_drops = '0;
     for (int e = 0; e < NUM_EVENTS; e++) begin
       event_pending[e] = event_count_r[e] != '0;
-      if (event_new[e] && !event_grant[e] && (event_count_r[e] == '1)) event_drop = 1'b1;
+      if (event_new[e] && !event_grant[e] && (event_count_r[e] == '1)) begin
+        event_drops = event_drops + 1'b1;
+      end
     end
   end
+
+  // a record that finds its count full is dropped and reported as lost
+  dcb_err_lost #(
+      .MAX_DROPS(NUM_EVENTS)
+  ) u_err_lost (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_drop_count(event_drops),
+      .o_lost      (o_err_lost)
+  );
 
   dcb_rr_arb #(
       .N(NUM_EVENTS)
@@ -411,10 +424,6 @@ module dcb_link_tx
     @(posedge i_clk) disable iff (!i_rst_n) !i_link_up |-> !o_flit_valid;
   endproperty
 
-  property p_no_event_drop;
-    @(posedge i_clk) disable iff (!i_rst_n) !event_drop;
-  endproperty
-
   m_req_stable :
   assume property (p_req_stable);
   m_snp_stable :
@@ -423,7 +432,5 @@ module dcb_link_tx
   assume property (p_rsp_stable);
   a_quiet_when_down :
   assert property (p_quiet_when_down);
-  a_no_event_drop :
-  assert property (p_no_event_drop);
 
 endmodule

@@ -9,6 +9,7 @@ rtl/dcb_ram_1p.sv
 rtl/dcb_ram_1r1w.sv
 rtl/dcb_pick.sv
 rtl/dcb_pick_staged.sv
+rtl/dcb_err_lost.sv
 rtl/dcb_crc.sv
 rtl/dcb_scrambler.sv
 rtl/dcb_in_tracker.sv

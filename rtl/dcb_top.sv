@@ -207,6 +207,7 @@ module dcb_top
   mark_t [NUM_MARKS-1:0] rx_mark;
   logic rx_err_valid;
   err_rec_t rx_err;
+  logic link_rx_err_lost;
   msg_step_t [NUM_CLASSES-1:0] rx_count;
 
   // containment controls shared by the link units
@@ -254,7 +255,8 @@ module dcb_top
       .o_mark         (rx_mark),
       .o_count        (rx_count),
       .o_err_valid    (rx_err_valid),
-      .o_err          (rx_err)
+      .o_err          (rx_err),
+      .o_err_lost     (link_rx_err_lost)
   );
 
   // link transmit
@@ -277,6 +279,7 @@ module dcb_top
   tx_sent_t tx_sent;
   logic tx_err_valid;
   err_rec_t tx_err;
+  logic link_tx_err_lost;
   msg_step_t [NUM_CLASSES-1:0] tx_count;
 
   dcb_link_tx u_link_tx (
@@ -310,7 +313,8 @@ module dcb_top
       .o_sent         (tx_sent),
       .o_count        (tx_count),
       .o_err_valid    (tx_err_valid),
-      .o_err          (tx_err)
+      .o_err          (tx_err),
+      .o_err_lost     (link_tx_err_lost)
   );
 
   // conflict unit

@@ -56,6 +56,8 @@ module tb_link_rx;
   mark_t [NUM_MARKS-1:0] mark;
   logic err_valid;
   err_rec_t err;
+  logic err_lost;
+  int lost_total;
 
   assign pool_cfg = POOL_CFG_DEFAULT;
 
@@ -93,7 +95,8 @@ module tb_link_rx;
       .o_mark_valid   (mark_valid),
       .o_mark         (mark),
       .o_err_valid    (err_valid),
-      .o_err          (err)
+      .o_err          (err),
+      .o_err_lost     (err_lost)
   );
 
   // reference crc and scrambler
@@ -569,6 +572,7 @@ module tb_link_rx;
       if (dat_in_valid && dat_in_ready) check_dat("dat_in", q_dat_in, dat_in);
       if (dat_snp_valid && dat_snp_ready) check_dat("dat_snp", q_dat_snp, dat_snp);
       if (err_valid) err_got.push_back(err);
+      if (err_lost) lost_total++;
       for (int t = 0; t < 5; t++) ret_total[t] += int'(crd_ret[3*t+:3]);
     end
   end
@@ -596,6 +600,7 @@ module tb_link_rx;
     q_dat_snp.delete();
     err_exp.delete();
     err_got.delete();
+    lost_total = 0;
     mark_exp.delete();
     mark_got.delete();
     tx_state = SEED;
@@ -678,6 +683,7 @@ module tb_link_rx;
       else mark_got.delete(hit);
     end
     if (mark_got.size() != 0) fail($sformatf("%0d unexpected marks", mark_got.size()));
+    if (lost_total != 0) fail($sformatf("%0d error records lost", lost_total));
     for (int t = 0; t < 5; t++) begin
       if (ret_total[t] != ret_exp[t])
         fail($sformatf(
@@ -1122,6 +1128,58 @@ module tb_link_rx;
     end_test("error causes with their records");
   endtask
 
+  // a flood of bad slots overflows the record queues, and every record is either logged or lost,
+  // all within the shared credits
+  task automatic t_error_flood();
+    localparam int FLITS = 24;
+    slots_t s;
+    int fn;
+    int logged;
+    link_cycle();
+    for (int n = 0; n < FLITS; n++) begin
+      for (int i = 0; i < 4; i++) begin
+        s[i] = full_slot(5'h01, 1'b1, 8'(n * 4 + i), 3'(i));
+        s[i].bad_crc = 1'b1;
+      end
+      fn = send_hdr(s, no_opt(), 1'b0, 1'b1);
+      for (int i = 0; i < 4; i++) expect_err(ERR_BAD_HEADER, fn, 1'b1, s[i].tag, s[i].gen);
+    end
+    for (int n = 0; n < 5; n++) begin
+      s[0] = full_slot(5'h14, 1'b0, 8'(200 + n), 3'd0);
+      s[1] = empty_slot();
+      s[2] = empty_slot();
+      s[3] = empty_slot();
+      fn   = send_hdr(s, no_opt(), 1'b0, 1'b1);
+      credit_released(s);
+    end
+    for (int t = 0; t < 5; t++) ret_exp[t] += sent_count[t] - parsed_count[t];
+    drain();
+
+    // the records that were kept must each be expected
+    logged = err_got.size();
+    foreach (err_got[j]) begin
+      int hit;
+      hit = -1;
+      foreach (err_exp[i]) begin
+        if (hit < 0 && err_got[j].cause == err_cause_e'(err_exp[i].cause)
+            && err_got[j].flit_num == err_exp[i].fn && err_got[j].tag == err_exp[i].tag)
+          hit = i;
+      end
+      if (hit < 0) fail($sformatf("unexpected error record tag %0d", err_got[j].tag));
+      else err_exp.delete(hit);
+    end
+    if (logged + lost_total != 4 * FLITS)
+      fail($sformatf(
+           "%0d records logged and %0d lost, expected %0d in all", logged, lost_total, 4 * FLITS));
+    if (lost_total == 0) fail("the flood lost no record, so the lost count is not exercised");
+    $display("tb_link_rx: error flood logged %0d records and reported %0d lost", logged,
+             lost_total);
+    err_exp.delete();
+    err_got.delete();
+    lost_total = 0;
+    end_test("error record flood, every record logged or counted lost");
+  endtask
+
   // random traffic with random consumer readiness
   task automatic t_backpressure();
     slots_t s;
@@ -1234,6 +1292,7 @@ module tb_link_rx;
     passed = 0;
     failed = 0;
     test_fail = 0;
+    lost_total = 0;
     cycle = 0;
     all_ready(100);
     rst_n = 1'b0;
@@ -1250,6 +1309,7 @@ module tb_link_rx;
     t_dat_overrun();
     t_running_count();
     t_errors();
+    t_error_flood();
     t_backpressure();
     t_link_down_flush();
     t_reset_mid_traffic();
