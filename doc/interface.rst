@@ -1094,12 +1094,45 @@ a message that spent a SHARED credit occupies the shared part. One
 congested class can fill the shared part but never another class's floor. The
 data pool holds DAT messages.
 
-The pools keep arrival order within each class, and each class is delivered
-to its consumers in that order. RSP messages are delivered in arrival order to
-two consumers by opcode (outbound tracker or snoop tracker), and DAT messages
-likewise to three (outbound tracker, inbound tracker, snoop tracker). The head
-of a class waits when its consumer is not ready, and the messages behind it
-wait too. The order between classes is free.
+Each pool keeps one queue per consumer, in arrival order. A consumer that is
+not ready holds back only its own queue, and the others keep flowing. The
+order between queues is free, except that an acknowledgment of a Cancel or
+SnpCancel waits for the data to the same tracker that was announced before
+it, as the table below states.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 40
+
+   * - pool
+     - messages
+     - consumer
+   * - header
+     - REQ
+     - inbound tracker
+   * - header
+     - SNP
+     - inbound tracker
+   * - header
+     - Comp, CompDBID, ErrResp, CancelAck
+     - outbound tracker
+   * - header
+     - SnpResp_I, SnpResp_S, SnpCancelAck
+     - snoop tracker
+   * - data
+     - CompData_S, CompData_E
+     - outbound tracker
+   * - data
+     - WriteData
+     - inbound tracker
+   * - data
+     - SnpRespData_I, SnpRespData_S
+     - snoop tracker
+
+A CancelAck is delivered only after every CompData announced in an earlier
+header flit or in its own has been delivered or dropped. A SnpCancelAck
+likewise waits for every SnpRespData announced up to its own header flit.
+Neither waits for data to another consumer.
 
 .. list-table::
    :header-rows: 1
@@ -1110,10 +1143,10 @@ wait too. The order between classes is free.
    * - header pool enqueue
      - up to four messages of one header flit per cycle
    * - data pool enqueue
-     - one line per cycle
+     - one line per cycle, and one more line of a burst cut short
    * - dequeue
-     - one message per class per cycle, including a message that arrives in
-       that cycle into an empty class
+     - one message per consumer per cycle, including a message that arrives
+       in that cycle into an empty queue
    * - release
      - when the consumer accepts the message, which returns its credit
 

@@ -250,23 +250,57 @@ keeps each queue compact by shifting its cells, which at 512 bits per line
 would move far too much data per cycle. Here the entries stay where they are
 written and the queues are lists of indices.
 
+Every consumer has its own queue in the shared store, so a consumer that
+stalls fills only its own queue and its class's room, and the other consumers
+keep their rate. This is the many-queues-in-one-store model of the BAC with
+the queues built as linked lists over a free list. Each queue has a head
+pointer, a tail pointer and a count, and each entry has a next pointer. An
+enqueue links the new entry behind the tail, and a dequeue moves the head to
+its next entry. Both can happen in one cycle on the same queue, and a message
+that arrives at an empty queue whose consumer has room bypasses the list.
+
 The header pool has 128 entries in registers, each holding a decoded
 ``msg_hdr_t`` and its flit number. A free list hands out up to four indices
-per cycle, one per slot of a header flit. Three index queues, one per class,
-keep arrival order. Occupancy is counted per credit type, so a message marked
-shared counts against the shared part and any other against its class floor.
-A message that finds its part full is dropped and logged as pool overrun
-before it takes an index. Each class dequeues one message per cycle. When a
-class queue is empty, an arriving message bypasses the queue to the consumer
-in the cycle it is written. An entry is released, and its credit counted for
-return, in the cycle its consumer accepts it.
+per cycle, one per slot of a header flit, and takes back up to four. There are
+four queues: REQ and SNP to the inbound tracker, and RSP split by opcode at
+arrival into one queue to the outbound tracker and one to the snoop tracker.
+Occupancy is counted per credit type, so a message marked shared counts
+against the shared part and any other against its class floor, whichever
+queue it joins. A message that finds its part full is dropped and logged as
+pool overrun before it takes an index. The head of each queue sits in an
+output register that drives the consumer's valid. An entry is released, and
+its credit counted for return, in the cycle its consumer accepts it.
 
-The data pool has 128 lines in a 1R1W RAM. The compact headers decoded from a
-header flit wait in an expected-data queue in order. Each data flit is written
-to the line that the free list gives it, together with its header, poison and
-flit number, and the index enters the single DAT queue. The head of the DAT
-queue is read one cycle ahead of its consumer, which keeps the registered
-RAM output within the five-cycle budget.
+The data pool has 128 lines in a 1R1W RAM, with each line's header, flit
+number and sequence number in flops beside it. A data flit takes an index from
+the free list and joins the queue of its opcode: CompData to the outbound
+tracker, WriteData to the inbound tracker and SnpRespData to the snoop
+tracker. A poisoned line of a burst cut short can arrive in the same cycle,
+so the free list hands out two indices per cycle. Each consumer has an output
+queue two lines deep. One RAM read per cycle is given round-robin among the
+queues whose output queue has room, and the index goes back to the free list
+as the read is issued. The credit is returned only when the consumer accepts
+the line. A line whose queue and output queue are empty goes straight into the
+output queue, which keeps the data flit within five cycles of the link.
+
+.. list-table:: Data pool state
+   :header-rows: 1
+   :widths: 30 70
+
+   * - register
+     - content
+   * - ``head_r``, ``tail_r``, ``count_r``
+     - one linked list per consumer
+   * - ``next_r``
+     - next index of each line
+   * - ``meta_r``
+     - header, flit number, sequence number and the zero-data flag of each line
+   * - ``inflight_r``
+     - the consumer whose line is being read
+   * - ``out_r``, ``out_count_r``
+     - output queue of each consumer
+   * - ``free_r``
+     - DAT credit room
 
 Credit return adds up releases per credit type and sends at most 7 per type
 per cycle on ``o_link_crd_ret``, keeping the remainder for later cycles. At
@@ -274,11 +308,20 @@ link up the whole capacity enters this counter once the pools are empty. The
 running-count recovery adds its clamped count to the same counter.
 
 Arrival order across the classes is kept here, because only link receive sees
-it. Each RSP message is stamped with the number of data messages that arrived
-before it, and a CancelAck or SnpCancelAck is held at the RSP head until every
-one of those data messages has left the data pool. The consuming tracker then
-holds it once more until the data message in its own input register has been
-judged. A late CompData or SnpRespData therefore always meets its stale mark.
+it. Every data line is numbered in announcement order, and every RSP message
+is stamped with the number of lines announced up to its own header flit. A
+CancelAck at the head of its queue is held until the oldest CompData still in
+the outbound tracker's queue, and the oldest line still awaited from the link,
+are both numbered at or above its stamp. SnpCancelAck is held the same way
+against SnpRespData. The release is registered, which costs the acknowledgment
+one cycle and keeps the consumer's valid a flop output. The consuming tracker
+then holds it once more until the data message in its own input register has
+been judged. A late CompData or SnpRespData therefore always meets its stale
+mark, and a stalled inbound tracker never delays a CancelAck.
+
+A fault record that finds its lane queue full is dropped. The number dropped
+in a cycle is added to a saturating backlog that pulses ``o_err_lost`` once per
+cycle until it is empty, so containment can count every lost record.
 
 Link transmit
 -------------

@@ -26,7 +26,7 @@ module dcb_link_rx_harness
     output logic [NUM_SLOTS-1:0] o_msg_valid,
     output logic [NUM_SLOTS*2-1:0] o_msg_class,
     output logic [RING_W-1:0] o_ring_count,
-    output logic [1:0] o_out_count,
+    output logic [2:0] o_out_count,
     output logic o_inflight
 );
 
@@ -77,9 +77,14 @@ module dcb_link_rx_harness
     o_cap = u_dut.cap;
     o_msg_valid = u_dut.msg_valid;
     for (int k = 0; k < NUM_SLOTS; k++) o_msg_class[2*k+:2] = u_dut.msg[k].opcode[LINK_OP_W-1-:2];
-    o_ring_count = u_dut.u_dat_pool.ring_count;
-    o_out_count = u_dut.u_dat_pool.out_count_r;
-    o_inflight = u_dut.u_dat_pool.inflight_r;
+    // lines in the consumer lists, in the output queues and read in flight
+    o_ring_count = '0;
+    o_out_count = '0;
+    for (int q = 0; q < 3; q++) begin
+      o_ring_count = o_ring_count + RING_W'(u_dut.u_dat_pool.count_r[q]);
+      o_out_count = o_out_count + 3'(u_dut.u_dat_pool.out_count_r[q]);
+    end
+    o_inflight = u_dut.u_dat_pool.inflight_r != '0;
   end
 
 endmodule

@@ -5,7 +5,8 @@ module dcb_link_rx_hdr_pool_harness
     localparam int unsigned IDX_W     = $clog2(DEPTH),
     localparam int unsigned CNT_W     = $clog2(DEPTH + 1),
     localparam int unsigned NUM_TYPES = NUM_HDR_CLASSES + 1,
-    localparam int unsigned MSG_W     = $bits(msg_hdr_t)
+    localparam int unsigned MSG_W     = $bits(msg_hdr_t),
+    localparam int unsigned NUM_QUEUES = NUM_HDR_CLASSES + 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -23,9 +24,9 @@ module dcb_link_rx_hdr_pool_harness
 
     output logic [NUM_SLOTS-1:0]                  o_admit,
     output logic [NUM_SLOTS*IDX_W-1:0]            o_slot_idx,
-    output logic [NUM_HDR_CLASSES-1:0]            o_accept,
-    output logic [NUM_HDR_CLASSES*IDX_W-1:0]      o_out_idx,
-    output logic [NUM_HDR_CLASSES-1:0]            o_out_shared,
+    output logic [NUM_QUEUES-1:0]                 o_accept,
+    output logic [NUM_QUEUES*IDX_W-1:0]           o_out_idx,
+    output logic [NUM_QUEUES-1:0]                 o_out_shared,
     output logic [NUM_TYPES*POOL_CNT_W-1:0]       o_room,
     output logic [CNT_W-1:0]                      o_free_count,
     output logic                                  o_init
@@ -49,7 +50,8 @@ module dcb_link_rx_hdr_pool_harness
       .i_msg          (msg),
       .i_flit_num     (i_flit_num),
       .i_stamp        ('0),
-      .o_rsp_stamp    (),
+      .o_rsp_out_stamp(),
+      .o_rsp_snp_stamp(),
       .o_admit        (),
       .o_overrun      (),
       .o_parsed       (),
@@ -75,7 +77,7 @@ module dcb_link_rx_hdr_pool_harness
     o_slot_idx = u_dut.slot_idx;
     o_accept = u_dut.accept;
     o_out_idx = u_dut.out_idx_r;
-    for (int c = 0; c < NUM_HDR_CLASSES; c++) o_out_shared[c] = u_dut.out_r[c].hdr.shared;
+    for (int q = 0; q < NUM_QUEUES; q++) o_out_shared[q] = u_dut.out_r[q].hdr.shared;
     o_room = u_dut.free_r;
     o_free_count = u_dut.free_count;
     o_init = u_dut.init;

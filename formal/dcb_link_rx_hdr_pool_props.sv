@@ -6,7 +6,8 @@ module dcb_link_rx_hdr_pool_props
     localparam int unsigned CNT_W     = $clog2(DEPTH + 1),
     localparam int unsigned NUM_TYPES = NUM_HDR_CLASSES + 1,
     localparam int unsigned MSG_W     = $bits(msg_hdr_t),
-    localparam int unsigned SUM_W     = POOL_CNT_W + 3
+    localparam int unsigned SUM_W     = POOL_CNT_W + 3,
+    localparam int unsigned NUM_QUEUES = NUM_HDR_CLASSES + 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -28,9 +29,9 @@ module dcb_link_rx_hdr_pool_props
 
   logic      [NUM_SLOTS-1:0]                  admit;
   logic      [NUM_SLOTS-1:0][IDX_W-1:0]       slot_idx;
-  logic      [NUM_HDR_CLASSES-1:0]            accept;
-  logic      [NUM_HDR_CLASSES-1:0][IDX_W-1:0] out_idx;
-  logic      [NUM_HDR_CLASSES-1:0]            out_shared;
+  logic      [NUM_QUEUES-1:0]                 accept;
+  logic      [NUM_QUEUES-1:0][IDX_W-1:0]      out_idx;
+  logic      [NUM_QUEUES-1:0]                 out_shared;
   pool_cnt_t [NUM_TYPES-1:0]                  room;
   logic      [CNT_W-1:0]                      free_count;
   logic                                       init;
@@ -89,8 +90,8 @@ module dcb_link_rx_hdr_pool_props
   // occupancy per credit type, counted from admissions and releases
   logic [NUM_TYPES-1:0][CNT_W-1:0] occ_r;
   logic [NUM_TYPES-1:0][2:0] admitted;
-  logic [NUM_TYPES-1:0][1:0] released;
-  logic [NUM_HDR_CLASSES-1:0][1:0] accept_type;
+  logic [NUM_TYPES-1:0][2:0] released;
+  logic [NUM_QUEUES-1:0][1:0] accept_type;
   logic [NUM_SLOTS-1:0][1:0] admit_type;
   pool_cnt_t [NUM_TYPES-1:0] cap_r;
 
@@ -101,9 +102,10 @@ module dcb_link_rx_hdr_pool_props
       admit_type[k] = msg[k].shared ? 2'(CRD_SHARED) : msg[k].opcode[LINK_OP_W-1-:2];
       if (admit[k]) admitted[admit_type[k]] = admitted[admit_type[k]] + 1'b1;
     end
-    for (int c = 0; c < NUM_HDR_CLASSES; c++) begin
-      accept_type[c] = out_shared[c] ? 2'(CRD_SHARED) : 2'(c);
-      if (accept[c]) released[accept_type[c]] = released[accept_type[c]] + 1'b1;
+    // the last queue is the second RSP consumer
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      accept_type[q] = out_shared[q] ? 2'(CRD_SHARED) : ((q == NUM_HDR_CLASSES) ? 2'(CLS_RSP) : 2'(q));
+      if (accept[q]) released[accept_type[q]] = released[accept_type[q]] + 1'b1;
     end
   end
 
@@ -146,7 +148,7 @@ module dcb_link_rx_hdr_pool_props
       if (admit[k] && (slot_idx[k] == entry)) takes++;
     end
     if ((takes > 1) || ((takes == 1) && live)) ok = 1'b0;
-    for (int c = 0; c < NUM_HDR_CLASSES; c++) begin
+    for (int c = 0; c < NUM_QUEUES; c++) begin
       if (accept[c] && (out_idx[c] == entry) && (!live || (entry_type != accept_type[c]))) begin
         ok = 1'b0;
       end
@@ -173,7 +175,7 @@ module dcb_link_rx_hdr_pool_props
   function automatic logic entry_released(input logic [IDX_W-1:0] entry);
     logic released_entry;
     released_entry = 1'b0;
-    for (int c = 0; c < NUM_HDR_CLASSES; c++) begin
+    for (int c = 0; c < NUM_QUEUES; c++) begin
       if (accept[c] && (out_idx[c] == entry)) released_entry = 1'b1;
     end
     return released_entry;

@@ -28,7 +28,7 @@ module dcb_link_rx_props
   logic [NUM_SLOTS-1:0] msg_valid;
   logic [NUM_SLOTS-1:0][1:0] msg_class;
   logic [RING_W-1:0] ring_count;
-  logic [1:0] out_count;
+  logic [2:0] out_count;
   logic inflight;
 
   dcb_link_rx_harness u_harness (

@@ -63,7 +63,7 @@ module dcb_link_rx
   localparam int unsigned LINE_IDX_W = 3;
   localparam int unsigned NUM_HDR_TYPES = NUM_HDR_CLASSES + 1;
   localparam int unsigned HDR_RANK_W = $clog2(NUM_SLOTS + 1);
-  localparam int unsigned HDR_REL_W = 2;
+  localparam int unsigned HDR_REL_W = 3;
   localparam int unsigned STAMP_W = 16;
 
   // a drain looks like link down to every stage
@@ -204,31 +204,33 @@ module dcb_link_rx
       .o_flit_err      (flit_err)
   );
 
-  // arrival order of data messages against responses
-  logic [ KIDX_W-1:0] dat_admitted;
-  logic [STAMP_W-1:0] dat_arrived_r;
-  logic [STAMP_W-1:0] dat_popped_r;
-  logic [STAMP_W-1:0] rsp_stamp;
-  logic [STAMP_W-1:0] rsp_stamp_ahead;
-  logic               rsp_out_valid;
-  logic               rsp_head_taken;
-  logic               rsp_order_ok_r;
-  logic               cancel_ack_hold;
+  // CancelAck and SnpCancelAck behind the data announced before them
+  logic [STAMP_W-1:0] dat_stamp;
+  logic [1:0][STAMP_W-1:0] ack_stamp;
+  logic rsp_out_valid;
+  logic rsp_snp_valid;
+  logic [1:0] owed;
+  logic [1:0] ack_order_ok_r;
+  logic cancel_ack_hold;
+  logic snp_cancel_ack_hold;
 
-  // A CancelAck is held at the response head until every data message announced
-  // before it, or in its own header flit, has left the data pool or been abandoned. Order is kept here rather than in the trackers
-  // because only link receive sees arrival order across the classes. Once released,
-  // the head stays released, so a stamp that the pop count has lapped never holds it.
-  assign rsp_stamp_ahead = rsp_stamp - dat_popped_r;
-  assign cancel_ack_hold = link_up && (o_rsp_out.hdr.opcode == LOP_CANCEL_ACK) && !rsp_order_ok_r
-      && (rsp_stamp_ahead != '0) && !rsp_stamp_ahead[STAMP_W-1];
+  // An ack is held at the head of its queue until every data message for the same
+  // tracker announced before it, or in its own header flit, has reached that tracker or
+  // been abandoned. Order is kept here because only link receive sees arrival order across
+  // the classes. The release is registered so that the valid stays a flop, which costs the
+  // ack a cycle. Once given it stays until the head is taken, and while the link is down it
+  // is given at once.
+  assign cancel_ack_hold = (o_rsp_out.hdr.opcode == LOP_CANCEL_ACK) && !ack_order_ok_r[0];
+  assign snp_cancel_ack_hold = (o_rsp_snp.hdr.opcode == LOP_SNP_CANCEL_ACK) && !ack_order_ok_r[1];
   assign o_rsp_out_valid = rsp_out_valid && !cancel_ack_hold;
-  assign rsp_head_taken = (o_rsp_out_valid && i_rsp_out_ready)
-      || (o_rsp_snp_valid && i_rsp_snp_ready);
+  assign o_rsp_snp_valid = rsp_snp_valid && !snp_cancel_ack_hold;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !link_up || rsp_head_taken) rsp_order_ok_r <= 1'b0;
-    else if (rsp_out_valid && !cancel_ack_hold) rsp_order_ok_r <= 1'b1;
+    if (!i_rst_n || (o_rsp_out_valid && i_rsp_out_ready)) ack_order_ok_r[0] <= 1'b0;
+    else if (rsp_out_valid && (!owed[0] || !link_up)) ack_order_ok_r[0] <= 1'b1;
+
+    if (!i_rst_n || (o_rsp_snp_valid && i_rsp_snp_ready)) ack_order_ok_r[1] <= 1'b0;
+    else if (rsp_snp_valid && (!owed[1] || !link_up)) ack_order_ok_r[1] <= 1'b1;
   end
 
   // header pool
@@ -249,7 +251,7 @@ module dcb_link_rx
       .i_msg_valid    (msg_valid),
       .i_msg          (msg),
       .i_flit_num     (hdr_flit_num),
-      .i_stamp        (dat_arrived_r + STAMP_W'(dat_admitted)),
+      .i_stamp        (dat_stamp),
       .o_admit        (admit),
       .o_overrun      (hdr_overrun),
       .o_parsed       (hdr_parsed),
@@ -265,10 +267,11 @@ module dcb_link_rx
       .o_rsp_out_valid(rsp_out_valid),
       .i_rsp_out_ready(i_rsp_out_ready && !cancel_ack_hold),
       .o_rsp_out      (o_rsp_out),
-      .o_rsp_stamp    (rsp_stamp),
-      .o_rsp_snp_valid(o_rsp_snp_valid),
-      .i_rsp_snp_ready(i_rsp_snp_ready),
-      .o_rsp_snp      (o_rsp_snp)
+      .o_rsp_out_stamp(ack_stamp[0]),
+      .o_rsp_snp_valid(rsp_snp_valid),
+      .i_rsp_snp_ready(i_rsp_snp_ready && !snp_cancel_ack_hold),
+      .o_rsp_snp      (o_rsp_snp),
+      .o_rsp_snp_stamp(ack_stamp[1])
   );
 
   // data pool
@@ -278,7 +281,9 @@ module dcb_link_rx
   logic      [   KIDX_W-1:0] dat_release;
   pool_cnt_t                 dat_free;
 
-  dcb_link_rx_dat_pool u_dat_pool (
+  dcb_link_rx_dat_pool #(
+      .STAMP_W(STAMP_W)
+  ) u_dat_pool (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_link_up       (link_up),
@@ -295,7 +300,9 @@ module dcb_link_rx
       .i_dline_flit_num(dline_flit_num),
       .i_dline_data    (dline_data),
       .o_dline_mark    (dline_mark),
-      .o_admitted      (dat_admitted),
+      .o_stamp         (dat_stamp),
+      .i_ack_stamp     (ack_stamp),
+      .o_owed          (owed),
       .i_fline_valid   (fline_valid),
       .i_fline_kidx    (fline_kidx),
       .i_fline_hdr     (fline_hdr),
@@ -314,17 +321,6 @@ module dcb_link_rx
       .i_dat_snp_ready (i_dat_snp_ready),
       .o_dat_snp       (o_dat_snp)
   );
-
-  // data messages announced and finished, for the response stamps
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !link_up) begin
-      dat_arrived_r <= '0;
-      dat_popped_r  <= '0;
-    end else begin
-      dat_arrived_r <= dat_arrived_r + STAMP_W'(dat_admitted);
-      dat_popped_r  <= dat_popped_r + STAMP_W'(dat_release);
-    end
-  end
 
   // credits
   pool_cnt_t [NUM_CREDIT_TYPES-1:0]             crd_free;
@@ -448,8 +444,26 @@ module dcb_link_rx
     @(posedge i_clk) disable iff (!i_rst_n) 32'(floor_sum) <= HDR_POOL_DEPTH;
   endproperty
 
+  property p_rsp_out_stable;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        o_rsp_out_valid && !i_rsp_out_ready |=> o_rsp_out_valid && $stable(
+        o_rsp_out
+    );
+  endproperty
+
   a_overrun_exclusive :
   assert property (p_overrun_exclusive);
+  property p_rsp_snp_stable;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        o_rsp_snp_valid && !i_rsp_snp_ready |=> o_rsp_snp_valid && $stable(
+        o_rsp_snp
+    );
+  endproperty
+
+  a_rsp_out_stable :
+  assert property (p_rsp_out_stable);
+  a_rsp_snp_stable :
+  assert property (p_rsp_snp_stable);
   a_floors_fit :
   assert property (p_floors_fit);
 

@@ -2,10 +2,13 @@ module dcb_link_rx_dat_pool
   import dcb_pkg::*;
 #(
     parameter  int unsigned DEPTH      = DAT_POOL_DEPTH,
+    parameter  int unsigned STAMP_W    = 16,
     localparam int unsigned IDX_W      = $clog2(DEPTH),
+    localparam int unsigned CNT_W      = $clog2(DEPTH + 1),
     localparam int unsigned KIDX_W     = 5,
     localparam int unsigned LINE_IDX_W = 3,
-    localparam int unsigned OUT_DEPTH  = 2
+    localparam int unsigned OUT_DEPTH  = 2,
+    localparam int unsigned OUT_CNT_W  = $clog2(OUT_DEPTH + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -27,7 +30,11 @@ module dcb_link_rx_dat_pool
     input  flit_num_t               i_dline_flit_num,
     input  line_data_t              i_dline_data,
     output logic                    o_dline_mark,
-    output logic       [KIDX_W-1:0] o_admitted,
+
+    // stamp of the header messages of this flit, and data still owed ahead of the two acks
+    output logic [STAMP_W-1:0]              o_stamp,
+    input  logic [        1:0][STAMP_W-1:0] i_ack_stamp,
+    output logic [        1:0]              o_owed,
 
     // line of a burst cut short
     input logic                   i_fline_valid,
@@ -53,11 +60,29 @@ module dcb_link_rx_dat_pool
     output rx_dat_t o_dat_snp
 );
 
+  typedef logic [STAMP_W-1:0] seq_t;
+
   typedef struct packed {
     dat_hdr_t  hdr;
     flit_num_t flit_num;
+    seq_t      seq;
     logic      zero;
   } meta_t;
+
+  // one queue per consumer
+  localparam int unsigned NUM_QUEUES = 3;
+  localparam int unsigned Q_W = 2;
+  localparam int unsigned Q_OUT = 0;
+  localparam int unsigned Q_IN = 1;
+  localparam int unsigned Q_SNP = 2;
+
+  function automatic logic [Q_W-1:0] line_queue(input dat_op_e opcode);
+    case (opcode)
+      DAT_COMP_DATA_S, DAT_COMP_DATA_E: return Q_W'(Q_OUT);
+      DAT_WRITE_DATA: return Q_W'(Q_IN);
+      default: return Q_W'(Q_SNP);
+    endcase
+  endfunction
 
   // admission of the kept lines of a new burst
   pool_cnt_t              free_r;
@@ -100,7 +125,6 @@ module dcb_link_rx_dat_pool
   assign flush_push = i_fline_valid && (i_fline_kidx < flush_admit_r);
   assign flush_done = i_fline_valid ? i_fline_kidx + 1'b1 : flush_done_r;
   assign abandon = (i_cut && (flush_admit_r > flush_done)) ? flush_admit_r - flush_done : '0;
-  assign o_admitted = admit_count;
   assign o_dline_mark = data_push
       && ((i_dline_hdr.opcode == DAT_COMP_DATA_S) || (i_dline_hdr.opcode == DAT_COMP_DATA_E));
 
@@ -124,53 +148,179 @@ module dcb_link_rx_dat_pool
     end
   end
 
-  // ring of lines, oldest at the read pointer
-  logic       [                IDX_W:0] wr_ptr_r;
-  logic       [                IDX_W:0] rd_ptr_r;
-  meta_t                                meta_r      [DEPTH];
-  logic                                 ring_empty;
-  logic                                 init;
-  logic                                 inflight_r;
-  meta_t                                rd_meta_r;
-  line_data_t                           rd_data;
-
-  logic       [$clog2(OUT_DEPTH+1)-1:0] out_count_r;
-  logic                                 out_rd_r;
-  logic                                 out_wr_r;
-  rx_dat_t    [          OUT_DEPTH-1:0] out_r;
-  logic                                 out_pop;
-  logic                                 out_room;
-  logic                                 bypass;
-  logic                                 rd_issue;
-  logic       [              IDX_W-1:0] data_addr;
-
-  assign ring_empty = (wr_ptr_r == rd_ptr_r);
-  assign out_room = (32'(out_count_r) - 32'(out_pop) + 32'(inflight_r)) < OUT_DEPTH;
-  assign bypass = i_link_up && ring_empty && !inflight_r && (data_push != flush_push) && out_room;
-  assign rd_issue = i_link_up && !ring_empty && out_room;
-  assign data_addr = IDX_W'(wr_ptr_r) + IDX_W'(flush_push);
-  assign init = !i_link_up && (out_count_r == '0) && !inflight_r;
+  // line sequence numbers in announcement order, for the CancelAck hold
+  logic [STAMP_W-1:0] arrived_r;
+  logic [STAMP_W-1:0] burst_base_r;
+  logic [STAMP_W-1:0] flush_base_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || init) begin
-      wr_ptr_r   <= '0;
-      rd_ptr_r   <= '0;
-      inflight_r <= 1'b0;
+    if (!i_rst_n || !i_link_up) begin
+      arrived_r    <= '0;
+      burst_base_r <= '0;
+      flush_base_r <= '0;
     end else begin
-      if (!bypass) wr_ptr_r <= wr_ptr_r + (IDX_W + 1)'(data_push) + (IDX_W + 1)'(flush_push);
-      if (rd_issue) rd_ptr_r <= rd_ptr_r + 1'b1;
-      inflight_r <= rd_issue;
+      arrived_r <= arrived_r + STAMP_W'(admit_count);
+      if (i_new_burst) burst_base_r <= arrived_r;
+      if (i_cut) flush_base_r <= burst_base_r;
+    end
+  end
+
+  assign o_stamp = arrived_r + STAMP_W'(admit_count);
+
+  // the two lines that can arrive in one cycle, the flushed one older
+  localparam int unsigned LANES = 2;
+
+  logic [LANES-1:0] lane_valid;
+  meta_t [LANES-1:0] lane_meta;
+  logic [LANES-1:0][Q_W-1:0] lane_queue;
+
+  always_comb begin
+    lane_valid[0] = flush_push;
+    lane_valid[1] = data_push;
+    lane_meta[0] = '{
+        hdr: i_fline_hdr,
+        flit_num: i_fline_flit_num,
+        seq: flush_base_r + STAMP_W'(i_fline_kidx),
+        zero: 1'b1
+    };
+    lane_meta[1] = '{
+        hdr: i_dline_hdr,
+        flit_num: i_dline_flit_num,
+        seq: burst_base_r + STAMP_W'(i_dline_kidx),
+        zero: 1'b0
+    };
+    for (int l = 0; l < LANES; l++) lane_queue[l] = line_queue(lane_meta[l].hdr.opcode);
+  end
+
+  // output queues, one per consumer
+  logic [NUM_QUEUES-1:0][OUT_CNT_W-1:0] out_count_r;
+  logic [NUM_QUEUES-1:0] out_rd_r;
+  logic [NUM_QUEUES-1:0] out_wr_r;
+  rx_dat_t out_r[NUM_QUEUES][OUT_DEPTH];
+  seq_t [NUM_QUEUES-1:0][OUT_DEPTH-1:0] out_seq_r;
+  logic [NUM_QUEUES-1:0] out_pop;
+  logic [NUM_QUEUES-1:0] out_room;
+  logic [NUM_QUEUES-1:0] out_push;
+  rx_dat_t [NUM_QUEUES-1:0] out_push_data;
+  seq_t [NUM_QUEUES-1:0] out_push_seq;
+
+  // linked queues in the shared store
+  logic [NUM_QUEUES-1:0][IDX_W-1:0] head_r;
+  logic [NUM_QUEUES-1:0][IDX_W-1:0] tail_r;
+  logic [NUM_QUEUES-1:0][CNT_W-1:0] count_r;
+  logic [NUM_QUEUES-1:0] inflight_r;
+  meta_t meta_r[DEPTH];
+  logic [IDX_W-1:0] next_r[DEPTH];
+  meta_t rd_meta_r;
+  line_data_t rd_data;
+  logic init;
+
+  // lanes that go straight to an idle consumer
+  logic [LANES-1:0] lane_bypass;
+  logic [LANES-1:0] lane_take;
+  logic [LANES-1:0][IDX_W-1:0] lane_idx;
+  logic [NUM_QUEUES-1:0] bypass;
+  logic [NUM_QUEUES-1:0] bypass_lane;
+  logic [$clog2(LANES+1)-1:0] take_count;
+  logic [LANES-1:0][IDX_W-1:0] window;
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      out_room[q] = (32'(out_count_r[q]) - 32'(out_pop[q]) + 32'(inflight_r[q])) < OUT_DEPTH;
+      bypass[q] = 1'b0;
+      bypass_lane[q] = 1'b0;
+    end
+    take_count = '0;
+    for (int l = 0; l < LANES; l++) begin
+      lane_bypass[l] = lane_valid[l] && i_link_up && !bypass[lane_queue[l]]
+          && (count_r[lane_queue[l]] == '0) && !inflight_r[lane_queue[l]]
+          && out_room[lane_queue[l]];
+      if (lane_bypass[l]) begin
+        bypass[lane_queue[l]] = 1'b1;
+        bypass_lane[lane_queue[l]] = 1'(l);
+      end
+      lane_take[l] = lane_valid[l] && !lane_bypass[l];
+      lane_idx[l]  = window[take_count];
+      if (lane_take[l]) take_count = take_count + 1'b1;
+    end
+  end
+
+  // read port, one consumer per cycle
+  logic [NUM_QUEUES-1:0] rd_want;
+  logic [NUM_QUEUES-1:0] rd_grant;
+  logic [Q_W-1:0] rd_queue;
+  logic rd_issue;
+  logic [IDX_W-1:0] rd_idx;
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      rd_want[q] = i_link_up && (count_r[q] != '0) && out_room[q];
+    end
+  end
+
+  dcb_rr_arb #(
+      .N(NUM_QUEUES)
+  ) u_rd_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (rd_want),
+      .i_advance  (1'b1),
+      .o_grant    (rd_grant),
+      .o_grant_idx(rd_queue)
+  );
+
+  assign rd_issue = (rd_grant != '0);
+  assign rd_idx   = head_r[rd_queue];
+
+  // free entries, taken at arrival and returned when the line is read out
+  logic [CNT_W-1:0] free_count;
+
+  dcb_link_rx_free_list #(
+      .DEPTH (DEPTH),
+      .LANES (LANES),
+      .PUSHES(1)
+  ) u_free_list (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_init      (init),
+      .o_window    (window),
+      .i_pop_count (take_count),
+      .i_push_valid(rd_issue),
+      .i_push_idx  (rd_idx),
+      .o_count     (free_count)
+  );
+
+  // appends in arrival order behind each tail
+  logic [LANES-1:0] link_valid;
+  logic [LANES-1:0][IDX_W-1:0] link_addr;
+  logic [NUM_QUEUES-1:0] any_append;
+  logic [NUM_QUEUES-1:0][IDX_W-1:0] first_append;
+  logic [NUM_QUEUES-1:0][IDX_W-1:0] last_append;
+  logic [NUM_QUEUES-1:0][1:0] append_count;
+
+  always_comb begin
+    any_append   = '0;
+    first_append = '0;
+    last_append  = tail_r;
+    append_count = '0;
+    for (int l = 0; l < LANES; l++) begin
+      link_valid[l] = lane_take[l] && (any_append[lane_queue[l]] || (count_r[lane_queue[l]] != '0));
+      link_addr[l] = last_append[lane_queue[l]];
+      if (lane_take[l]) begin
+        if (!any_append[lane_queue[l]]) first_append[lane_queue[l]] = lane_idx[l];
+        any_append[lane_queue[l]]   = 1'b1;
+        last_append[lane_queue[l]]  = lane_idx[l];
+        append_count[lane_queue[l]] = append_count[lane_queue[l]] + 1'b1;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!bypass && flush_push) begin
-      meta_r[IDX_W'(wr_ptr_r)] <= '{hdr: i_fline_hdr, flit_num: i_fline_flit_num, zero: 1'b1};
+    for (int l = 0; l < LANES; l++) begin
+      if (lane_take[l]) meta_r[lane_idx[l]] <= lane_meta[l];
+      if (link_valid[l]) next_r[link_addr[l]] <= lane_idx[l];
     end
-    if (!bypass && data_push) begin
-      meta_r[data_addr] <= '{hdr: i_dline_hdr, flit_num: i_dline_flit_num, zero: 1'b0};
-    end
-    if (rd_issue) rd_meta_r <= meta_r[IDX_W'(rd_ptr_r)];
+    if (rd_issue) rd_meta_r <= meta_r[rd_idx];
   end
 
   dcb_ram_1r1w #(
@@ -178,72 +328,136 @@ module dcb_link_rx_dat_pool
       .WIDTH(DATA_W)
   ) u_data_ram (
       .i_clk    (i_clk),
-      .i_wr_en  (data_push && !bypass),
-      .i_wr_addr(data_addr),
+      .i_wr_en  (lane_take[1]),
+      .i_wr_addr(lane_idx[1]),
       .i_wr_data(i_dline_data),
       .i_rd_en  (rd_issue),
-      .i_rd_addr(IDX_W'(rd_ptr_r)),
+      .i_rd_addr(rd_idx),
       .o_rd_data(rd_data)
   );
 
-  // output queue
-  logic    out_push;
-  rx_dat_t out_push_data;
-  rx_dat_t out_head;
-  logic    out_valid;
+  assign init = !i_link_up && (out_count_r == '0) && (inflight_r == '0);
 
-  always_comb begin
-    out_push = inflight_r || bypass;
-    if (inflight_r) begin
-      out_push_data = '{
-          hdr: rd_meta_r.hdr,
-          flit_num: rd_meta_r.flit_num,
-          data: rd_meta_r.zero ? '0 : rd_data
-      };
-    end else if (flush_push) begin
-      out_push_data = '{hdr: i_fline_hdr, flit_num: i_fline_flit_num, data: '0};
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || init) begin
+      head_r     <= '0;
+      tail_r     <= '0;
+      count_r    <= '0;
+      inflight_r <= '0;
     end else begin
-      out_push_data = '{hdr: i_dline_hdr, flit_num: i_dline_flit_num, data: i_dline_data};
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (rd_grant[q] && (count_r[q] != CNT_W'(1))) head_r[q] <= next_r[head_r[q]];
+        else if (any_append[q] && (rd_grant[q] || (count_r[q] == '0))) head_r[q] <= first_append[q];
+
+        tail_r[q]  <= last_append[q];
+        count_r[q] <= count_r[q] - CNT_W'(rd_grant[q]) + CNT_W'(append_count[q]);
+      end
+      inflight_r <= rd_grant;
+    end
+  end
+
+  // output queue writes
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      out_push[q] = inflight_r[q] || bypass[q];
+      if (inflight_r[q]) begin
+        out_push_data[q] = '{
+            hdr: rd_meta_r.hdr,
+            flit_num: rd_meta_r.flit_num,
+            data: rd_meta_r.zero ? '0 : rd_data
+        };
+        out_push_seq[q] = rd_meta_r.seq;
+      end else begin
+        out_push_data[q] = '{
+            hdr: lane_meta[bypass_lane[q]].hdr,
+            flit_num: lane_meta[bypass_lane[q]].flit_num,
+            data: lane_meta[bypass_lane[q]].zero ? '0 : i_dline_data
+        };
+        out_push_seq[q] = lane_meta[bypass_lane[q]].seq;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       out_count_r <= '0;
-      out_rd_r    <= 1'b0;
-      out_wr_r    <= 1'b0;
+      out_rd_r    <= '0;
+      out_wr_r    <= '0;
     end else begin
-      out_count_r <= out_count_r + out_push - out_pop;
-      if (out_push) out_wr_r <= !out_wr_r;
-      if (out_pop) out_rd_r <= !out_rd_r;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        out_count_r[q] <= out_count_r[q] + OUT_CNT_W'(out_push[q]) - OUT_CNT_W'(out_pop[q]);
+        if (out_push[q]) out_wr_r[q] <= !out_wr_r[q];
+        if (out_pop[q]) out_rd_r[q] <= !out_rd_r[q];
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (out_push) out_r[out_wr_r] <= out_push_data;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (out_push[q]) begin
+        out_r[q][out_wr_r[q]]     <= out_push_data[q];
+        out_seq_r[q][out_wr_r[q]] <= out_push_seq[q];
+      end
+    end
   end
 
-  assign out_valid = (out_count_r != '0);
-  assign out_head  = out_r[out_rd_r];
+  // consumers
+  logic [NUM_QUEUES-1:0] out_valid;
+  logic [NUM_QUEUES-1:0] out_ready;
+  rx_dat_t [NUM_QUEUES-1:0] out_head;
 
-  // consumers by opcode, the head blocks
-  logic to_out;
-  logic to_in;
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      out_valid[q] = (out_count_r[q] != '0);
+      out_head[q]  = out_r[q][out_rd_r[q]];
+    end
+  end
 
-  assign to_out = (out_head.hdr.opcode == DAT_COMP_DATA_S) || (out_head.hdr.opcode == DAT_COMP_DATA_E);
-  assign to_in = (out_head.hdr.opcode == DAT_WRITE_DATA);
+  assign out_ready[Q_OUT] = i_dat_out_ready;
+  assign out_ready[Q_IN] = i_dat_in_ready;
+  assign out_ready[Q_SNP] = i_dat_snp_ready;
+  assign out_pop = out_valid & out_ready;
 
-  assign o_dat_out_valid = out_valid && to_out;
-  assign o_dat_in_valid = out_valid && to_in;
-  assign o_dat_snp_valid = out_valid && !to_out && !to_in;
-  assign o_dat_out = out_head;
-  assign o_dat_in = out_head;
-  assign o_dat_snp = out_head;
-  assign out_pop = (o_dat_out_valid && i_dat_out_ready) || (o_dat_in_valid && i_dat_in_ready)
-      || (o_dat_snp_valid && i_dat_snp_ready);
+  assign o_dat_out_valid = out_valid[Q_OUT];
+  assign o_dat_out = out_head[Q_OUT];
+  assign o_dat_in_valid = out_valid[Q_IN];
+  assign o_dat_in = out_head[Q_IN];
+  assign o_dat_snp_valid = out_valid[Q_SNP];
+  assign o_dat_snp = out_head[Q_SNP];
+
+  // data still owed ahead of a CancelAck (outbound tracker) or SnpCancelAck (snoop tracker)
+  function automatic logic owed_before(input seq_t seq, input seq_t stamp);
+    seq_t ahead;
+    ahead = stamp - seq;
+    return (ahead != '0) && !ahead[STAMP_W-1];
+  endfunction
+
+  localparam int unsigned ACK_Q[2] = '{Q_OUT, Q_SNP};
+
+  // A line read from its list is not in the output queue yet, so an empty output queue with
+  // a read in flight or a list behind it counts as owing, which costs at most a cycle or two.
+  always_comb begin
+    for (int a = 0; a < 2; a++) begin
+      if (out_valid[ACK_Q[a]]) begin
+        o_owed[a] = owed_before(out_seq_r[ACK_Q[a]][out_rd_r[ACK_Q[a]]], i_ack_stamp[a]);
+      end else begin
+        o_owed[a] = inflight_r[ACK_Q[a]] || (count_r[ACK_Q[a]] != '0);
+      end
+      if ((burst_done_r < burst_admit_r) && owed_before(
+              burst_base_r + STAMP_W'(burst_done_r), i_ack_stamp[a]
+          )) begin
+        o_owed[a] = 1'b1;
+      end
+      if ((flush_done_r < flush_admit_r) && owed_before(
+              flush_base_r + STAMP_W'(flush_done_r), i_ack_stamp[a]
+          )) begin
+        o_owed[a] = 1'b1;
+      end
+    end
+  end
 
   // room and credits
-  assign o_release = KIDX_W'(out_pop) + abandon;
+  assign o_release = KIDX_W'(out_pop[0]) + KIDX_W'(out_pop[1]) + KIDX_W'(out_pop[2]) + abandon;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || init) begin
@@ -254,25 +468,48 @@ module dcb_link_rx_dat_pool
   end
 
   assign o_free  = free_r;
-  assign o_empty = (free_r == POOL_CNT_W'(DEPTH)) && !out_valid;
+  assign o_empty = (free_r == POOL_CNT_W'(DEPTH)) && (out_valid == '0);
 
   // assertions
+  logic [NUM_QUEUES-1:0] out_in_range;
+  logic [CNT_W+1:0] held;
+
+  always_comb begin
+    held = (CNT_W + 2)'(DEPTH) - (CNT_W + 2)'(free_count);
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      out_in_range[q] = (32'(out_count_r[q]) <= OUT_DEPTH);
+      held = held + (CNT_W + 2)'(out_count_r[q]) + (CNT_W + 2)'(inflight_r[q]);
+    end
+  end
+
   property p_out_stable;
-    @(posedge i_clk) disable iff (!i_rst_n) out_valid && !out_pop |=> out_valid && $stable(
-        out_head
-    );
+    @(posedge i_clk) disable iff (!i_rst_n) out_valid[Q_OUT] && !out_pop[Q_OUT] |=> $stable(
+        o_dat_out
+    ) && out_valid[Q_OUT];
+  endproperty
+
+  property p_in_stable;
+    @(posedge i_clk) disable iff (!i_rst_n) out_valid[Q_IN] && !out_pop[Q_IN] |=> $stable(
+        o_dat_in
+    ) && out_valid[Q_IN];
+  endproperty
+
+  property p_snp_stable;
+    @(posedge i_clk) disable iff (!i_rst_n) out_valid[Q_SNP] && !out_pop[Q_SNP] |=> $stable(
+        o_dat_snp
+    ) && out_valid[Q_SNP];
   endproperty
 
   property p_out_no_overflow;
-    @(posedge i_clk) disable iff (!i_rst_n) 32'(out_count_r) <= OUT_DEPTH;
+    @(posedge i_clk) disable iff (!i_rst_n) out_in_range == '1;
   endproperty
 
-  logic [IDX_W:0] ring_count;
+  property p_take_fits;
+    @(posedge i_clk) disable iff (!i_rst_n || init) 32'(take_count) <= 32'(free_count);
+  endproperty
 
-  assign ring_count = wr_ptr_r - rd_ptr_r;
-
-  property p_ring_no_overflow;
-    @(posedge i_clk) disable iff (!i_rst_n) 32'(ring_count) <= DEPTH;
+  property p_held_within_credits;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_link_up) 32'(held) + 32'(free_r) <= DEPTH;
   endproperty
 
   property p_free_in_range;
@@ -285,10 +522,16 @@ module dcb_link_rx_dat_pool
 
   a_out_stable :
   assert property (p_out_stable);
+  a_in_stable :
+  assert property (p_in_stable);
+  a_snp_stable :
+  assert property (p_snp_stable);
   a_out_no_overflow :
   assert property (p_out_no_overflow);
-  a_ring_no_overflow :
-  assert property (p_ring_no_overflow);
+  a_take_fits :
+  assert property (p_take_fits);
+  a_held_within_credits :
+  assert property (p_held_within_credits);
   a_free_in_range :
   assert property (p_free_in_range);
   a_lanes_in_order :

@@ -7,7 +7,7 @@ module dcb_link_rx_hdr_pool
     localparam int unsigned CNT_W     = $clog2(DEPTH + 1),
     localparam int unsigned NUM_TYPES = NUM_HDR_CLASSES + 1,
     localparam int unsigned RANK_W    = $clog2(NUM_SLOTS + 1),
-    localparam int unsigned REL_W     = 2
+    localparam int unsigned REL_W     = 3
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -43,22 +43,39 @@ module dcb_link_rx_hdr_pool
     output logic    o_rsp_out_valid,
     input  logic    i_rsp_out_ready,
     output rx_msg_t o_rsp_out,
-    output logic [STAMP_W-1:0] o_rsp_stamp,
+    output logic [STAMP_W-1:0] o_rsp_out_stamp,
     output logic    o_rsp_snp_valid,
     input  logic    i_rsp_snp_ready,
-    output rx_msg_t o_rsp_snp
+    output rx_msg_t o_rsp_snp,
+    output logic [STAMP_W-1:0] o_rsp_snp_stamp
 );
 
-  localparam int unsigned NUM_CLS = NUM_HDR_CLASSES;
+  // one queue per consumer, the two RSP consumers split by opcode at arrival
+  localparam int unsigned NUM_QUEUES = 4;
+  localparam int unsigned Q_REQ = 0;
+  localparam int unsigned Q_SNP = 1;
+  localparam int unsigned Q_RSP_OUT = 2;
+  localparam int unsigned Q_RSP_SNP = 3;
 
-  // class and credit type of each slot
+  function automatic logic [1:0] queue_class(input int unsigned q);
+    return (q == Q_RSP_SNP) ? 2'(CLS_RSP) : 2'(q);
+  endfunction
+
   logic [NUM_SLOTS-1:0][1:0] slot_cls;
   logic [NUM_SLOTS-1:0][1:0] slot_type;
+  logic [NUM_SLOTS-1:0][1:0] slot_queue;
 
   always_comb begin
     for (int k = 0; k < NUM_SLOTS; k++) begin
-      slot_cls[k]  = i_msg[k].opcode[LINK_OP_W-1-:2];
-      slot_type[k] = i_msg[k].shared ? 2'(CRD_SHARED) : slot_cls[k];
+      slot_cls[k]   = i_msg[k].opcode[LINK_OP_W-1-:2];
+      slot_type[k]  = i_msg[k].shared ? 2'(CRD_SHARED) : slot_cls[k];
+      slot_queue[k] = slot_cls[k];
+      if (slot_cls[k] == 2'(CLS_RSP)) begin
+        case (i_msg[k].opcode)
+          LOP_COMP, LOP_COMP_DBID, LOP_ERR_RESP, LOP_CANCEL_ACK: slot_queue[k] = 2'(Q_RSP_OUT);
+          default: slot_queue[k] = 2'(Q_RSP_SNP);
+        endcase
+      end
     end
   end
 
@@ -88,14 +105,14 @@ module dcb_link_rx_hdr_pool
   logic init;
   logic [NUM_SLOTS-1:0][IDX_W-1:0] window;
   logic [NUM_SLOTS-1:0][IDX_W-1:0] slot_idx;
-  logic [NUM_CLS-1:0] release_valid;
-  logic [NUM_CLS-1:0][IDX_W-1:0] release_idx;
+  logic [NUM_QUEUES-1:0] release_valid;
+  logic [NUM_QUEUES-1:0][IDX_W-1:0] release_idx;
   logic [CNT_W-1:0] free_count;
 
   dcb_link_rx_free_list #(
       .DEPTH (DEPTH),
       .LANES (NUM_SLOTS),
-      .PUSHES(NUM_CLS)
+      .PUSHES(NUM_QUEUES)
   ) u_free_list (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -125,57 +142,58 @@ module dcb_link_rx_hdr_pool
     end
   end
 
-  // class queues: the head message sits in the output register, the rest are linked
-  logic [NUM_CLS-1:0] out_valid_r;
-  rx_msg_t [NUM_CLS-1:0] out_r;
-  logic [STAMP_W-1:0] rsp_stamp_r;
-  logic [NUM_CLS-1:0][IDX_W-1:0] out_idx_r;
-  logic [NUM_CLS-1:0][IDX_W-1:0] head_r;
-  logic [NUM_CLS-1:0][IDX_W-1:0] tail_r;
-  logic [NUM_CLS-1:0][CNT_W-1:0] count_r;
-  logic [NUM_CLS-1:0] accept;
-  logic [NUM_CLS-1:0] out_free;
-  logic [NUM_CLS-1:0] list_pop;
-  logic [NUM_CLS-1:0] bypass;
-  logic [NUM_CLS-1:0][RANK_W-2:0] first_slot;
+  // consumer queues: the head message sits in the output register, the rest are linked
+  logic [NUM_QUEUES-1:0] out_valid_r;
+  rx_msg_t [NUM_QUEUES-1:0] out_r;
+  logic [1:0][STAMP_W-1:0] rsp_stamp_r;
+  logic [NUM_QUEUES-1:0][IDX_W-1:0] out_idx_r;
+  logic [NUM_QUEUES-1:0][IDX_W-1:0] head_r;
+  logic [NUM_QUEUES-1:0][IDX_W-1:0] tail_r;
+  logic [NUM_QUEUES-1:0][CNT_W-1:0] count_r;
+  logic [NUM_QUEUES-1:0] accept;
+  logic [NUM_QUEUES-1:0] out_free;
+  logic [NUM_QUEUES-1:0] list_pop;
+  logic [NUM_QUEUES-1:0] bypass;
+  logic [NUM_QUEUES-1:0][RANK_W-2:0] first_slot;
   logic [NUM_SLOTS-1:0] append;
   logic [NUM_SLOTS-1:0] link_valid;
   logic [NUM_SLOTS-1:0][IDX_W-1:0] link_addr;
-  logic [NUM_CLS-1:0] any_append;
-  logic [NUM_CLS-1:0][IDX_W-1:0] first_append;
-  logic [NUM_CLS-1:0][IDX_W-1:0] last_append;
-  logic [NUM_CLS-1:0][RANK_W-1:0] append_count;
+  logic [NUM_QUEUES-1:0] any_append;
+  logic [NUM_QUEUES-1:0][IDX_W-1:0] first_append;
+  logic [NUM_QUEUES-1:0][IDX_W-1:0] last_append;
+  logic [NUM_QUEUES-1:0][RANK_W-1:0] append_count;
 
   always_comb begin
-    logic [NUM_CLS-1:0] any_new;
-    for (int c = 0; c < NUM_CLS; c++) begin
-      out_free[c] = !out_valid_r[c] || accept[c];
-      list_pop[c] = i_link_up && out_free[c] && (count_r[c] != '0);
-      any_new[c] = 1'b0;
-      first_slot[c] = '0;
+    logic [NUM_QUEUES-1:0] any_new;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      out_free[q] = !out_valid_r[q] || accept[q];
+      list_pop[q] = i_link_up && out_free[q] && (count_r[q] != '0);
+      any_new[q] = 1'b0;
+      first_slot[q] = '0;
       for (int k = NUM_SLOTS - 1; k >= 0; k--) begin
-        if (o_admit[k] && (slot_cls[k] == 2'(c))) begin
-          any_new[c] = 1'b1;
-          first_slot[c] = (RANK_W - 1)'(k);
+        if (o_admit[k] && (slot_queue[k] == 2'(q))) begin
+          any_new[q] = 1'b1;
+          first_slot[q] = (RANK_W - 1)'(k);
         end
       end
-      bypass[c] = i_link_up && out_free[c] && (count_r[c] == '0) && any_new[c];
+      bypass[q] = i_link_up && out_free[q] && (count_r[q] == '0) && any_new[q];
     end
 
-    // chain appended slots behind the class tail
+    // chain appended slots behind the queue tail
     any_append   = '0;
     first_append = '0;
     last_append  = tail_r;
     append_count = '0;
     for (int k = 0; k < NUM_SLOTS; k++) begin
-      append[k] = o_admit[k] && !(bypass[slot_cls[k]] && (first_slot[slot_cls[k]] == (RANK_W - 1)'(k)));
-      link_valid[k] = append[k] && (any_append[slot_cls[k]] || (count_r[slot_cls[k]] != '0));
-      link_addr[k] = last_append[slot_cls[k]];
+      append[k] = o_admit[k]
+          && !(bypass[slot_queue[k]] && (first_slot[slot_queue[k]] == (RANK_W - 1)'(k)));
+      link_valid[k] = append[k] && (any_append[slot_queue[k]] || (count_r[slot_queue[k]] != '0));
+      link_addr[k] = last_append[slot_queue[k]];
       if (append[k]) begin
-        if (!any_append[slot_cls[k]]) first_append[slot_cls[k]] = slot_idx[k];
-        any_append[slot_cls[k]]   = 1'b1;
-        last_append[slot_cls[k]]  = slot_idx[k];
-        append_count[slot_cls[k]] = append_count[slot_cls[k]] + 1'b1;
+        if (!any_append[slot_queue[k]]) first_append[slot_queue[k]] = slot_idx[k];
+        any_append[slot_queue[k]]   = 1'b1;
+        last_append[slot_queue[k]]  = slot_idx[k];
+        append_count[slot_queue[k]] = append_count[slot_queue[k]] + 1'b1;
       end
     end
   end
@@ -195,68 +213,62 @@ module dcb_link_rx_hdr_pool
       tail_r      <= '0;
       count_r     <= '0;
     end else begin
-      for (int c = 0; c < NUM_CLS; c++) begin
-        if (list_pop[c] || bypass[c]) out_valid_r[c] <= 1'b1;
-        else if (accept[c]) out_valid_r[c] <= 1'b0;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (list_pop[q] || bypass[q]) out_valid_r[q] <= 1'b1;
+        else if (accept[q]) out_valid_r[q] <= 1'b0;
 
-        if (list_pop[c] && (count_r[c] != CNT_W'(1))) head_r[c] <= next_r[head_r[c]];
-        else if (any_append[c] && (list_pop[c] || (count_r[c] == '0))) head_r[c] <= first_append[c];
+        if (list_pop[q] && (count_r[q] != CNT_W'(1))) head_r[q] <= next_r[head_r[q]];
+        else if (any_append[q] && (list_pop[q] || (count_r[q] == '0))) head_r[q] <= first_append[q];
 
-        tail_r[c]  <= last_append[c];
-        count_r[c] <= count_r[c] - CNT_W'(list_pop[c]) + CNT_W'(append_count[c]);
-        if (init) count_r[c] <= '0;
+        tail_r[q]  <= last_append[q];
+        count_r[q] <= count_r[q] - CNT_W'(list_pop[q]) + CNT_W'(append_count[q]);
+        if (init) count_r[q] <= '0;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    for (int c = 0; c < NUM_CLS; c++) begin
-      if (list_pop[c]) begin
-        out_r[c]     <= pool_r[head_r[c]];
-        out_idx_r[c] <= head_r[c];
-      end else if (bypass[c]) begin
-        out_r[c]     <= '{hdr: i_msg[first_slot[c]], flit_num: i_flit_num};
-        out_idx_r[c] <= slot_idx[first_slot[c]];
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (list_pop[q]) begin
+        out_r[q]     <= pool_r[head_r[q]];
+        out_idx_r[q] <= head_r[q];
+      end else if (bypass[q]) begin
+        out_r[q]     <= '{hdr: i_msg[first_slot[q]], flit_num: i_flit_num};
+        out_idx_r[q] <= slot_idx[first_slot[q]];
       end
     end
-    if (list_pop[CLS_RSP]) rsp_stamp_r <= stamp_r[head_r[CLS_RSP]];
-    else if (bypass[CLS_RSP]) rsp_stamp_r <= i_stamp;
+    for (int r = 0; r < 2; r++) begin
+      if (list_pop[Q_RSP_OUT+r]) rsp_stamp_r[r] <= stamp_r[head_r[Q_RSP_OUT+r]];
+      else if (bypass[Q_RSP_OUT+r]) rsp_stamp_r[r] <= i_stamp;
+    end
   end
 
-  // consumers, responses split by opcode in arrival order
-  logic rsp_to_out;
+  // consumers
+  assign o_req_valid = out_valid_r[Q_REQ];
+  assign o_req = out_r[Q_REQ];
+  assign o_snp_valid = out_valid_r[Q_SNP];
+  assign o_snp = out_r[Q_SNP];
+  assign o_rsp_out_valid = out_valid_r[Q_RSP_OUT];
+  assign o_rsp_out = out_r[Q_RSP_OUT];
+  assign o_rsp_out_stamp = rsp_stamp_r[0];
+  assign o_rsp_snp_valid = out_valid_r[Q_RSP_SNP];
+  assign o_rsp_snp = out_r[Q_RSP_SNP];
+  assign o_rsp_snp_stamp = rsp_stamp_r[1];
 
-  always_comb begin
-    case (out_r[CLS_RSP].hdr.opcode)
-      LOP_COMP, LOP_COMP_DBID, LOP_ERR_RESP, LOP_CANCEL_ACK: rsp_to_out = 1'b1;
-      default: rsp_to_out = 1'b0;
-    endcase
-  end
-
-  assign o_req_valid = out_valid_r[CLS_REQ];
-  assign o_req = out_r[CLS_REQ];
-  assign o_snp_valid = out_valid_r[CLS_SNP];
-  assign o_snp = out_r[CLS_SNP];
-  assign o_rsp_out_valid = out_valid_r[CLS_RSP] && rsp_to_out;
-  assign o_rsp_out = out_r[CLS_RSP];
-  assign o_rsp_stamp = rsp_stamp_r;
-  assign o_rsp_snp_valid = out_valid_r[CLS_RSP] && !rsp_to_out;
-  assign o_rsp_snp = out_r[CLS_RSP];
-
-  assign accept[CLS_REQ] = o_req_valid && i_req_ready;
-  assign accept[CLS_SNP] = o_snp_valid && i_snp_ready;
-  assign accept[CLS_RSP] = (o_rsp_out_valid && i_rsp_out_ready)
-      || (o_rsp_snp_valid && i_rsp_snp_ready);
+  assign accept[Q_REQ] = o_req_valid && i_req_ready;
+  assign accept[Q_SNP] = o_snp_valid && i_snp_ready;
+  assign accept[Q_RSP_OUT] = o_rsp_out_valid && i_rsp_out_ready;
+  assign accept[Q_RSP_SNP] = o_rsp_snp_valid && i_rsp_snp_ready;
 
   // release at acceptance
   always_comb begin
     o_release = '0;
-    for (int c = 0; c < NUM_CLS; c++) begin
-      release_valid[c] = accept[c];
-      release_idx[c]   = out_idx_r[c];
-      if (accept[c]) begin
-        if (out_r[c].hdr.shared) o_release[CRD_SHARED] = o_release[CRD_SHARED] + 1'b1;
-        else o_release[c] = o_release[c] + 1'b1;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      release_valid[q] = accept[q];
+      release_idx[q]   = out_idx_r[q];
+      if (accept[q]) begin
+        if (out_r[q].hdr.shared) o_release[CRD_SHARED] = o_release[CRD_SHARED] + 1'b1;
+        else o_release[queue_class(q)] = o_release[queue_class(q)] + 1'b1;
       end
     end
   end

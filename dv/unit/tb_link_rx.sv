@@ -545,6 +545,20 @@ module tb_link_rx;
     q.delete(hit);
   endfunction
 
+  // an ack never passes the data for its tracker announced in or before its own header flit
+  function automatic void check_ack_order(input string port, ref edat_t q[$], input bit [15:0] fn);
+    foreach (q[i]) begin
+      if (q[i].fn <= fn)
+        fail($sformatf(
+             "%s: ack of flit %0d delivered ahead of data tag %0d of flit %0d",
+             port,
+             fn,
+             q[i].tag,
+             q[i].fn
+             ));
+    end
+  endfunction
+
   function automatic void check_marked(input bit [7:0] tag, input bit [2:0] gen);
     for (int i = 0; i < mark_got.size(); i++) begin
       if (mark_got[i] == {tag, gen}) return;
@@ -561,9 +575,14 @@ module tb_link_rx;
       if (snp_valid && snp_ready) check_msg("snp", q_snp, snp);
       if (rsp_out_valid && rsp_out_ready) begin
         if (rsp_out.hdr.opcode != LOP_CANCEL_ACK) check_marked(rsp_out.hdr.tag, rsp_out.hdr.gen);
+        else check_ack_order("rsp_out", q_dat_out, rsp_out.flit_num);
         check_msg("rsp_out", q_rsp_out, rsp_out);
       end
-      if (rsp_snp_valid && rsp_snp_ready) check_msg("rsp_snp", q_rsp_snp, rsp_snp);
+      if (rsp_snp_valid && rsp_snp_ready) begin
+        if (rsp_snp.hdr.opcode == LOP_SNP_CANCEL_ACK)
+          check_ack_order("rsp_snp", q_dat_snp, rsp_snp.flit_num);
+        check_msg("rsp_snp", q_rsp_snp, rsp_snp);
+      end
       if (dat_out_valid && dat_out_ready) begin
         if (!(dat_out.hdr.poison == 2'b11 && dat_out.data == '0))
           check_marked(dat_out.hdr.tag, dat_out.hdr.gen);
@@ -1287,6 +1306,99 @@ module tb_link_rx;
     end_test("reset in mid-traffic, flit in the first cycle after");
   endtask
 
+  // each consumer in turn is stalled while the other consumers' traffic must still flow
+  localparam string CONSUMER[7] = '{
+      "req",
+      "snp",
+      "rsp_out",
+      "rsp_snp",
+      "dat_out",
+      "dat_in",
+      "dat_snp"
+  };
+
+  // messages ahead of the first ack in a queue, the ack and those behind it waiting for data
+  function automatic int ahead_of_ack(ref emsg_t q[$], input bit [4:0] ack_op);
+    foreach (q[i]) if (q[i].op == ack_op) return i;
+    return q.size();
+  endfunction
+
+  // an ack held behind data for its own stalled tracker holds its queue, and is not counted
+  function automatic int others_pending(input int stalled);
+    int n;
+    n = send_q.size();
+    if (stalled != 0) n += q_req.size();
+    if (stalled != 1) n += q_snp.size();
+    if (stalled == 4) n += ahead_of_ack(q_rsp_out, 5'h15);
+    else if (stalled != 2) n += q_rsp_out.size();
+    if (stalled == 6) n += ahead_of_ack(q_rsp_snp, 5'h16);
+    else if (stalled != 3) n += q_rsp_snp.size();
+    if (stalled != 4) n += q_dat_out.size();
+    if (stalled != 5) n += q_dat_in.size();
+    if (stalled != 6) n += q_dat_snp.size();
+    return n;
+  endfunction
+
+  task automatic t_consumer_stall();
+    localparam bit [4:0] REQ_OPS[3] = '{5'h01, 5'h02, 5'h03};
+    localparam bit [4:0] SNP_OPS[3] = '{5'h08, 5'h09, 5'h0a};
+    localparam bit [4:0] RSP_OUT_OPS[3] = '{5'h10, 5'h11, 5'h12};
+    localparam bit [4:0] RSP_SNP_OPS[3] = '{5'h13, 5'h14, 5'h16};
+    localparam bit [2:0] OUT_DOPS[2] = '{3'd1, 3'd2};
+    localparam bit [2:0] SNP_DOPS[2] = '{3'd4, 3'd5};
+    slots_t s;
+    int fn;
+    int guard;
+    int stalled_left;
+    for (int c = 0; c < 7; c++) begin
+      link_cycle();
+      ready_pct[c] = 0;
+      for (int n = 0; n < 8; n++) begin
+        if (n % 2 == 0) begin
+          s[0] = full_slot(REQ_OPS[n%3], 1'b1, 8'(c * 16 + n), 3'(n));
+          s[1] = full_slot(SNP_OPS[n%3], 1'b1, 8'(c * 16 + n), 3'(n));
+          s[2] = full_slot((n == 6) ? 5'h15 : RSP_OUT_OPS[n%3], 1'b1, 8'(c * 16 + n), 3'(n));
+          s[3] = full_slot(RSP_SNP_OPS[n%3], 1'b1, 8'(c * 16 + n), 3'(n));
+        end else begin
+          s[0] = grp_slot(OUT_DOPS[(n/2)%2], 2, 8'(c * 32 + n * 4));
+          s[1] = grp_slot(3'd3, 2, 8'(c * 32 + n * 4 + 2));
+          s[2] = grp_slot(SNP_DOPS[(n/2)%2], 2, 8'(c * 32 + n * 4 + 64));
+          s[3] = empty_slot();
+        end
+        fn = send_hdr(s, no_opt(), 1'b0, 1'b1);
+        count_lines_parsed(s);
+        send_lines(s, fn, 1'b1);
+        credit_released(s);
+      end
+      guard = 0;
+      while (others_pending(
+          c
+      ) != 0 && guard < 400) begin
+        @(posedge clk);
+        guard++;
+      end
+      if (others_pending(c) != 0)
+        fail($sformatf(
+             "%0d messages of other consumers held back by the stalled %s consumer",
+             others_pending(
+                 c
+             ),
+             CONSUMER[c]
+             ));
+      case (c)
+        0: stalled_left = q_req.size();
+        1: stalled_left = q_snp.size();
+        2: stalled_left = q_rsp_out.size();
+        3: stalled_left = q_rsp_snp.size();
+        4: stalled_left = q_dat_out.size();
+        5: stalled_left = q_dat_in.size();
+        default: stalled_left = q_dat_snp.size();
+      endcase
+      if (stalled_left == 0) fail($sformatf("stalled %s consumer was given messages", CONSUMER[c]));
+      end_test($sformatf("%s consumer stalled, the others flow", CONSUMER[c]));
+    end
+  endtask
+
   initial begin
     void'($urandom(32'd20261220));
     passed = 0;
@@ -1311,6 +1423,7 @@ module tb_link_rx;
     t_errors();
     t_error_flood();
     t_backpressure();
+    t_consumer_stall();
     t_link_down_flush();
     t_reset_mid_traffic();
     $display("tb_link_rx: %0d passed, %0d failed", passed, failed);
