@@ -331,8 +331,12 @@ header queue share one sequence number so that an RSP message is never placed
 behind a DAT message enqueued after it. The DAT arbiter alternates between the
 outbound tracker (WriteData) and the inbound tracker (CompData, SnpRespData)
 and writes each line into the transmit data buffer, 32 lines in a 1R1W RAM,
-with its header in a flop queue. The packer builds one header flit per cycle
-from the heads of the queues, in the slot order and with the anti-starvation
+with its header in a flop queue. Each source has a one-line holding register,
+and its ready is low only while that register is full. A line that loses the
+write port, or finds the buffer full, waits there, so the ready is a flop
+output and an uncontended line still goes straight to the buffer.
+
+The packer builds one header flit per cycle from the heads of the queues, in the slot order and with the anti-starvation
 slot of the interface specification, and checks credits for each slot before
 it commits the flit. A burst of announced lines then streams from the
 transmit data buffer, one flit per cycle. CRCs and the scrambler mask are

@@ -75,9 +75,33 @@ module dcb_link_tx_data
   logic rd_live_r;
   tx_sent_t rd_sent_r;
 
-  // source arbitration
+  // Each source has a holding register so that its ready is a flop. A line goes
+  // straight to the buffer when it wins the write port and waits in its holding
+  // register when it loses, which adds no cycle to an uncontended line.
+  logic [1:0] hold_valid_r;
+  tx_dat_t [1:0] hold_r;
+  logic [1:0] src_valid;
+  tx_dat_t [1:0] src_data;
+  logic [1:0] src_fire;
+  logic [1:0] cand_valid;
+  tx_dat_t [1:0] cand_data;
+
+  assign o_dat_out_ready = i_rst_n && !hold_valid_r[0];
+  assign o_dat_in_ready = i_rst_n && !hold_valid_r[1];
+  assign src_valid = {i_dat_in_valid, i_dat_out_valid};
+  assign src_data = {i_dat_in, i_dat_out};
+  assign src_fire = src_valid & {o_dat_in_ready, o_dat_out_ready};
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      cand_valid[s] = hold_valid_r[s] || src_fire[s];
+      cand_data[s]  = hold_valid_r[s] ? hold_r[s] : src_data[s];
+    end
+  end
+
+  // write port arbitration
   assign space   = (wr_seq_r - rd_seq_r) < SEQ_W'(DEPTH);
-  assign arb_req = {i_dat_in_valid, i_dat_out_valid} & {2{i_rst_n && space}};
+  assign arb_req = cand_valid & {2{i_rst_n && space}};
 
   dcb_rr_arb #(
       .N(2)
@@ -90,10 +114,25 @@ module dcb_link_tx_data
       .o_grant_idx(arb_idx)
   );
 
-  assign o_dat_out_ready = arb_grant[0];
-  assign o_dat_in_ready = arb_grant[1];
-  assign accept = arb_grant != '0;
-  assign accepted = arb_idx ? i_dat_in : i_dat_out;
+  assign accept   = arb_grant != '0;
+  assign accepted = cand_data[arb_idx];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_valid_r <= '0;
+    end else begin
+      for (int s = 0; s < 2; s++) begin
+        if (src_fire[s] && !arb_grant[s]) hold_valid_r[s] <= 1'b1;
+        else if (arb_grant[s]) hold_valid_r[s] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < 2; s++) begin
+      if (src_fire[s] && !arb_grant[s]) hold_r[s] <= src_data[s];
+    end
+  end
 
   dcb_crc #(
       .DATA_W(DATA_W),
@@ -277,7 +316,7 @@ module dcb_link_tx_data
   assign o_rd_valid = rd_valid_r;
   assign o_rd_live  = rd_live_r;
   assign o_rd_sent  = rd_sent_r;
-  assign o_empty    = (wr_seq_r == rd_seq_r) && !rd_valid_r;
+  assign o_empty    = (wr_seq_r == rd_seq_r) && !rd_valid_r && (hold_valid_r == '0);
 
   // assertions
   property p_out_stable;
@@ -292,6 +331,10 @@ module dcb_link_tx_data
         && $stable(
         i_dat_in
     );
+  endproperty
+
+  property p_hold_granted_alone;
+    @(posedge i_clk) disable iff (!i_rst_n) (hold_valid_r & src_fire) == '0;
   endproperty
 
   property p_buffer_bound;
@@ -325,6 +368,8 @@ module dcb_link_tx_data
   assume property (p_out_stable);
   m_in_stable :
   assume property (p_in_stable);
+  a_hold_granted_alone :
+  assert property (p_hold_granted_alone);
   a_buffer_bound :
   assert property (p_buffer_bound);
   a_announce_bound :
