@@ -1098,7 +1098,7 @@ Each pool keeps one queue per consumer, in arrival order. A consumer that is
 not ready holds back only its own queue, and the others keep flowing. The
 order between queues is free, except that an acknowledgment of a Cancel or
 SnpCancel waits for the data to the same tracker that was announced before
-it, as the table below states.
+it.
 
 .. list-table::
    :header-rows: 1
