@@ -214,12 +214,10 @@ module dcb_link_rx
   logic cancel_ack_hold;
   logic snp_cancel_ack_hold;
 
-  // An ack is held at the head of its queue until every data message for the same
-  // tracker announced before it, or in its own header flit, has reached that tracker or
-  // been abandoned. Order is kept here because only link receive sees arrival order across
-  // the classes. The release is registered so that the valid stays a flop, which costs the
-  // ack a cycle. Once given it stays until the head is taken, and while the link is down it
-  // is given at once.
+  // An ack waits at the head of its queue until the data for its tracker announced up to its
+  // own header flit has been delivered or abandoned, because only link receive sees arrival
+  // order across the classes. The release is registered to keep the valid a flop, and it is
+  // given at once while the link is down.
   assign cancel_ack_hold = (o_rsp_out.hdr.opcode == LOP_CANCEL_ACK) && !ack_order_ok_r[0];
   assign snp_cancel_ack_hold = (o_rsp_snp.hdr.opcode == LOP_SNP_CANCEL_ACK) && !ack_order_ok_r[1];
   assign o_rsp_out_valid = rsp_out_valid && !cancel_ack_hold;

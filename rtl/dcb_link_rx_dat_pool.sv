@@ -148,7 +148,7 @@ module dcb_link_rx_dat_pool
     end
   end
 
-  // line sequence numbers in announcement order, for the CancelAck hold
+  // line sequence numbers in announcement order, for the ack holds
   logic [STAMP_W-1:0] arrived_r;
   logic [STAMP_W-1:0] burst_base_r;
   logic [STAMP_W-1:0] flush_base_r;
