@@ -469,8 +469,8 @@ module dcb_link_tx_pack
     @(posedge i_clk) disable iff (!i_rst_n) hdr_valid_r && !i_pending_zero |-> !emit;
   endproperty
 
-  property p_keepalive_no_data_due;
-    @(posedge i_clk) disable iff (!i_rst_n) emit && keepalive |-> i_pending_zero && (dat_lines == '0);
+  property p_empty_flit_no_data_due;
+    @(posedge i_clk) disable iff (!i_rst_n) emit && (used_slots == '0) |-> i_pending_zero;
   endproperty
 
   property p_hold_when_down;
@@ -491,8 +491,8 @@ module dcb_link_tx_pack
   assert property (p_emit_fills);
   a_no_back_to_back_while_data :
   assert property (p_no_back_to_back_while_data);
-  a_keepalive_no_data_due :
-  assert property (p_keepalive_no_data_due);
+  a_empty_flit_no_data_due :
+  assert property (p_empty_flit_no_data_due);
   a_hold_when_down :
   assert property (p_hold_when_down);
 
