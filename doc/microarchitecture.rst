@@ -65,7 +65,9 @@ Internal interfaces
 Every internal stream is valid/ready with the payload stable while valid is
 high and ready low. Fault records (``err_rec_t``) go from each unit to
 containment, at most one per cycle per unit and without ready. A unit that
-finds two faults in one cycle queues the second internally.
+finds two faults in one cycle queues the second internally. Link receive and
+link transmit pulse ``o_err_lost`` (nets ``link_rx_err_lost`` and
+``link_tx_err_lost``) once for every record dropped from their own queues.
 
 .. list-table::
    :header-rows: 1
@@ -229,6 +231,13 @@ next flit is computed one flit ahead, and descrambling is then one XOR. Decode
 turns the four slots into up to four messages and the compact groups into a
 queue of expected data headers.
 
+Both link units build every CRC from one primitive (``dcb_crc``) and the
+scrambler mask from another (``dcb_scrambler``). The CRCs and the scrambler are
+linear, so each output bit is the parity of the input bits that a constant row
+selects. The rows are computed at elaboration from the bit-serial definitions
+in ``dcb_pkg``, and an assertion in each user compares the result with those
+definitions.
+
 Receive pools
 ~~~~~~~~~~~~~
 
@@ -243,23 +252,57 @@ keeps each queue compact by shifting its cells, which at 512 bits per line
 would move far too much data per cycle. Here the entries stay where they are
 written and the queues are lists of indices.
 
+Every consumer has its own queue in the shared store, so a consumer that
+stalls fills only its own queue and its class's room, and the other consumers
+keep their rate. This is the many-queues-in-one-store model of the BAC with
+the queues built as linked lists over a free list. Each queue has a head
+pointer, a tail pointer and a count, and each entry has a next pointer. An
+enqueue links the new entry behind the tail, and a dequeue moves the head to
+its next entry. Both can happen in one cycle on the same queue, and a message
+that arrives at an empty queue whose consumer has room bypasses the list.
+
 The header pool has 128 entries in registers, each holding a decoded
 ``msg_hdr_t`` and its flit number. A free list hands out up to four indices
-per cycle, one per slot of a header flit. Three index queues, one per class,
-keep arrival order. Occupancy is counted per credit type, so a message marked
-shared counts against the shared part and any other against its class floor.
-A message that finds its part full is dropped and logged as pool overrun
-before it takes an index. Each class dequeues one message per cycle. When a
-class queue is empty, an arriving message bypasses the queue to the consumer
-in the cycle it is written. An entry is released, and its credit counted for
-return, in the cycle its consumer accepts it.
+per cycle, one per slot of a header flit, and takes back up to four. There are
+four queues: REQ and SNP to the inbound tracker, and RSP split by opcode at
+arrival into one queue to the outbound tracker and one to the snoop tracker.
+Occupancy is counted per credit type, so a message marked shared counts
+against the shared part and any other against its class floor, whichever
+queue it joins. A message that finds its part full is dropped and logged as
+pool overrun before it takes an index. The head of each queue sits in an
+output register that drives the consumer's valid. An entry is released, and
+its credit counted for return, in the cycle its consumer accepts it.
 
-The data pool has 128 lines in a 1R1W RAM. The compact headers decoded from a
-header flit wait in an expected-data queue in order. Each data flit is written
-to the line that the free list gives it, together with its header, poison and
-flit number, and the index enters the single DAT queue. The head of the DAT
-queue is read one cycle ahead of its consumer, which keeps the registered
-RAM output within the five-cycle budget.
+The data pool has 128 lines in a 1R1W RAM, with each line's header, flit
+number and sequence number in flops beside it. A data flit takes an index from
+the free list and joins the queue of its opcode: CompData to the outbound
+tracker, WriteData to the inbound tracker and SnpRespData to the snoop
+tracker. A poisoned line of a burst cut short can arrive in the same cycle,
+so the free list hands out two indices per cycle. Each consumer has an output
+queue two lines deep. One RAM read per cycle is given round-robin among the
+queues whose output queue has room, and the index goes back to the free list
+as the read is issued. The credit is returned only when the consumer accepts
+the line. A line whose queue and output queue are empty goes straight into the
+output queue, which keeps the data flit within five cycles of the link.
+
+.. list-table:: Data pool state
+   :header-rows: 1
+   :widths: 30 70
+
+   * - register
+     - content
+   * - ``head_r``, ``tail_r``, ``count_r``
+     - one linked list per consumer
+   * - ``next_r``
+     - next index of each line
+   * - ``meta_r``
+     - header, flit number, sequence number and the zero-data flag of each line
+   * - ``inflight_r``
+     - the consumer whose line is being read
+   * - ``out_r``, ``out_count_r``
+     - output queue of each consumer
+   * - ``free_r``
+     - DAT credit room
 
 Credit return adds up releases per credit type and sends at most 7 per type
 per cycle on ``o_link_crd_ret``, keeping the remainder for later cycles. At
@@ -267,11 +310,20 @@ link up the whole capacity enters this counter once the pools are empty. The
 running-count recovery adds its clamped count to the same counter.
 
 Arrival order across the classes is kept here, because only link receive sees
-it. Each RSP message is stamped with the number of data messages that arrived
-before it, and a CancelAck or SnpCancelAck is held at the RSP head until every
-one of those data messages has left the data pool. The consuming tracker then
-holds it once more until the data message in its own input register has been
-judged. A late CompData or SnpRespData therefore always meets its stale mark.
+it. Every data line is numbered in announcement order, and every RSP message
+is stamped with the number of lines announced up to its own header flit. A
+CancelAck at the head of its queue is held until the oldest CompData still in
+the outbound tracker's queue, and the oldest line still awaited from the link,
+are both numbered at or above its stamp. SnpCancelAck is held the same way
+against SnpRespData. The release is registered, which costs the acknowledgment
+one cycle and keeps the consumer's valid a flop output. The consuming tracker
+then holds it once more until the data message in its own input register has
+been judged. A late CompData or SnpRespData therefore always meets its stale
+mark, and a stalled inbound tracker never delays a CancelAck.
+
+A fault record that finds its lane queue full is dropped. The number dropped
+in a cycle is added to a saturating backlog that pulses ``o_err_lost`` once per
+cycle until it is empty, so containment can count every lost record.
 
 Link transmit
 -------------
@@ -281,8 +333,12 @@ header queue share one sequence number so that an RSP message is never placed
 behind a DAT message enqueued after it. The DAT arbiter alternates between the
 outbound tracker (WriteData) and the inbound tracker (CompData, SnpRespData)
 and writes each line into the transmit data buffer, 32 lines in a 1R1W RAM,
-with its header in a flop queue. The packer builds one header flit per cycle
-from the heads of the queues, in the slot order and with the anti-starvation
+with its header in a flop queue. Each source has a one-line holding register,
+and its ready is low only while that register is full. A line that loses the
+write port, or finds the buffer full, waits there, so the ready is a flop
+output and an uncontended line still goes straight to the buffer.
+
+The packer builds one header flit per cycle from the heads of the queues, in the slot order and with the anti-starvation
 slot of the interface specification, and checks credits for each slot before
 it commits the flit. A burst of announced lines then streams from the
 transmit data buffer, one flit per cycle. CRCs and the scrambler mask are
@@ -292,6 +348,11 @@ accepted, and its data flit 6 cycles after.
 
 Credit returns on ``i_link_crd_ret`` are registered at the port, which adds
 one cycle to the credit loop.
+
+Excess credit and credit-wait records wait in a small count per credit type
+and class, drained one per cycle. A record that finds its count full is
+dropped and reported on ``o_err_lost`` through the same saturating backlog as
+in link receive.
 
 While the link is down, messages stay in their queues. Only a drain discards
 them, paced as on a live link, and every discarded data message is reported
