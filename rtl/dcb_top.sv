@@ -897,13 +897,6 @@ module dcb_top
   logic regs_log_pop;
   logic regs_log_lost_clear;
 
-  // records dropped by the link units at their own full error queues
-  logic link_tx_err_lost;
-  logic link_rx_err_lost;
-
-  assign link_tx_err_lost = 1'b0;
-  assign link_rx_err_lost = 1'b0;
-
   // containment
   logic contain_quiesced;
   logic contain_rec_valid;
