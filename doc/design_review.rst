@@ -372,3 +372,90 @@ that was stopped unfinished covers nothing yet.
        (R2-6), and the far socket's drain then removes its stale copy
        (R2-5).
      - covered with R2-6
+
+Later changes
+-------------
+
+Four later changes were reviewed by working concrete cases through them: a
+queue of its own for every consumer of the link receive pools, arrival order
+among the waiters of one line in the conflict unit (reviewed before its
+merge), poisoned answers to local-home snoops that meet a write of the
+link-down drain, and the race between an eviction and a far WriteBack of the
+same line. Rows R3-1 and R3-2
+are faults of the last change. The other rows name the cases worked where no
+fault was found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 35 8 30 20
+
+   * - id
+     - failing case
+     - severity
+     - fix or reason for none
+     - covering test or run
+   * - R3-1
+     - The far socket holds line X in E and dirty. A far ReadUnique takes the
+       way of X, and the back-invalidation of X waits on its conflict lookup.
+       A far WriteBack of X reaches the filter first, is taken as held E and
+       goes to the local home, and the back-invalidation then waits for it.
+       The home orders a core's ReadUnique of X ahead of the WriteBack and
+       snoops the bridge. The snoop proceeds past the unanswered WriteBack,
+       misses the filter and joins the back-invalidation, which has not sent
+       its snoop (against the P7 fix). The snoop waits on the
+       back-invalidation, which waits on the WriteBack, which waits at the
+       home on the snoop. The snoop should reach the far socket and return
+       the WriteBack's data. Instead nothing is sent or answered, the timers
+       only mark both snoop-tracker entries expired, and X hangs at the home.
+     - high
+     - open
+     - No test yet. The filter unit testbench's eviction race, extended with
+       this snoop, leaves it unanswered and unsent for 400 cycles.
+   * - R3-2
+     - Every way of a set holds a line in S. A far ReadShared of a new line
+       of the set evicts X, held S, and the back-invalidation of X waits on
+       its conflict lookup. A far WriteBack of X, which a socket holding only
+       S must never send, reaches the filter in that window. A line not held E
+       should be answered Comp with its data never taken. The filter returns
+       held E instead, because the waiting back-invalidation is matched
+       without its held-E flag, so the bridge takes the far data and issues
+       the WriteBack to the local home. Only a home that answers Comp to a
+       sharer then keeps the erratum's data out of memory.
+     - medium
+     - open
+     - No test yet. The filter unit testbench's eviction race, run with the
+       set filled by ReadShared, gives the held-E outcome.
+   * - R3-3
+     - Receive queues per consumer. Worked: the snoop tracker and the inbound
+       tracker each stalled while the others take messages, an enqueue and a
+       dequeue on one queue in one cycle, a flushed line and a data line of
+       one queue in one cycle, a CancelAck in the header flit of its CompData,
+       a CancelAck behind CompData still in the output queue or the RAM read,
+       and link down with lines in the output queues.
+     - none
+     - None needed. Credits of one class are still shared by its consumers,
+       so a long stall of one can use up the class and slow the far sender of
+       the others, but never hang it.
+     - Reviewed from the specification and the RTL, no run
+   * - R3-4
+     - Waiter order in the conflict unit. Worked: sixteen local requests of
+       one remote line with one timing out in mid-chain, a woken entry and a
+       new entry of its line and kind in one cycle, a far request queued
+       behind another while a back-invalidation waits on both, a local-home
+       snoop deferred behind an answered far request while far requests keep
+       arriving, and a far snoop deferred behind a CompAck-table entry while a
+       local request of the line proceeds.
+     - none
+     - None needed. No starvation, cycle or second crossing of a line was
+       found.
+     - Reviewed from the specification and the RTL of the unmerged change,
+       no run
+   * - R3-5
+     - Drain snoops. Worked: a local-home snoop that meets a sweep write not
+       yet issued, one already issued with the home ordering the snoop first
+       and with the home taking the write first, and a back-invalidation
+       drained after sending its snoop, with and without a joined snoop.
+     - none
+     - None needed. The home never takes the old value as good, and each
+       line is written at most once.
+     - Reviewed from the specification and the RTL, no run
