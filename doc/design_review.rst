@@ -381,9 +381,8 @@ queue of its own for every consumer of the link receive pools, arrival order
 among the waiters of one line in the conflict unit (reviewed before its
 merge), poisoned answers to local-home snoops that meet a write of the
 link-down drain, and the race between an eviction and a far WriteBack of the
-same line. Rows R3-1 and R3-2
-are faults of the last change. The other rows name the cases worked where no
-fault was found.
+same line. Rows R3-1 and R3-2 are faults of the last change. The other rows
+name the cases worked where no fault was found.
 
 .. list-table::
    :header-rows: 1
