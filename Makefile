@@ -15,7 +15,7 @@ BUILDS := default small large
 TB_FILES := $(shell cat dv/tb/tb.f 2>/dev/null)
 TB_TESTS := $(shell cat dv/tests/tests.list 2>/dev/null | grep -v '^\#')
 
-.PHONY: ci lint test-regs top-one mutants lint-verilator lint-slang elab test test-unit test-top model synth clean
+.PHONY: ci lint test-regs top-one soak mutants lint-verilator lint-slang elab test test-unit test-top model synth clean
 
 ci: lint elab test
 
@@ -80,6 +80,20 @@ top-one:
 	$(VERILATOR) --binary --timing $(VFLAGS) -Wno-fatal -j $(JOBS) -Idv/tb --top-module tb_top \
 	  -Mdir $(BUILD)/tb -f rtl/dcb_top.f $(TB_FILES) > $(BUILD)/tb/build.log
 	$(BUILD)/tb/Vtb_top $$(grep "^$(TEST) " dv/tests/tests.list | cut -d' ' -f2-)
+
+# long contention runs outside CI: every link delay, a few seeds, ten times the list's length
+SOAK_CYCLES ?= 200000
+SOAK_SEEDS ?= 11 12 13
+soak:
+	@mkdir -p $(BUILD)/tb $(BUILD)/soak
+	$(VERILATOR) --binary --timing $(VFLAGS) -Wno-fatal -j $(JOBS) -Idv/tb --top-module tb_top \
+	  -Mdir $(BUILD)/tb -f rtl/dcb_top.f $(TB_FILES) > $(BUILD)/tb/build.log
+	@set -e; for seed in $(SOAK_SEEDS); do for delay in 1 20 100; do \
+	  log=$(BUILD)/soak/race_$${seed}_$$delay.log; \
+	  $(BUILD)/tb/Vtb_top +test=race +seed=$$seed +link_delay=$$delay +race_cycles=$(SOAK_CYCLES) \
+	    +max_cycles=$$(( $(SOAK_CYCLES) * 3 )) > $$log 2>&1 || { tail -n 40 $$log; exit 1; }; \
+	  grep -E "^race: [0-9]+ operations|passed," $$log; \
+	done; done
 
 # deliberate test bugs of dv/mutants/mutants.tsv, each applied to a copy of rtl/
 mutants:

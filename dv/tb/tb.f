@@ -1,4 +1,5 @@
 dv/tb/tb_pkg.sv
 dv/tb/tb_link_pkg.sv
 dv/tb/tb_fabric_pkg.sv
+dv/tb/tb_cover_pkg.sv
 dv/tb/tb_top.sv

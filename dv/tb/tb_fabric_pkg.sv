@@ -35,6 +35,7 @@ package tb_fabric_pkg;
     bit done;
     int outcome;
     bit expect_err;
+    bit late;
     longint t_queue;
     longint t_issue;
     longint t_accept;
@@ -83,6 +84,19 @@ package tb_fabric_pkg;
     tb_op all_ops[$];
     tb_op unexpected[$];
 
+    // link-down window per far socket, and values its cores wrote inside it
+    bit window[2];
+    bit [63:0] window_values[tb_line_t][$];
+    int n_window_stores;
+
+    // values the homes granted across the link, in grant order per line
+    bit [63:0] grant_value[tb_line_t][$];
+    bit grant_order_on;
+    int n_grant_checked;
+    int answer_bound;
+    bit trace_on;
+    tb_line_t trace_line;
+
     function new();
       n_ok = 0;
       n_err = 0;
@@ -97,6 +111,12 @@ package tb_fabric_pkg;
       n_remote_late = 0;
       strict_outcomes = 0;
       link_down = 1;
+      window = '{0, 0};
+      n_window_stores = 0;
+      grant_order_on = 0;
+      n_grant_checked = 0;
+      answer_bound = 0;
+      trace_on = 0;
     endfunction
 
     function bit [63:0] cur_value(tb_line_t line);
@@ -118,9 +138,10 @@ package tb_fabric_pkg;
         for (int c2 = 0; c2 < 2; c2++) begin
           int o;
           if (s2 == s && c2 == c) continue;
-          // with the link down a far copy is stale and waits for its socket's drain flush,
-          // and the local home may answer for it meanwhile
-          if (link_down && home_of(line) != s2) continue;
+          // from link down until its socket's flush, a far copy is stale and the local home
+          // may answer for it meanwhile
+          if (window[s2] && home_of(line) != s2) continue;
+          if (window[s] && home_of(line) != s) continue;
           o = cores[s2][c2].state(line);
           if (st == ST_E || st == ST_WB)
             check(o == ST_I, $sformatf(
@@ -147,6 +168,11 @@ package tb_fabric_pkg;
         return OUT_OK;
       end
       n_data_checked++;
+      if (window_values.exists(line))
+        foreach (window_values[line][k])
+          check(data != line_data(line, window_values[line][k]), $sformatf(
+                "link-down window: s%0dc%0d got line %0h with value %0h written by a far core inside the window",
+                s, c, line, window_values[line][k]));
       check(!poisoned.exists(line), $sformatf(
             "data value: s%0dc%0d got unpoisoned data for line %0h whose value was poisoned", s,
             c, line));
@@ -156,7 +182,38 @@ package tb_fabric_pkg;
       return OUT_OK;
     endfunction
 
+    function void trace(tb_line_t line, string what);
+      if (trace_on && line == trace_line) $display("[%0d] line %0h: %s", now, line, what);
+    endfunction
+
+    // a line crossing the link carries the value its home granted, in the home's order
+    function void on_grant(tb_line_t line);
+      grant_value[line].push_back(cur_value(line));
+    endfunction
+
+    function void on_far_delivery(int s, int c, tb_line_t line, tb_flit_t data, bit [1:0] poison);
+      bit [63:0] v;
+      if (!grant_order_on) return;
+      if (!grant_value.exists(line) || grant_value[line].size() == 0) begin
+        check(0, $sformatf("grant order: s%0dc%0d got line %0h across the link with no grant of its home",
+                           s, c, line));
+        return;
+      end
+      v = grant_value[line].pop_front();
+      if (poison != 0) return;
+      n_grant_checked++;
+      check(data == line_data(line, v), $sformatf(
+            "grant order: s%0dc%0d line %0h does not carry the value %0h its home granted", s, c,
+            line, v));
+    endfunction
+
     function void on_store(int s, int c, tb_line_t line, bit [63:0] v);
+      trace(line, $sformatf("s%0dc%0d stores %0h", s, c, v));
+      if (window[s] && home_of(line) != s) begin
+        window_values[line].push_back(v);
+        n_window_stores++;
+        return;
+      end
       value[line] = v;
       if (poisoned.exists(line)) poisoned.delete(line);
     endfunction
@@ -206,6 +263,20 @@ package tb_fabric_pkg;
       end
     endfunction
 
+    // answer bound of a request the bridge accepted, once per request
+    function void check_answer_bound();
+      if (answer_bound == 0) return;
+      foreach (all_ops[k]) begin
+        tb_op op = all_ops[k];
+        if (op.remote && op.issued && !op.done && !op.late && op.t_accept > 0 &&
+            now - op.t_accept > longint'(answer_bound)) begin
+          op.late = 1;
+          check(0, $sformatf("s%0dc%0d op %0d on line %0h accepted at %0d is not answered after %0d cycles",
+                             op.s, op.c, op.kind, op.line, op.t_accept, answer_bound));
+        end
+      end
+    endfunction
+
     function int open_ops();
       int n = 0;
       foreach (all_ops[k]) if (!all_ops[k].done) n++;
@@ -237,6 +308,8 @@ package tb_fabric_pkg;
     tb_event inbox[$];
     tb_op last_op[tb_line_t];
     int max_out;
+    bit lenient;
+    bit any_order;
 
     function new(int s, int c, tb_ref rf);
       this.s = s;
@@ -244,6 +317,8 @@ package tb_fabric_pkg;
       this.rf = rf;
       next_tag = 0;
       max_out = 256;
+      lenient = 0;
+      any_order = 0;
     endfunction
 
     function int state(tb_line_t line);
@@ -251,6 +326,7 @@ package tb_fabric_pkg;
     endfunction
 
     function void set_state(tb_line_t line, int v);
+      rf.trace(line, $sformatf("s%0dc%0d state %0d", s, c, v));
       st[line] = v;
       rf.on_state(s, c, line, v);
     endfunction
@@ -330,6 +406,12 @@ package tb_fabric_pkg;
           finish(op, OUT_HIT);
         end
         OP_STORE: begin
+          // random traffic picks a store from the state at generation, which a snoop may
+          // have taken away since
+          if (lenient && cur != ST_E) begin
+            finish(op, OUT_HIT);
+            return 1;
+          end
           check(cur == ST_E, $sformatf("s%0dc%0d store to line %0h not held unique (state %0d)",
                                        s, c, op.line, cur));
           if (cur == ST_E) begin
@@ -428,10 +510,23 @@ package tb_fabric_pkg;
       end
       inbox = rest;
 
-      // issue in order
-      while (pend_q.size() > 0) begin
-        if (!try_issue(pend_q[0])) break;
-        void'(pend_q.pop_front());
+      // issue in order, or any operation whose line is not busy
+      if (any_order) begin
+        tb_op rest_q[$];
+        bit seen[tb_line_t];
+        foreach (pend_q[k]) begin
+          tb_line_t line = pend_q[k].line;
+          if (seen.exists(line) || !try_issue(pend_q[k])) begin
+            seen[line] = 1;
+            rest_q.push_back(pend_q[k]);
+          end
+        end
+        pend_q = rest_q;
+      end else begin
+        while (pend_q.size() > 0) begin
+          if (!try_issue(pend_q[0])) break;
+          void'(pend_q.pop_front());
+        end
       end
     endfunction
 
@@ -548,6 +643,7 @@ package tb_fabric_pkg;
       bit [2:0] others;
       bit uniq;
       int o;
+      rf.trace(t.line, $sformatf("home s%0d grants to source %0d", s, t.src));
       o = own(t.line);
       others = shr(t.line);
       if (o >= 0) others[o] = 1;
@@ -564,6 +660,7 @@ package tb_fabric_pkg;
         if (o == t.src) owner[t.line] = -1;
       end
       t.state = TX_WAIT_ACK;
+      if (t.src == SRC_BRIDGE) rf.on_grant(t.line);
       if (t.src == SRC_BRIDGE)
         sock.push_dat(uniq ? D_COMPDATA_E : D_COMPDATA_S, t.id, t.hidx, rd(t.line),
                       mem_poison.exists(t.line) ? mem_poison[t.line] : 2'b00, 0);
@@ -591,6 +688,8 @@ package tb_fabric_pkg;
       int o;
       bit [2:0] sh;
       bit snp_bridge;
+      rf.trace(t.line, $sformatf("home s%0d starts op %0d of source %0d id %0h (owner %0d, sharers %b)",
+                                 s, t.op, t.src, t.id, own(t.line), shr(t.line)));
       busy[t.line] = t;
       t.hidx = alloc_idx();
       by_idx[int'(t.hidx)] = t;
@@ -676,6 +775,7 @@ package tb_fabric_pkg;
         return;
       end
       t = by_idx[int'(hidx)];
+      rf.trace(t.line, $sformatf("home s%0d takes WriteData of source %0d poison %0d", s, t.src, p));
       mem[t.line] = d;
       mem_poison[t.line] = p;
       if (own(t.line) == t.src) owner[t.line] = -1;
@@ -697,6 +797,7 @@ package tb_fabric_pkg;
         return;
       end
       t = found;
+      rf.trace(t.line, $sformatf("home s%0d snoop answered, kept %0d data %0d", s, kept, has_data));
       by_snp_id.delete(int'(id[7:0]));
       if (has_data) begin
         mem[t.line] = d;
@@ -843,8 +944,8 @@ package tb_fabric_pkg;
       m.id = id;
       m.addr = line;
       m.t_ready = now;
-      if (send_snoops) note($sformatf("s%0d home snoops the far socket for line %0h", s, line));
-      else check(0, $sformatf("s%0d home must snoop the far socket for line %0h (generator limit broken)",
+      rf.trace(line, $sformatf("home s%0d snoops the bridge, op %0d", s, op));
+      if (!send_snoops) check(0, $sformatf("s%0d home must snoop the far socket for line %0h (generator limit broken)",
                               s, line));
       q_snp.push_back(m);
     endfunction
@@ -868,6 +969,7 @@ package tb_fabric_pkg;
       bit kept_any;
       tb_flit_t d;
       bit [1:0] p;
+      rf.trace(line, $sformatf("s%0d bridge snoops the caches, op %0d", s, op));
       check(home_of(line) != s, $sformatf("s%0d bridge snooped line %0h homed here", s, line));
       n_far_snoops++;
       if (check_ack_order)
@@ -923,6 +1025,26 @@ package tb_fabric_pkg;
                  o_dat_out_opcode, o_dat_out_id, o_dat_out_idx, o_dat_out_poison, o_dat_out_data[63:0]);
     endfunction
 
+    function void trace_line_ports();
+      if (i_req_valid && o_req_in_ready)
+        rf.trace(i_req.addr, $sformatf("s%0d req in op %0d id %0h", s, i_req.op, i_req.id));
+      if (i_snp_valid && o_snp_in_ready)
+        rf.trace(i_snp.addr, $sformatf("s%0d snp in op %0d id %0h", s, i_snp.op, i_snp.id));
+      if (o_req_out_valid && i_req_out_ready)
+        rf.trace(o_req_out_addr, $sformatf("s%0d req out op %0d id %0h", s, o_req_out_opcode,
+                                           o_req_out_id));
+      if (o_rsp_out_valid && i_rsp_out_ready)
+        $display("[%0d] s%0d rsp out op %0d id %0h idx %0h", now, s, o_rsp_out_opcode, o_rsp_out_id,
+                 o_rsp_out_idx);
+      if (o_dat_out_valid && i_dat_out_ready)
+        $display("[%0d] s%0d dat out op %0d id %0h idx %0h poison %0d", now, s, o_dat_out_opcode,
+                 o_dat_out_id, o_dat_out_idx, o_dat_out_poison);
+      if (i_rsp_valid && o_rsp_in_ready)
+        $display("[%0d] s%0d rsp in op %0d id %0h idx %0h", now, s, i_rsp.op, i_rsp.id, i_rsp.idx);
+      if (i_dat_valid && o_dat_in_ready)
+        $display("[%0d] s%0d dat in op %0d id %0h idx %0h", now, s, i_dat.op, i_dat.id, i_dat.idx);
+    endfunction
+
     // handshakes of the edge just sampled
     function void sample();
       if (in_reset) begin
@@ -935,6 +1057,7 @@ package tb_fabric_pkg;
         first_req_accept = -1;
       end
       if (trace) trace_sample();
+      if (rf.trace_on) trace_line_ports();
       if (i_req_valid && o_req_in_ready) begin
         tb_fmsg m = q_req.pop_front();
         if (first_req_accept < 0) first_req_accept = now;
@@ -987,6 +1110,8 @@ package tb_fabric_pkg;
               if (op.kind == OP_RS && op.remote)
                 check(o_dat_out_opcode == D_COMPDATA_S, $sformatf(
                       "s%0d remote ReadShared of line %0h answered CompData_E", s, op.line));
+              rf.on_far_delivery(s, int'(o_dat_out_id[9]), op.line, o_dat_out_data,
+                                 o_dat_out_poison);
               c.got_data(op, o_dat_out_opcode == D_COMPDATA_E, o_dat_out_data,
                          o_dat_out_poison);
               push_rsp(R_COMPACK, o_dat_out_idx, 0);

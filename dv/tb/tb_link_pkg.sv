@@ -201,6 +201,11 @@ package tb_link_pkg;
     int dlv_burst;
     bit dlv_last_data;
 
+    // messages as they leave the sender and reach the receiver, kept for the cover monitor
+    bit keep_events;
+    tb_msg departed[$];
+    tb_msg arrived[$];
+
     // values driven towards the receiver after this edge
     bit rx_valid;
     tb_flit_t rx_flit;
@@ -228,6 +233,7 @@ package tb_link_pkg;
         kind_count[k] = 0;
       end
       log_en = 0;
+      keep_events = 0;
       for (int c = 0; c < 4; c++) begin
         n_cls[c] = 0;
         drop_n[c] = 0;
@@ -972,6 +978,8 @@ package tb_link_pkg;
           end
         end
         dlv_last_data = is_data;
+        if (keep_events)
+          foreach (msgs[k]) if (is_data == msgs[k].is_dat) arrived.push_back(msgs[k]);
         begin
           tb_fault fs[$] = out_exp.pop_front();
           foreach (fs[k]) begin
@@ -1063,6 +1071,7 @@ package tb_link_pkg;
 
     virtual function void on_sent(tb_msg m);
       if (trace) $display("[%0d] link tx%0d %s", now, src, m.str());
+      if (keep_events) departed.push_back(m);
       if (!m.is_dat && m.op[4:3] == 2'd0) req_op[m.tag] = m.op;
       if (!m.is_dat && (m.op == L_SNPS || m.op == L_SNPU)) begin
         snp_op[m.tag] = m.op;

@@ -675,6 +675,10 @@ task automatic run_test(string cases_dir);
     "class_floor": test_class_floor();
     "silent_home": test_silent_home();
     "reset_first_access": test_reset_first_access();
+    "race": test_race(12, 8, 30, 30, 20000);
+    "race_heavy": test_race(150, 160, 100, 10, 20000);
+    "waiters": test_waiters();
+    "race_linkdown": test_race_linkdown(12, 4000);
     default: run_case($sformatf("%s/%s.case", cases_dir, test_name));
   endcase
 endtask

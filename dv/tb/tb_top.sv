@@ -3,6 +3,7 @@ module tb_top;
   import tb_pkg::*;
   import tb_link_pkg::*;
   import tb_fabric_pkg::*;
+  import tb_cover_pkg::*;
 
   logic clk = 1'b0;
   always #5 clk = ~clk;
@@ -149,6 +150,9 @@ module tb_top;
 
   // testbench state
   tb_ref rf;
+  tb_cover cov;
+  bit cov_on;
+  bit prev_down;
   tb_link link;
   tb_socket sock[2];
   longint cycle;
@@ -361,9 +365,15 @@ module tb_top;
       end
 
       rf.link_down = !link.up || !link_en[0] || !link_en[1];
+      if (rf.link_down && !prev_down && cycle > 0) begin
+        rf.window[0] = 1;
+        rf.window[1] = 1;
+      end
+      prev_down = rf.link_down;
       link.step(link_en[0], link_en[1], link_tx_valid[0], link_tx_flit[0], link_crd_out[0],
                 link_tx_valid[1], link_tx_flit[1], link_crd_out[1]);
 
+      if (cov_on) cover_step();
       for (int s = 0; s < 2; s++) begin
         sock[s].sample();
         sock[s].home.step();
@@ -381,6 +391,7 @@ module tb_top;
         n_out_samples++;
       end
       if (cycle % 64 == 0) rf.check_bound();
+      if (cycle % 64 == 0) rf.check_answer_bound();
       if (cycle % 4096 == 0) rf.prune();
 
       for (int s = 0; s < 2; s++) begin
@@ -432,6 +443,7 @@ module tb_top;
           end else if (flush_wait[s] == 4) begin
             flush_done[s] <= 1'b1;
             flush_wait[s]++;
+            flush_finished(s);
           end else if (flush_wait[s] < 5) begin
             flush_wait[s]++;
           end
@@ -655,6 +667,7 @@ module tb_top;
   `include "tb_tests.svh"
   `include "tb_tests_regs.svh"
   `include "tb_tests_corner.svh"
+  `include "tb_race.svh"
 
   initial begin
     string cases_dir;
@@ -669,6 +682,16 @@ module tb_top;
     n_fail = 0;
     n_fail_printed = 0;
     rf = new();
+    begin
+      bit [63:0] tl;
+      if ($value$plusargs("trace_line=%h", tl)) begin
+        rf.trace_on = 1;
+        rf.trace_line = tb_line_t'(tl);
+      end
+    end
+    cov = new(11);
+    cov_on = 0;
+    prev_down = 1;
     link = new(link_delay);
     for (int s = 0; s < 2; s++) sock[s] = new(s, rf);
     link.dir[0].trace = $test$plusargs("trace");

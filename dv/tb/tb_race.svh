@@ -1,0 +1,240 @@
+// hot lines of one home: a group sharing all low 20 bits, a group sharing only the filter set,
+// and lines in distinct sets
+int race_lines;
+int race_queue;
+int race_pct;
+longint race_max_out[2];
+longint race_max_in[2];
+longint race_ops;
+bit race_poll;
+
+function automatic tb_line_t race_line(int h, int k);
+  tb_line_t base = gen_base[h] | tb_line_t'(46'h0_0000_0155);
+  case (k % 3)
+    0: return base | (tb_line_t'(k / 3 + 1) << 20);
+    1: return base | (tb_line_t'(k / 3 + 1) << 11);
+    default: return gen_base[h] | tb_line_t'(46'h0_0008_0000) | tb_line_t'(k * 33 + 7);
+  endcase
+endfunction
+
+function automatic void race_ops_of(int s);
+  for (int c = 0; c < 2; c++) begin
+    tb_core core = sock[s].cores[c];
+    tb_line_t line;
+    int r;
+    int kind;
+    tb_op op;
+    if (!chance(race_pct)) continue;
+    if (core.pend_q.size() + core.out_ops.size() >= race_queue) continue;
+    line = race_line(rnd_range(2), rnd_range(race_lines));
+    r = rnd_range(100);
+    case (core.state(line))
+      ST_I: kind = (r < 50) ? OP_RS : OP_RU;
+      ST_S: kind = (r < 30) ? OP_RU : (r < 55) ? OP_EV : (r < 75) ? OP_DROP : OP_RS;
+      ST_E: kind = (r < 45) ? OP_STORE : (r < 75) ? OP_WB : (r < 85) ? OP_EV : OP_RU;
+      default: kind = (r < 50) ? OP_RS : OP_STORE;
+    endcase
+    op = new();
+    op.kind = kind;
+    op.line = line;
+    op.value = {32'(s * 2 + c), 32'(rnd())};
+    core.queue_op(op);
+    race_ops++;
+  end
+endfunction
+
+// every cycle: link messages and fabric handshakes into the cover monitor
+function automatic void cover_step();
+  for (int b = 0; b < 2; b++) begin
+    while (link.dir[b].departed.size() > 0) cov.departed(b, link.dir[b].departed.pop_front());
+    if (!rst_n[b]) continue;
+    if (req_in_valid[b] && req_in_ready[b])
+      cov.req_in(b, req_in_opcode[b], req_in_id[b], req_in_addr[b]);
+    if (snp_in_valid[b] && snp_in_ready[b]) cov.snp_in(b, snp_in_id[b], snp_in_addr[b]);
+    if (rsp_in_valid[b] && rsp_in_ready[b])
+      cov.rsp_in(b, rsp_in_opcode[b], rsp_in_id[b], rsp_in_idx[b]);
+    if (dat_in_valid[b] && dat_in_ready[b]) cov.dat_in(b, dat_in_opcode[b], dat_in_id[b]);
+    if (req_out_valid[b] && req_out_ready[b])
+      cov.req_out(b, req_out_opcode[b], req_out_id[b], req_out_addr[b]);
+    if (rsp_out_valid[b] && rsp_out_ready[b]) cov.rsp_out(b, rsp_out_opcode[b], rsp_out_id[b]);
+    if (dat_out_valid[b] && dat_out_ready[b])
+      cov.dat_out(b, dat_out_opcode[b], dat_out_id[b], dat_out_idx[b]);
+    cov.tidy(b);
+  end
+  for (int b = 0; b < 2; b++)
+    while (link.dir[1-b].arrived.size() > 0) cov.arrived(b, link.dir[1-b].arrived.pop_front());
+  if (link.up)
+    for (int d = 0; d < 2; d++)
+      for (int t = 0; t < TB_NUM_TYPES; t++)
+        cov.credits(d, t, link.dir[d].credit_room(t), link.dir[d].granted[t],
+                    link.dir[d].pool_size[t]);
+endfunction
+
+// the far socket's flush ends its link-down window
+function automatic void flush_finished(int s);
+  int n = 0;
+  rf.window[s] = 0;
+  for (int c = 0; c < 2; c++)
+    foreach (sock[s].cores[c].st[line])
+      if (home_of(line) != s && sock[s].cores[c].st[line] != ST_I) begin
+        if (n < 4)
+          check(0, $sformatf("s%0dc%0d holds line %0h of the far home after its flush", s, c,
+                             line));
+        n++;
+      end
+endfunction
+
+function automatic void start_cover();
+  cov_on = 1;
+  cov.trace_on = rf.trace_on;
+  cov.trace_line = rf.trace_line;
+  link.dir[0].keep_events = 1;
+  link.dir[1].keep_events = 1;
+endfunction
+
+// error counters and occupancy read over APB
+task automatic print_err_counts(bit want_none);
+  for (int s = 0; s < 2; s++) begin
+    string line = "";
+    for (int c = 1; c <= 16; c++) begin
+      bit [31:0] v;
+      bit err;
+      apb_read(s, 12'(12'h080 + 4 * c), v, err);
+      line = {line, $sformatf(" %0d", v[15:0])};
+      if (want_none)
+        check(v[15:0] == 0, $sformatf("bridge %0d logged %0d faults of cause %0d in fault-free traffic",
+                                      s, v[15:0], c));
+    end
+    $display("cover: error causes 1 to 16 at bridge %0d:%s", s, line);
+  end
+endtask
+
+task automatic poll_occupancy(int period);
+  while (race_poll) begin
+    for (int s = 0; s < 2; s++) begin
+      bit [31:0] v;
+      bit err;
+      apb_read(s, 12'h024, v, err);
+      if (longint'(v[8:0]) > race_max_out[s]) race_max_out[s] = longint'(v[8:0]);
+      if (longint'(v[24:16]) > race_max_in[s]) race_max_in[s] = longint'(v[24:16]);
+    end
+    cycles(period);
+  end
+endtask
+
+task automatic race_wait_ops(int ncycles);
+  longint t0 = cycle;
+  while (cycle - t0 < ncycles) begin
+    @(negedge clk);
+    race_ops_of(0);
+    race_ops_of(1);
+  end
+endtask
+
+task automatic race_setup(int lines, int queue, int pct, int bp);
+  race_lines = lines;
+  race_queue = queue;
+  race_pct = pct;
+  race_ops = 0;
+  for (int s = 0; s < 2; s++) begin
+    race_max_out[s] = 0;
+    race_max_in[s] = 0;
+    sock[s].bp_in = bp;
+    sock[s].bp_out = bp;
+    sock[s].send_snoops = 1;
+    sock[s].check_ack_order = 1;
+    for (int c = 0; c < 2; c++) begin
+      sock[s].cores[c].lenient = 1;
+      sock[s].cores[c].any_order = 1;
+    end
+  end
+  rf.strict_outcomes = 1;
+  rf.grant_order_on = 1;
+  rf.answer_bound = timeout_cycles() + 128 + 15 + 64;
+  start_cover();
+endtask
+
+task automatic race_report();
+  longint n = 0;
+  final_checks();
+  for (int s = 0; s < 2; s++) n += sock[s].n_far_snoops;
+  $display("race: %0d operations issued, %0d races seen, %0d far snoops, %0d deliveries checked against the grant order",
+           race_ops, cov.races(), n, rf.n_grant_checked);
+  $display("race: highest occupancy read from OCC_TRACKER: outbound %0d, %0d; inbound %0d, %0d",
+           race_max_out[0], race_max_out[1], race_max_in[0], race_max_in[1]);
+  cov.print();
+  print_err_counts(1);
+endtask
+
+// random operations of both sockets on a small hot set, with every collision allowed
+task automatic test_race(int lines, int queue, int pct, int bp, int ncycles);
+  int len;
+  if ($value$plusargs("race_cycles=%d", len)) ncycles = len;
+  if ($value$plusargs("race_lines=%d", len)) lines = len;
+  wait_link(200);
+  race_setup(lines, queue, pct, bp);
+  race_poll = 1;
+  fork
+    poll_occupancy(64);
+  join_none
+  race_wait_ops(ncycles);
+  race_poll = 0;
+  wait_idle_bounded(3 * timeout_cycles(), "race");
+  race_report();
+endtask
+
+// sixteen requests to one line behind a slow home, answered in the order they arrived
+task automatic test_waiters();
+  tb_line_t line = {1'b1, 45'h0_0000_0155};
+  tb_op ops[$];
+  longint accepted[$];
+  wait_link(200);
+  race_setup(1, 64, 0, 0);
+  sock[1].home.lat_bridge = 150;
+  sock[1].home.lat_local = 150;
+  for (int k = 0; k < 16; k++) begin
+    int s = k % 2;
+    int c = (k / 2) % 2;
+    tb_op op = force_issue(s, c, (k % 4 == 3) ? OP_RU : OP_RS, line);
+    ops.push_back(op);
+    cycles(2);
+  end
+  wait_idle_bounded(3 * timeout_cycles(), "waiters");
+  foreach (ops[k]) begin
+    check(ops[k].done && ops[k].outcome == OUT_OK, $sformatf(
+          "waiter %0d (s%0dc%0d) ended with outcome %0d, not data", k, ops[k].s, ops[k].c,
+          ops[k].outcome));
+  end
+  // the bridge's own waiters, in the order the request port took them
+  for (int k = 0; k < 16; k += 2)
+    for (int j = k + 2; j < 16; j += 2)
+      if (ops[k].t_accept < ops[j].t_accept)
+        check(ops[k].t_data < ops[j].t_data, $sformatf(
+              "waiter accepted at %0d got data at %0d, after the one accepted at %0d (data at %0d)",
+              ops[k].t_accept, ops[k].t_data, ops[j].t_accept, ops[j].t_data));
+  race_report();
+endtask
+
+// contention with the link taken down in mid-traffic and brought up again
+task automatic test_race_linkdown(int lines, int ncycles);
+  wait_link(200);
+  race_setup(lines, 8, 30, 20);
+  rf.strict_outcomes = 0;
+  rf.grant_order_on = 0;
+  rf.answer_bound = 0;
+  for (int round = 0; round < 3; round++) begin
+    race_wait_ops(ncycles);
+    note("link forced down under contention");
+    link.force_down = 1;
+    race_wait_ops(300 + rnd_range(300));
+    link.force_down = 0;
+    enable_link(0);
+    enable_link(1);
+  end
+  race_wait_ops(ncycles);
+  wait_idle_bounded(3 * timeout_cycles(), "race_linkdown");
+  $display("race: %0d stores by far cores inside a link-down window", rf.n_window_stores);
+  final_checks();
+  $display("race: %0d operations issued, %0d races seen", race_ops, cov.races());
+  cov.print();
+endtask
