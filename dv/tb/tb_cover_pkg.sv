@@ -118,6 +118,11 @@ package tb_cover_pkg;
         $display("[%0d] line %0h: bridge %0d link %s %s", now, trace_line, b, dir, m.str());
     endfunction
 
+    // the drain ends every transaction of both bridges
+    function void link_down();
+      for (int b = 0; b < 2; b++) br[b] = new();
+    endfunction
+
     function void hit(int b, int r);
       rows[r]++;
       rows_bridge[b][r]++;
@@ -193,7 +198,7 @@ package tb_cover_pkg;
           else if (find(x.far_req, m.addr) >= 0) e.kind = SK_BEFORE_READ;
           else begin
             e.kind = SK_BACKINV;
-            if (x.far_end.exists(m.addr) && now - x.far_end[m.addr] <= 16)
+            if (x.far_end.exists(m.addr) && now - x.far_end[m.addr] <= 4)
               hit(b, ROW_BACKINV_WAITS);
           end
           x.snoop.push_back(e);

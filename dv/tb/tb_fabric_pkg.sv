@@ -832,6 +832,7 @@ package tb_fabric_pkg;
     int bp_in;
     int bp_out;
     int snoop_lat;
+    int home_snoop_delay;
 
     // bridge outputs sampled at this edge
     bit o_req_in_ready, o_snp_in_ready, o_rsp_in_ready, o_dat_in_ready;
@@ -888,6 +889,7 @@ package tb_fabric_pkg;
       bp_in = 0;
       bp_out = 0;
       snoop_lat = 2;
+      home_snoop_delay = 0;
       n_dat_out = 0;
       in_reset = 0;
       reset_next = 0;
@@ -943,7 +945,7 @@ package tb_fabric_pkg;
       m.op = {2'b00, op};
       m.id = id;
       m.addr = line;
-      m.t_ready = now;
+      m.t_ready = now + longint'(home_snoop_delay);
       rf.trace(line, $sformatf("home s%0d snoops the bridge, op %0d", s, op));
       if (!send_snoops) check(0, $sformatf("s%0d home must snoop the far socket for line %0h (generator limit broken)",
                               s, line));

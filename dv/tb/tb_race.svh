@@ -7,6 +7,8 @@ longint race_max_out[2];
 longint race_max_in[2];
 longint race_ops;
 bit race_poll;
+int race_bp;
+bit race_stall;
 
 function automatic tb_line_t race_line(int h, int k);
   tb_line_t base = gen_base[h] | tb_line_t'(46'h0_0000_0155);
@@ -122,13 +124,23 @@ task automatic poll_occupancy(int period);
   end
 endtask
 
+// stall phases: one socket's fabric outputs are nearly blocked for a while, so the far
+// bridge's receive pools fill down to their floors
 task automatic race_wait_ops(int ncycles);
   longint t0 = cycle;
   while (cycle - t0 < ncycles) begin
     @(negedge clk);
+    if (race_stall) begin
+      int phase = int'((cycle - t0) % 3000);
+      int victim = int'(((cycle - t0) / 3000) % 2);
+      sock[victim].bp_out = (phase < 600) ? 95 : race_bp;
+      sock[1-victim].bp_out = race_bp;
+    end
     race_ops_of(0);
     race_ops_of(1);
   end
+  sock[0].bp_out = race_bp;
+  sock[1].bp_out = race_bp;
 endtask
 
 task automatic race_setup(int lines, int queue, int pct, int bp);
@@ -136,6 +148,8 @@ task automatic race_setup(int lines, int queue, int pct, int bp);
   race_queue = queue;
   race_pct = pct;
   race_ops = 0;
+  race_bp = bp;
+  race_stall = $test$plusargs("race_stall");
   for (int s = 0; s < 2; s++) begin
     race_max_out[s] = 0;
     race_max_in[s] = 0;

@@ -634,6 +634,7 @@ task automatic case_command(string w[6], int n, int lineno);
       else link.dir[s].hold_until[k] = now + longint'(cnt);
       link.dir[s].check_credits = 0;
     end
+    "snpdelay": sock[s].home_snoop_delay = w[2].atoi();
     "linkdown": link.force_down = 1;
     "linkup": begin
       link.force_down = 0;

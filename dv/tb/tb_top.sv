@@ -368,6 +368,7 @@ module tb_top;
       if (rf.link_down && !prev_down && cycle > 0) begin
         rf.window[0] = 1;
         rf.window[1] = 1;
+        cov.link_down();
       end
       prev_down = rf.link_down;
       link.step(link_en[0], link_en[1], link_tx_valid[0], link_tx_flit[0], link_crd_out[0],
