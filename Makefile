@@ -88,12 +88,14 @@ soak:
 	@mkdir -p $(BUILD)/tb $(BUILD)/soak
 	$(VERILATOR) --binary --timing $(VFLAGS) -Wno-fatal -j $(JOBS) -Idv/tb --top-module tb_top \
 	  -Mdir $(BUILD)/tb -f rtl/dcb_top.f $(TB_FILES) > $(BUILD)/tb/build.log
-	@set -e; for seed in $(SOAK_SEEDS); do for delay in 1 20 100; do \
+	@failed=0; for seed in $(SOAK_SEEDS); do for delay in 1 20 100; do \
 	  log=$(BUILD)/soak/race_$${seed}_$$delay.log; \
+	  echo "soak seed $$seed link delay $$delay"; \
 	  $(BUILD)/tb/Vtb_top +test=race +seed=$$seed +link_delay=$$delay +race_cycles=$(SOAK_CYCLES) \
-	    +max_cycles=$$(( $(SOAK_CYCLES) * 3 )) > $$log 2>&1 || { tail -n 40 $$log; exit 1; }; \
-	  grep -E "^race: [0-9]+ operations|passed," $$log; \
-	done; done
+	    +race_lines=30 +race_stall +max_cycles=$$(( $(SOAK_CYCLES) * 3 )) > $$log 2>&1 || failed=$$((failed + 1)); \
+	  grep -E "^race: [0-9]+ operations|passed," $$log || echo "no summary, see $$log"; \
+	done; done; \
+	echo "soak: $$failed runs failed"; [ $$failed -eq 0 ]
 
 # deliberate test bugs of dv/mutants/mutants.tsv, each applied to a copy of rtl/
 mutants:
