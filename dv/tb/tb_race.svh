@@ -1,5 +1,3 @@
-// hot lines of one home: a group sharing all low 20 bits, a group sharing only the filter set,
-// and lines in distinct sets
 int race_lines;
 int race_queue;
 int race_pct;
@@ -10,6 +8,8 @@ bit race_poll;
 int race_bp;
 bit race_stall;
 
+// hot lines of one home, in three groups: sharing all low 20 bits, sharing only the filter
+// set, and in distinct sets
 function automatic tb_line_t race_line(int h, int k);
   tb_line_t base = gen_base[h] | tb_line_t'(46'h0_0000_0155);
   case (k % 3)
