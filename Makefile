@@ -92,7 +92,7 @@ soak:
 	  log=$(BUILD)/soak/race_$${seed}_$$delay.log; \
 	  echo "soak seed $$seed link delay $$delay"; \
 	  $(BUILD)/tb/Vtb_top +test=race +seed=$$seed +link_delay=$$delay +race_cycles=$(SOAK_CYCLES) \
-	    +race_lines=30 +race_stall +max_cycles=$$(( $(SOAK_CYCLES) * 3 )) > $$log 2>&1 || failed=$$((failed + 1)); \
+	    +race_lines=30 +race_stall +race_quiesce +max_cycles=$$(( $(SOAK_CYCLES) * 3 )) > $$log 2>&1 || failed=$$((failed + 1)); \
 	  grep -E "^race: [0-9]+ operations|passed," $$log || echo "no summary, see $$log"; \
 	done; done; \
 	echo "soak: $$failed runs failed"; [ $$failed -eq 0 ]

@@ -7,6 +7,7 @@ longint race_ops;
 bit race_poll;
 int race_bp;
 bit race_stall;
+bit race_quiesce;
 
 // hot lines of one home, in three groups: sharing all low 20 bits, sharing only the filter
 // set, and in distinct sets
@@ -124,8 +125,8 @@ task automatic poll_occupancy(int period);
   end
 endtask
 
-// stall phases: one socket's fabric outputs are nearly blocked for a while, so the far
-// bridge's receive pools fill down to their floors
+// stall phases: one socket's fabric outputs are blocked for a while, and then its bridge
+// quiesces, so that the receive pools of that bridge fill down to their floors
 task automatic race_wait_ops(int ncycles);
   longint t0 = cycle;
   while (cycle - t0 < ncycles) begin
@@ -133,8 +134,17 @@ task automatic race_wait_ops(int ncycles);
     if (race_stall) begin
       int phase = int'((cycle - t0) % 3000);
       int victim = int'(((cycle - t0) / 3000) % 2);
-      sock[victim].bp_out = (phase < 600) ? 95 : race_bp;
+      sock[victim].bp_out = (phase < 600) ? 100 : race_bp;
       sock[1-victim].bp_out = race_bp;
+      if (race_quiesce && phase == 600) begin
+        fork
+          begin
+            apb_write(victim, 12'h000, 32'h3);
+            cycles(800);
+            apb_write(victim, 12'h000, 32'h1);
+          end
+        join_none
+      end
     end
     race_ops_of(0);
     race_ops_of(1);
@@ -150,6 +160,7 @@ task automatic race_setup(int lines, int queue, int pct, int bp);
   race_ops = 0;
   race_bp = bp;
   race_stall = $test$plusargs("race_stall");
+  race_quiesce = $test$plusargs("race_quiesce");
   for (int s = 0; s < 2; s++) begin
     race_max_out[s] = 0;
     race_max_in[s] = 0;
