@@ -328,6 +328,67 @@ snoop-tracker tag. The maps are written when a message is accepted and freed
 when its transaction ends. Far WriteData, Cancel and SnpCancel find their
 entry through them.
 
+The entry table (state, kind, far tag and generation, home id, cancel and map
+marks) is kept in ``dcb_in_tracker``. Its parts read the table and return
+update requests, which the top module applies in a fixed order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - module
+     - contents
+   * - ``dcb_in_tracker_alloc``
+     - input queues of far REQ and SNP, the reverse maps, allocation, Cancel
+       and SnpCancel, the lookup skid buffer, the fabric request and snoop
+       queues
+   * - ``dcb_in_tracker_filter``
+     - filter requests and results, pinned ways, the issue queue of local
+       requests in filter order
+   * - ``dcb_in_tracker_home``
+     - home and cache answers, the link data queue, data flits sent, CompAck
+       to the home
+   * - ``dcb_in_tracker_write``
+     - far WriteData, the service register for poisoned writes, CancelAck and
+       stale Comp, the write data queue to the home, the link response queue
+   * - ``dcb_in_tracker_map``, ``dcb_in_tracker_queue``
+     - reverse map, and a queue that takes several pushes per cycle
+
+A far read is taken from its input queue and allocated in one cycle, and its
+lookup waits in a skid buffer until port B takes it. A lookup that proceeds
+moves the entry to the filter stage. The filter picker offers the entry one
+cycle later, a register holds it while its line is read from the conflict
+unit, and the request goes to the filter from a second skid buffer. A result
+that lets the read go places the entry in the issue queue. The head of that
+queue is registered, and its line read, before the request enters the fabric
+request queue. A far snoop that proceeds goes from its lookup result straight
+into the fabric snoop queue.
+
+Every output to another unit leaves a register, and every ready is either
+registered or the ready of a skid buffer, with one exception. The pinned ways
+(``o_pin_ways``) are compared with the filter's set in the same cycle,
+because the filter chooses its victim in that cycle. The line reads go out
+from registers, and the line addresses from the conflict unit are written
+into registers without further logic.
+
+The readies of home answers and far write data are judged a cycle ahead. The
+link response queue is eight deep and takes one push per cycle from each of
+its three sources, in this order: the service register, home answers, and
+cancels answered at once. It accepts while it held at most two messages in
+the cycle before. The fabric snoop queue is eight deep and takes snoop
+lookups while it held at most two snoops in the cycle before, because up to
+six snoop lookups can be past that check.
+
+Entry frees are announced to the conflict unit a cycle after the entry goes
+free. In that cycle the entry reads as answered, so that a local-home snoop
+that meets it is deferred and at once woken. The free picker cannot offer the
+entry again before the announcement. The service picker feeds a register, and
+the entry it holds is masked from the picker until its state moves. Far write
+data written in a cycle goes ahead of a poisoned write. A Cancel or SnpCancel
+that meets the last step of its transaction in the same cycle (a home answer,
+a data flit sent, a write taken by the home, or a service) is answered at
+once, behind the message of that step.
+
 Conflict unit
 -------------
 

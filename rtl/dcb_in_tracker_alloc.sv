@@ -4,7 +4,6 @@ module dcb_in_tracker_alloc
     parameter  int unsigned TRACKER_DEPTH = TRACKER_DEPTH_DEFAULT,
     parameter  int unsigned LINE_W        = LINE_MAX_W,
     parameter  int unsigned SNOOP_FLOOR   = IN_SNOOP_FLOOR_DEFAULT,
-    parameter  int unsigned NUM_ENDS      = 2,
     parameter  int unsigned NUM_CLEARS    = 4,
     localparam int unsigned ENTRY_W       = $clog2(TRACKER_DEPTH),
     localparam int unsigned COUNT_W       = $clog2(TRACKER_DEPTH + 1)
@@ -41,10 +40,11 @@ module dcb_in_tracker_alloc
     output gen_t     o_alloc_gen,
 
     // conflict lookup of the new entry, port B
-    output logic              o_look_valid,
-    input  logic              i_look_ready,
-    output logic              o_look_snoop,
-    output logic [LINE_W-1:0] o_look_addr,
+    output logic               o_look_valid,
+    input  logic               i_look_ready,
+    output logic [ENTRY_W-1:0] o_look_entry,
+    output logic               o_look_snoop,
+    output logic [ LINE_W-1:0] o_look_addr,
 
     // entries whose line is clear, issued to the local fabric
     input  logic                      i_issue_req_valid,
@@ -65,18 +65,14 @@ module dcb_in_tracker_alloc
 
     // cancel answered at once
     input  logic     i_ack_room,
-    output logic     o_ack_busy,
     output logic     o_ack_valid,
     output msg_hdr_t o_ack,
 
-    // entries whose map slot clears this cycle
-    input logic [NUM_ENDS-1:0]              i_end_valid,
-    input logic [NUM_ENDS-1:0][ENTRY_W-1:0] i_end_entry,
-
-    // map slots of ended transactions
-    input logic  [NUM_CLEARS-1:0] i_clear_valid,
-    input logic  [NUM_CLEARS-1:0] i_clear_snoop,
-    input ltag_t [NUM_CLEARS-1:0] i_clear_tag,
+    // map slots of transactions that end this cycle
+    input logic  [NUM_CLEARS-1:0]              i_clear_valid,
+    input logic  [NUM_CLEARS-1:0][ENTRY_W-1:0] i_clear_entry,
+    input logic  [NUM_CLEARS-1:0]              i_clear_snoop,
+    input ltag_t [NUM_CLEARS-1:0]              i_clear_tag,
 
     // far write data lookup
     input  ltag_t               i_wdat_tag,
@@ -89,12 +85,22 @@ module dcb_in_tracker_alloc
 );
 
   localparam int unsigned IN_DEPTH = 2;
-  localparam int unsigned OUT_DEPTH = 4;
+  localparam int unsigned FREQ_DEPTH = 4;
+  localparam int unsigned FSNP_DEPTH = 8;
   localparam int unsigned IN_CNT_W = $clog2(IN_DEPTH + 1);
-  localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned FREQ_CNT_W = $clog2(FREQ_DEPTH + 1);
+  localparam int unsigned FSNP_CNT_W = $clog2(FSNP_DEPTH + 1);
   localparam int unsigned REQ_TAGS = 1 << LTAG_W;
   localparam int unsigned SNP_TAG_W = $clog2(SNOOP_TRACKER_DEPTH);
   localparam int unsigned REQ_READS = 2;
+
+  typedef struct packed {
+    logic [ENTRY_W-1:0] entry;
+    logic               snoop;
+    logic [LINE_W-1:0]  addr;
+  } look_t;
+
+  logic look_room;
 
   // input queues
   rx_msg_t req_head;
@@ -108,11 +114,11 @@ module dcb_in_tracker_alloc
 
   // fill levels are not needed, full and empty are
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [ IN_CNT_W-1:0] req_count;
-  logic [ IN_CNT_W-1:0] snp_count;
-  logic [OUT_CNT_W-1:0] freq_count;
+  logic [  IN_CNT_W-1:0] req_count;
+  logic [  IN_CNT_W-1:0] snp_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [OUT_CNT_W-1:0] fsnp_count;
+  logic [FREQ_CNT_W-1:0] freq_count;
+  logic [FSNP_CNT_W-1:0] fsnp_count;
 
   assign o_lreq_ready = i_rst_n && !req_full;
   assign o_lsnp_ready = i_rst_n && !snp_full;
@@ -237,8 +243,7 @@ module dcb_in_tracker_alloc
   assign req_is_cancel = req_hdr.opcode == LOP_CANCEL;
   assign req_same = rmap_live[0] && (rmap_gen[0] == req_hdr.gen);
   assign req_other = rmap_live[0] && (rmap_gen[0] != req_hdr.gen);
-  assign req_room = i_free_valid && (i_free_count > COUNT_W'(SNOOP_FLOOR)) && i_look_ready
-                    && !i_hold;
+  assign req_room = i_free_valid && (i_free_count > COUNT_W'(SNOOP_FLOOR)) && look_room && !i_hold;
 
   // a tag live under another generation waits for that transaction to end
   always_comb begin
@@ -262,7 +267,7 @@ module dcb_in_tracker_alloc
   assign snp_is_cancel = snp_hdr.opcode == LOP_SNP_CANCEL;
   assign snp_same = smap_live && (smap_gen == snp_hdr.gen);
   assign snp_other = smap_live && (smap_gen != snp_hdr.gen);
-  assign snp_room = i_free_valid && o_room_snp && i_look_ready;
+  assign snp_room = i_free_valid && o_room_snp && look_room;
 
   always_comb begin
     if (snp_empty) snp_go = 1'b0;
@@ -318,14 +323,13 @@ module dcb_in_tracker_alloc
   // once, behind the messages that step has already queued.
   always_comb begin
     win_ending = 1'b0;
-    for (int n = 0; n < NUM_ENDS; n++) begin
-      if (i_end_valid[n] && (i_end_entry[n] == win_entry)) win_ending = 1'b1;
+    for (int n = 0; n < NUM_CLEARS; n++) begin
+      if (i_clear_valid[n] && (i_clear_entry[n] == win_entry)) win_ending = 1'b1;
     end
   end
 
   assign o_mark_valid = win_cancel && win_same && !win_ending;
   assign o_mark_entry = win_entry;
-  assign o_ack_busy = win_cancel;
   assign o_ack_valid = win_cancel && !o_mark_valid;
   assign o_ack = '{
           opcode: grant[1] ? LOP_SNP_CANCEL_ACK : LOP_CANCEL_ACK,
@@ -340,9 +344,28 @@ module dcb_in_tracker_alloc
   assign o_alloc_tag = win_hdr.tag;
   assign o_alloc_gen = win_hdr.gen;
 
-  assign o_look_valid = o_alloc_valid;
-  assign o_look_snoop = grant[1];
-  assign o_look_addr = win_hdr.addr[LINE_W-1:0];
+  // lookups leave from a skid buffer, so allocation sees only its registered ready
+  look_t look_in;
+  look_t look_out;
+
+  assign look_in = '{entry: i_free_idx, snoop: grant[1], addr: win_hdr.addr[LINE_W-1:0]};
+
+  dcb_skid #(
+      .WIDTH($bits(look_t))
+  ) u_look (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(o_alloc_valid),
+      .o_ready(look_room),
+      .i_data (look_in),
+      .o_valid(o_look_valid),
+      .i_ready(i_look_ready),
+      .o_data (look_out)
+  );
+
+  assign o_look_entry = look_out.entry;
+  assign o_look_snoop = look_out.snoop;
+  assign o_look_addr  = look_out.addr;
 
   // fabric requests and snoops, issued once the line is clear
   fab_id_t req_id;
@@ -361,14 +384,26 @@ module dcb_in_tracker_alloc
           addr: line_addr_t'(i_issue_snp_addr)
       };
 
-  // requests issue from the tracker's own queue, snoops straight from a lookup,
-  // which started a cycle earlier behind the one in stage 2
-  assign o_room_req = !freq_full;
-  assign o_room_snp = 32'(fsnp_count) + 2 <= OUT_DEPTH;
-  assign o_idle     = freq_empty && fsnp_empty;
+  // Requests issue from the tracker's own queue one cycle after the room
+  // check. Snoops issue straight from lookup results, and up to SNP_AHEAD
+  // snoop lookups can be past their room check, in the skid buffer, the
+  // conflict unit's stages or this cycle's allocation, so the snoop room is
+  // registered and keeps that many slots spare.
+  localparam int unsigned SNP_AHEAD = 6;
+
+  logic room_snp_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) room_snp_r <= 1'b0;
+    else room_snp_r <= 32'(fsnp_count) + SNP_AHEAD <= FSNP_DEPTH;
+  end
+
+  assign o_room_req = 32'(freq_count) + 2 <= FREQ_DEPTH;
+  assign o_room_snp = room_snp_r;
+  assign o_idle     = freq_empty && fsnp_empty && !o_look_valid;
 
   dcb_fifo #(
-      .DEPTH(OUT_DEPTH),
+      .DEPTH(FREQ_DEPTH),
       .WIDTH($bits(fab_req_t))
   ) u_freq (
       .i_clk      (i_clk),
@@ -383,7 +418,7 @@ module dcb_in_tracker_alloc
   );
 
   dcb_fifo #(
-      .DEPTH(OUT_DEPTH),
+      .DEPTH(FSNP_DEPTH),
       .WIDTH($bits(fab_snp_t))
   ) u_fsnp (
       .i_clk      (i_clk),
@@ -448,6 +483,17 @@ module dcb_in_tracker_alloc
     );
   endproperty
 
+  property p_look_stable;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      o_look_valid && !i_look_ready |=> o_look_valid && $stable(
+        look_out
+    );
+  endproperty
+
+  property p_look_room;
+    @(posedge i_clk) disable iff (!i_rst_n) o_alloc_valid |-> look_room;
+  endproperty
+
   property p_alloc_offered;
     @(posedge i_clk) disable iff (!i_rst_n) o_alloc_valid |-> i_free_valid;
   endproperty
@@ -462,7 +508,7 @@ module dcb_in_tracker_alloc
   endproperty
 
   property p_ack_room;
-    @(posedge i_clk) disable iff (!i_rst_n) o_ack_busy |-> i_ack_room;
+    @(posedge i_clk) disable iff (!i_rst_n) win_cancel |-> i_ack_room;
   endproperty
 
   property p_mark_live;
@@ -477,6 +523,10 @@ module dcb_in_tracker_alloc
   assert property (p_freq_stable);
   a_fsnp_stable :
   assert property (p_fsnp_stable);
+  a_look_stable :
+  assert property (p_look_stable);
+  a_look_room :
+  assert property (p_look_room);
   a_alloc_offered :
   assert property (p_alloc_offered);
   a_request_floor :

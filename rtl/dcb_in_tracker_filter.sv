@@ -35,15 +35,15 @@ module dcb_in_tracker_filter
     input  logic      i_wake,
 
     // entry updates
-    output logic                         o_load,
-    output logic           [ENTRY_W-1:0] o_load_idx,
-    output logic                         o_res_valid,
-    output logic           [ENTRY_W-1:0] o_res_idx,
-    output far_outcome_e                 o_res_outcome,
-    output logic                         o_go_take,
-    output logic           [ENTRY_W-1:0] o_go_idx,
-    output logic                         o_retry_wake,
-    output logic     [TRACKER_DEPTH-1:0] o_held,
+    output logic                             o_load,
+    output logic         [      ENTRY_W-1:0] o_load_idx,
+    output logic                             o_res_valid,
+    output logic         [      ENTRY_W-1:0] o_res_idx,
+    output far_outcome_e                     o_res_outcome,
+    output logic                             o_go_take,
+    output logic         [      ENTRY_W-1:0] o_go_idx,
+    output logic                             o_retry_wake,
+    output logic         [TRACKER_DEPTH-1:0] o_held,
 
     // local requests in filter order
     input  logic               i_issue_room,
@@ -53,11 +53,15 @@ module dcb_in_tracker_filter
     output logic o_idle
 );
 
-  // requests: a registered pick, held in an output register until taken
-  logic               pick_valid;
-  logic [ENTRY_W-1:0] pick_idx;
-  logic               far_valid_r;
-  far_req_t           far_r;
+  // requests: a staged pick, a register that reads the line, and a skid buffer
+  logic                   pick_valid;
+  logic     [ENTRY_W-1:0] pick_idx;
+  logic                   line_valid_r;
+  logic     [ENTRY_W-1:0] line_idx_r;
+  far_op_e                line_op_r;
+  logic                   line_go;
+  logic                   far_room;
+  far_req_t               far_in;
 
   dcb_pick_staged #(
       .DEPTH(TRACKER_DEPTH)
@@ -69,29 +73,47 @@ module dcb_in_tracker_filter
       .o_idx  (pick_idx)
   );
 
-  assign o_line_rd_entry = pick_idx;
-  assign o_load          = pick_valid && (!far_valid_r || i_far_ready);
-  assign o_load_idx      = pick_idx;
+  assign line_go    = line_valid_r && far_room;
+  assign o_load     = pick_valid && (!line_valid_r || line_go);
+  assign o_load_idx = pick_idx;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) far_valid_r <= 1'b0;
-    else if (!far_valid_r || i_far_ready) far_valid_r <= pick_valid;
+    if (!i_rst_n) line_valid_r <= 1'b0;
+    else if (!line_valid_r || line_go) line_valid_r <= pick_valid;
   end
 
   always_ff @(posedge i_clk) begin
     if (o_load) begin
-      far_r <= '{op: i_op[pick_idx], entry: in_idx_t'(pick_idx), addr: line_addr_t'(i_line_rd_addr)};
+      line_idx_r <= pick_idx;
+      line_op_r  <= i_op[pick_idx];
     end
   end
 
-  assign o_far_valid = far_valid_r;
-  assign o_far       = far_r;
+  assign o_line_rd_entry = line_idx_r;
+  assign far_in = '{
+          op: line_op_r,
+          entry: in_idx_t'(line_idx_r),
+          addr: line_addr_t'(i_line_rd_addr)
+      };
+
+  dcb_skid #(
+      .WIDTH($bits(far_req_t))
+  ) u_far (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(line_go),
+      .o_ready(far_room),
+      .i_data (far_in),
+      .o_valid(o_far_valid),
+      .i_ready(i_far_ready),
+      .o_data (o_far)
+  );
 
   // results
   logic res_pin;
   logic res_issue;
 
-  assign o_res_idx     = ENTRY_W'(i_far_res.entry);
+  assign o_res_idx = ENTRY_W'(i_far_res.entry);
   assign o_res_valid   = i_far_res_valid && (32'(i_far_res.entry) < TRACKER_DEPTH)
                          && i_waiting[o_res_idx];
   assign o_res_outcome = i_far_res.outcome;
@@ -101,7 +123,7 @@ module dcb_in_tracker_filter
   assign res_issue     = o_res_valid && ((i_far_res.outcome == FRES_GO)
                                          || (i_far_res.outcome == FRES_HELD_E));
 
-  assign o_go_idx  = ENTRY_W'(i_go_entry);
+  assign o_go_idx = ENTRY_W'(i_go_entry);
   assign o_go_take = i_go_valid && (32'(i_go_entry) < TRACKER_DEPTH) && i_snooping[o_go_idx];
 
   // a retry is presented again once a snoop-tracker entry or one of ours frees
@@ -111,11 +133,15 @@ module dcb_in_tracker_filter
   end
 
   // issue queue, one slot per entry so it never fills
-  logic [1:0]              iq_push;
-  logic [1:0][ENTRY_W-1:0] iq_push_idx;
-  logic [1:0]              iq_drop;
-  logic                    iq_empty;
-  logic [     COUNT_W-1:0] iq_count;
+  logic [        1:0]              iq_push;
+  logic [        1:0][ENTRY_W-1:0] iq_push_idx;
+  logic [        1:0]              iq_drop;
+  logic                            iq_empty;
+  logic [COUNT_W-1:0]              iq_count;
+  logic                            iq_pop;
+  logic [ENTRY_W-1:0]              iq_head;
+  logic                            issue_valid_r;
+  logic [ENTRY_W-1:0]              issue_idx_r;
 
   assign iq_push     = {o_go_take, res_issue};
   assign iq_push_idx = {o_go_idx, o_res_idx};
@@ -130,14 +156,27 @@ module dcb_in_tracker_filter
       .i_push     (iq_push),
       .i_push_data(iq_push_idx),
       .o_drop     (iq_drop),
-      .i_pop      (o_issue_valid),
-      .o_pop_data (o_issue_idx),
+      .i_pop      (iq_pop),
+      .o_pop_data (iq_head),
       .o_empty    (iq_empty),
       .o_count    (iq_count)
   );
 
-  assign o_issue_valid = !iq_empty && i_issue_room;
-  assign o_idle        = iq_empty && !far_valid_r;
+  // the head is registered, and its line read, before it goes to the home
+  assign iq_pop = !iq_empty && i_issue_room;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) issue_valid_r <= 1'b0;
+    else issue_valid_r <= iq_pop;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (iq_pop) issue_idx_r <= iq_head;
+  end
+
+  assign o_issue_valid = issue_valid_r;
+  assign o_issue_idx   = issue_idx_r;
+  assign o_idle        = iq_empty && !issue_valid_r && !line_valid_r && !o_far_valid;
 
   // ways pinned by every result taken in an earlier cycle
   logic     [TRACKER_DEPTH-1:0] pinned_r;
@@ -172,10 +211,13 @@ module dcb_in_tracker_filter
 
   // assertions
   property p_far_stable;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      o_far_valid && !i_far_ready |=> o_far_valid && $stable(
+    @(posedge i_clk) disable iff (!i_rst_n) o_far_valid && !i_far_ready |=> o_far_valid && $stable(
         o_far
     );
+  endproperty
+
+  property p_line_due;
+    @(posedge i_clk) disable iff (!i_rst_n) line_valid_r |-> i_waiting[line_idx_r];
   endproperty
 
   property p_res_waited;
@@ -192,6 +234,8 @@ module dcb_in_tracker_filter
 
   a_far_stable :
   assert property (p_far_stable);
+  a_line_due :
+  assert property (p_line_due);
   a_res_waited :
   assert property (p_res_waited);
   a_go_waited :

@@ -9,11 +9,14 @@ rtl/dcb_ram_1p.sv
 rtl/dcb_ram_1r1w.sv
 rtl/dcb_pick.sv
 rtl/dcb_pick_staged.sv
+rtl/dcb_in_tracker_pkg.sv
 rtl/dcb_in_tracker.sv
 rtl/dcb_in_tracker_alloc.sv
 rtl/dcb_in_tracker_map.sv
 rtl/dcb_in_tracker_queue.sv
 rtl/dcb_in_tracker_filter.sv
+rtl/dcb_in_tracker_home.sv
+rtl/dcb_in_tracker_write.sv
 rtl/dcb_link_rx.sv
 rtl/dcb_link_rx_check.sv
 rtl/dcb_link_rx_classify.sv

@@ -1,0 +1,363 @@
+module dcb_in_tracker_write
+  import dcb_pkg::*;
+  import dcb_in_tracker_pkg::*;
+#(
+    parameter  int unsigned TRACKER_DEPTH = TRACKER_DEPTH_DEFAULT,
+    localparam int unsigned ENTRY_W       = $clog2(TRACKER_DEPTH)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // entry table
+    input entry_state_e [TRACKER_DEPTH-1:0] i_state,
+    input entry_kind_e  [TRACKER_DEPTH-1:0] i_kind,
+    input logic         [TRACKER_DEPTH-1:0] i_cancel,
+    input logic         [TRACKER_DEPTH-1:0] i_held,
+    input logic         [TRACKER_DEPTH-1:0] i_mapped,
+    input ltag_t        [TRACKER_DEPTH-1:0] i_tag,
+    input gen_t         [TRACKER_DEPTH-1:0] i_gen,
+    input fab_id_t      [TRACKER_DEPTH-1:0] i_home,
+
+    // far write data and its entry from the reverse map
+    input  logic                  i_ldat_valid,
+    output logic                  o_ldat_ready,
+    input  rx_dat_t               i_ldat,
+    input  logic                  i_wdat_live,
+    input  gen_t                  i_wdat_gen,
+    input  logic    [ENTRY_W-1:0] i_wdat_entry,
+    output logic                  o_ldat_upd,
+
+    // write data to the home
+    output logic                       o_fdat_valid,
+    input  logic                       i_fdat_ready,
+    output fab_dat_t                   o_fdat,
+    output logic                       o_fdat_upd,
+    output logic         [ENTRY_W-1:0] o_fdat_idx,
+    output entry_state_e               o_fdat_next,
+    output logic                       o_fdat_clear,
+
+    // poisoned writes, cancel answers and stale Comp
+    output logic                       o_svc_ack,
+    output logic                       o_svc_poison,
+    output logic         [ENTRY_W-1:0] o_svc_idx,
+    output entry_state_e               o_svc_next,
+    output logic                       o_svc_clear,
+
+    // overdue far write data
+    input  logic               i_expire_valid,
+    input  logic [ENTRY_W-1:0] i_expire_idx,
+    output logic               o_expire_upd,
+
+    // link responses, in port order: service, home answers, cancels at once
+    input  logic     i_hrsp_push,
+    input  msg_hdr_t i_hrsp_msg,
+    input  logic     i_ack_push,
+    input  msg_hdr_t i_ack_msg,
+    output logic     o_rsp_room,
+    output logic     o_tx_rsp_valid,
+    input  logic     i_tx_rsp_ready,
+    output msg_hdr_t o_tx_rsp,
+
+    output logic     o_err_valid,
+    output err_rec_t o_err,
+
+    output logic o_idle
+);
+
+  localparam int unsigned FDAT_DEPTH = 2;
+  localparam int unsigned FDAT_CNT_W = $clog2(FDAT_DEPTH + 1);
+  localparam int unsigned RSP_DEPTH = 8;
+  localparam int unsigned RSP_PUSHES = 3;
+  localparam int unsigned RSP_CNT_W = $clog2(RSP_DEPTH + 1);
+
+  typedef struct packed {
+    logic [ENTRY_W-1:0] entry;
+    fab_dat_t dat;
+  } fdat_slot_t;
+
+  function automatic fdat_slot_t home_write(input logic [ENTRY_W-1:0] entry, input fab_id_t home,
+                                            input poison_t poison, input line_data_t data);
+    return
+    '{
+        entry: entry,
+        dat: '{
+            opcode: DAT_WRITE_DATA,
+            id: home,
+            idx: bridge_id(BID_IN, BID_ENTRY_W'(entry)),
+            poison: poison,
+            data: data
+        }
+    }
+    ;
+  endfunction
+
+  // service pick, registered before it acts
+  // The entry held in the register is masked from the picker until its
+  // state moves, so it is never offered twice.
+  logic [TRACKER_DEPTH-1:0] due_vec;
+  logic                     pick_valid;
+  logic [      ENTRY_W-1:0] pick_idx;
+  logic                     svc_valid_r;
+  logic [      ENTRY_W-1:0] svc_idx_r;
+  logic                     svc_done;
+
+  always_comb begin
+    for (int e = 0; e < TRACKER_DEPTH; e++) begin
+      due_vec[e] = ((i_state[e] == ST_POISON) || (i_state[e] == ST_CANCEL_ACK)
+                    || (i_state[e] == ST_STALE_COMP))
+                   && !(svc_valid_r && (svc_idx_r == ENTRY_W'(e)));
+    end
+  end
+
+  dcb_pick_staged #(
+      .DEPTH(TRACKER_DEPTH)
+  ) u_pick (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_bits (due_vec),
+      .o_valid(pick_valid),
+      .o_idx  (pick_idx)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) svc_valid_r <= 1'b0;
+    else if (!svc_valid_r || svc_done) svc_valid_r <= pick_valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!svc_valid_r || svc_done) svc_idx_r <= pick_idx;
+  end
+
+  // service work
+  entry_state_e svc_state;
+  logic         svc_comp;
+  logic         fdat_full;
+  logic         rsp_room_r;
+  msg_hdr_t     svc_msg;
+
+  assign o_svc_idx = svc_idx_r;
+  assign svc_state = i_state[svc_idx_r];
+
+  // a far WriteBack of a line not held E is answered Comp, or CancelAck once cancelled
+  assign svc_comp = (svc_state == ST_STALE_COMP) && !i_cancel[svc_idx_r];
+  assign o_svc_ack = svc_valid_r && ((svc_state == ST_CANCEL_ACK) || (svc_state == ST_STALE_COMP))
+                     && rsp_room_r;
+
+  // far write data that is actually written goes first
+  assign o_svc_poison = svc_valid_r && (svc_state == ST_POISON) && !fdat_full && !o_ldat_upd;
+  assign svc_done = o_svc_ack || o_svc_poison;
+  assign o_svc_next = ((svc_state == ST_CANCEL_ACK) && i_held[svc_idx_r]) ? ST_REMOVE : ST_FREE;
+  assign o_svc_clear = o_svc_ack && i_mapped[svc_idx_r];
+  assign svc_msg = '{
+          opcode:
+          svc_comp
+          ?
+          LOP_COMP
+          : (
+          kind_snoop(i_kind[svc_idx_r]) ? LOP_SNP_CANCEL_ACK : LOP_CANCEL_ACK
+          ),
+          shared: 1'b0,
+          tag: i_tag[svc_idx_r],
+          gen: i_gen[svc_idx_r],
+          addr: '0
+      };
+
+  // far write data
+  logic ldat_room_r;
+  logic ldat_fire;
+  logic ldat_live;
+  logic ldat_take;
+
+  assign o_ldat_ready = i_rst_n && ldat_room_r;
+  assign ldat_fire = i_ldat_valid && o_ldat_ready;
+  assign ldat_live = i_wdat_live && (i_wdat_gen == i_ldat.hdr.gen);
+  assign ldat_take    = (i_ldat.hdr.opcode == DAT_WRITE_DATA) && ldat_live
+                        && (i_state[i_wdat_entry] == ST_WDATA);
+  assign o_ldat_upd = ldat_fire && ldat_take;
+
+  // far data that is overdue is replaced by poison, unless it arrives in that cycle
+  assign o_expire_upd = i_expire_valid && (i_state[i_expire_idx] == ST_WDATA)
+                        && !(o_ldat_upd && (i_wdat_entry == i_expire_idx));
+
+  // write data to the home
+  logic                        fdat_push;
+  fdat_slot_t                  fdat_push_data;
+  logic                        fdat_empty;
+  fdat_slot_t                  fdat_head;
+  logic       [FDAT_CNT_W-1:0] fdat_count;
+  logic       [FDAT_CNT_W-1:0] fdat_count_nxt;
+
+  assign fdat_push = o_ldat_upd || o_svc_poison;
+  assign fdat_push_data = o_svc_poison ? home_write(
+      svc_idx_r, i_home[svc_idx_r], '1, '0
+  ) : home_write(
+      i_wdat_entry, i_home[i_wdat_entry], i_ldat.hdr.poison, i_ldat.data
+  );
+
+  dcb_fifo #(
+      .DEPTH(FDAT_DEPTH),
+      .WIDTH($bits(fdat_slot_t))
+  ) u_fdat (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push(fdat_push),
+      .i_push_data(fdat_push_data),
+      .o_full(fdat_full),
+      .i_pop(o_fdat_upd),
+      .o_pop_data(fdat_head),
+      .o_empty(fdat_empty),
+      .o_count(fdat_count)
+  );
+
+  assign o_fdat_valid   = !fdat_empty;
+  assign o_fdat         = fdat_head.dat;
+  assign o_fdat_upd     = o_fdat_valid && i_fdat_ready;
+  assign o_fdat_idx     = fdat_head.entry;
+  assign o_fdat_clear   = o_fdat_upd && !i_cancel[o_fdat_idx] && i_mapped[o_fdat_idx];
+  assign fdat_count_nxt = fdat_count + FDAT_CNT_W'(fdat_push) - FDAT_CNT_W'(o_fdat_upd);
+
+  always_comb begin
+    if (i_cancel[o_fdat_idx]) o_fdat_next = ST_CANCEL_ACK;
+    else if (i_held[o_fdat_idx]) o_fdat_next = ST_REMOVE;
+    else o_fdat_next = ST_FREE;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) ldat_room_r <= 1'b0;
+    else ldat_room_r <= 32'(fdat_count_nxt) < FDAT_DEPTH;
+  end
+
+  // link responses
+  // Each source pushes at most once a cycle. The room is registered and
+  // needs space for two cycles of pushes, because it was judged a cycle
+  // before the pushes it admits.
+  logic     [RSP_PUSHES-1:0] rsp_push;
+  msg_hdr_t [RSP_PUSHES-1:0] rsp_push_data;
+  logic     [RSP_PUSHES-1:0] rsp_drop;
+  logic                      rsp_empty;
+  logic     [ RSP_CNT_W-1:0] rsp_count;
+
+  assign rsp_push      = {i_ack_push, i_hrsp_push, o_svc_ack};
+  assign rsp_push_data = {i_ack_msg, i_hrsp_msg, svc_msg};
+
+  dcb_in_tracker_queue #(
+      .DEPTH (RSP_DEPTH),
+      .WIDTH ($bits(msg_hdr_t)),
+      .PUSHES(RSP_PUSHES)
+  ) u_tx_rsp (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_push     (rsp_push),
+      .i_push_data(rsp_push_data),
+      .o_drop     (rsp_drop),
+      .i_pop      (o_tx_rsp_valid && i_tx_rsp_ready),
+      .o_pop_data (o_tx_rsp),
+      .o_empty    (rsp_empty),
+      .o_count    (rsp_count)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) rsp_room_r <= 1'b0;
+    else rsp_room_r <= 32'(rsp_count) + 2 * RSP_PUSHES <= RSP_DEPTH;
+  end
+
+  assign o_rsp_room     = rsp_room_r;
+  assign o_tx_rsp_valid = !rsp_empty;
+
+  assign o_idle         = fdat_empty && rsp_empty;
+
+  // faults of far write data
+  err_cause_e ldat_cause;
+
+  always_comb begin
+    if (i_ldat.hdr.opcode != DAT_WRITE_DATA) ldat_cause = ERR_UNKNOWN_OPCODE;
+    else if (!ldat_live) ldat_cause = ERR_ORPHAN_RESPONSE;
+    else ldat_cause = ERR_DUPLICATE_RESPONSE;
+  end
+
+  assign o_err_valid = ldat_fire && !ldat_take;
+  assign o_err = '{
+          cause: ldat_cause,
+          cls: CLS_DAT,
+          opcode: LINK_OP_W'(i_ldat.hdr.opcode),
+          tag: i_ldat.hdr.tag,
+          gen: i_ldat.hdr.gen,
+          flit_num: i_ldat.flit_num
+      };
+
+  // assertions
+  property p_ldat_stable;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      i_ldat_valid && !o_ldat_ready |=> i_ldat_valid && $stable(
+        i_ldat
+    );
+  endproperty
+
+  property p_fdat_stable;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      o_fdat_valid && !i_fdat_ready |=> o_fdat_valid && $stable(
+        o_fdat
+    );
+  endproperty
+
+  property p_tx_rsp_stable;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      o_tx_rsp_valid && !i_tx_rsp_ready |=> o_tx_rsp_valid && $stable(
+        o_tx_rsp
+    );
+  endproperty
+
+  property p_svc_due;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      svc_valid_r |-> (svc_state == ST_POISON) || (svc_state == ST_CANCEL_ACK)
+                      || (svc_state == ST_STALE_COMP);
+  endproperty
+
+  property p_svc_once;
+    @(posedge i_clk) disable iff (!i_rst_n) pick_valid && svc_valid_r |-> (pick_idx != svc_idx_r);
+  endproperty
+
+  property p_svc_stable;
+    @(posedge i_clk) disable iff (!i_rst_n) svc_valid_r && !svc_done |=> svc_valid_r && $stable(
+        svc_idx_r
+    );
+  endproperty
+
+  property p_fdat_room;
+    @(posedge i_clk) disable iff (!i_rst_n) fdat_push |-> !fdat_full;
+  endproperty
+
+  property p_rsp_room;
+    @(posedge i_clk) disable iff (!i_rst_n) (rsp_drop == '0) && (32'(rsp_count) <= RSP_DEPTH);
+  endproperty
+
+  property p_rsp_pushes_admitted;
+    @(posedge i_clk) disable iff (!i_rst_n) (rsp_push != '0) |-> rsp_room_r;
+  endproperty
+
+  property p_one_write;
+    @(posedge i_clk) disable iff (!i_rst_n) !(o_ldat_upd && o_svc_poison);
+  endproperty
+
+  assume_ldat_stable :
+  assume property (p_ldat_stable);
+  a_fdat_stable :
+  assert property (p_fdat_stable);
+  a_tx_rsp_stable :
+  assert property (p_tx_rsp_stable);
+  a_svc_due :
+  assert property (p_svc_due);
+  a_svc_once :
+  assert property (p_svc_once);
+  a_svc_stable :
+  assert property (p_svc_stable);
+  a_fdat_room :
+  assert property (p_fdat_room);
+  a_rsp_room :
+  assert property (p_rsp_room);
+  a_rsp_pushes_admitted :
+  assert property (p_rsp_pushes_admitted);
+  a_one_write :
+  assert property (p_one_write);
+
+endmodule
