@@ -365,22 +365,17 @@ module dcb_in_tracker_alloc
 
   assign o_look_entry = look_out.entry;
   assign o_look_snoop = look_out.snoop;
-  assign o_look_addr  = look_out.addr;
+  assign o_look_addr = look_out.addr;
 
   // fabric requests and snoops, issued once the line is clear
-  fab_id_t req_id;
-  fab_id_t snp_id;
-
-  assign req_id = fab_id_t'(bridge_id_t'{unit: BID_IN, entry: BID_ENTRY_W'(i_issue_req_entry)});
-  assign snp_id = fab_id_t'(bridge_id_t'{unit: BID_IN, entry: BID_ENTRY_W'(i_issue_snp_entry)});
   assign freq_push_data = '{
           opcode: i_issue_req_op,
-          id: req_id,
+          id: bridge_id(BID_IN, BID_ENTRY_W'(i_issue_req_entry)),
           addr: line_addr_t'(i_issue_req_addr)
       };
   assign fsnp_push_data = '{
           opcode: i_issue_snp_op,
-          id: snp_id,
+          id: bridge_id(BID_IN, BID_ENTRY_W'(i_issue_snp_entry)),
           addr: line_addr_t'(i_issue_snp_addr)
       };
 
