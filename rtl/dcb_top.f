@@ -13,11 +13,14 @@ rtl/dcb_pick_staged.sv
 rtl/dcb_err_lost.sv
 rtl/dcb_crc.sv
 rtl/dcb_scrambler.sv
+rtl/dcb_in_tracker_pkg.sv
 rtl/dcb_in_tracker.sv
 rtl/dcb_in_tracker_alloc.sv
 rtl/dcb_in_tracker_map.sv
 rtl/dcb_in_tracker_queue.sv
 rtl/dcb_in_tracker_filter.sv
+rtl/dcb_in_tracker_home.sv
+rtl/dcb_in_tracker_write.sv
 rtl/dcb_link_rx.sv
 rtl/dcb_link_rx_check.sv
 rtl/dcb_link_rx_classify.sv
