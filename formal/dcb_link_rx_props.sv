@@ -110,26 +110,38 @@ module dcb_link_rx_props
         <= DAT_POOL_DEPTH;
   end
 
+`ifdef LONG_RESET
+  logic reset_prev_r = 1'b0;
+  logic reset_prev2_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    reset_prev_r  <= !i_rst_n;
+    reset_prev2_r <= reset_prev_r;
+  end
+
+  always_comb assume (!reset_prev_r || reset_prev2_r || !i_rst_n);
+`endif
+
 `ifdef VERILATOR
   m_cfg :
   assume property (@(posedge i_clk) cfg_ok);
 
   for (genvar t = 0; t < NUM_CREDIT_TYPES; t++) begin : g_type
     a_held_within_room :
-    assert property (@(posedge i_clk) disable iff (!checking_r)
+    assert property (@(posedge i_clk) disable iff (!checking_r || !i_rst_n)
         $signed(held_r[t]) <= $signed(BAL_W'(room[t])));
     a_room_within_cap :
-    assert property (@(posedge i_clk) disable iff (!checking_r) room[t] <= cap[t]);
+    assert property (@(posedge i_clk) disable iff (!checking_r || !i_rst_n) room[t] <= cap[t]);
   end
   a_class_known :
-  assert property (@(posedge i_clk) disable iff (!checking_r) class_known);
+  assert property (@(posedge i_clk) disable iff (!checking_r || !i_rst_n) class_known);
   a_dat_lines_within :
-  assert property (@(posedge i_clk) disable iff (!checking_r) dat_lines_within);
+  assert property (@(posedge i_clk) disable iff (!checking_r || !i_rst_n) dat_lines_within);
 `else
   always_comb assume (cfg_ok);
 
   always_ff @(posedge i_clk) begin
-    if (checking_r) begin
+    if (checking_r && i_rst_n) begin
       a_held_within_room : assert (held_within_room == '1);
       a_room_within_cap : assert (room_within_cap == '1);
       a_class_known : assert (class_known);

@@ -1,3 +1,5 @@
+# The harness pool has 8 entries and takes four messages a cycle, so five steps reach a full
+# pool, an overrun of it and a release that makes room again.
 [tasks]
 bmc
 

@@ -1,3 +1,5 @@
+# k-induction over four steps proves the counters at every depth. The cover task shows a
+# counter filled to its far pool size within 16 cycles.
 [tasks]
 kind
 cover
