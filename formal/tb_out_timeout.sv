@@ -1,0 +1,224 @@
+module tb_out_timeout;
+  import dcb_pkg::*;
+
+  localparam int unsigned DEPTH = 32;
+  localparam int unsigned IDX_W = $clog2(DEPTH);
+  localparam int unsigned CYCLES = 20000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic tick = 1'b0;
+  logic watch;
+  logic req_valid;
+  fab_req_t req;
+  logic ack_valid;
+  fab_rsp_t ack;
+  logic wdat_valid;
+  fab_dat_t wdat;
+  logic [1:0] ready;
+  logic sent_valid;
+  tx_sent_t sent;
+  logic lrsp_valid;
+  rx_msg_t lrsp;
+  logic ldat_valid;
+  rx_dat_t ldat;
+  logic look_ready;
+  logic look_res_valid;
+  logic [IDX_W-1:0] look_res_entry;
+  logic look_res_proceed;
+  logic link_en = 1'b1;
+  logic drain = 1'b0;
+
+  dcb_out_timeout_props u_props (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_tick            (tick),
+      .i_watch           (watch),
+      .i_req_valid       (req_valid),
+      .i_req             (req),
+      .i_ack_valid       (ack_valid),
+      .i_ack             (ack),
+      .i_wdat_valid      (wdat_valid),
+      .i_wdat            (wdat),
+      .i_rsp_ready       (1'b1),
+      .i_dat_ready       (1'b1),
+      .i_tx_req_ready    (ready[0]),
+      .i_tx_dat_ready    (ready[1]),
+      .i_sent_valid      (sent_valid),
+      .i_sent            (sent),
+      .i_lrsp_valid      (lrsp_valid),
+      .i_lrsp            (lrsp),
+      .i_ldat_valid      (ldat_valid),
+      .i_ldat            (ldat),
+      .i_mark_valid      ('0),
+      .i_mark            ('0),
+      .i_look_ready      (look_ready),
+      .i_look_res_valid  (look_res_valid),
+      .i_look_res_entry  (look_res_entry),
+      .i_look_res_proceed(look_res_proceed),
+      .i_look_res_addr   (8'h5a),
+      .i_link_en         (link_en),
+      .i_hold_new        (1'b0),
+      .i_drain           (drain),
+      .i_clear_stale     (1'b0),
+      .i_cancel_valid    (1'b0),
+      .i_cancel_idx      ('0),
+      .i_cancel_gen      ('0),
+      .i_wb_taken_valid  (1'b0),
+      .i_wb_taken_idx    ('0)
+  );
+
+  always #5 clk = !clk;
+
+  // the far side answers only some requests, late or never
+  int watched = 0;
+  int answered = 0;
+  int undecoded = 0;
+
+  always @(posedge clk) begin
+    if (u_props.watch_start) watched++;
+    if (u_props.watching_r && u_props.answer) answered++;
+    if (u_props.watching_r && u_props.answer && !u_props.decoded_r) undecoded++;
+  end
+
+  logic req_fired;
+  logic lrsp_fired;
+  logic ldat_fired;
+  logic wdat_fired;
+
+  always @(posedge clk) begin
+    req_fired  <= req_valid && u_props.req_ready;
+    lrsp_fired <= lrsp_valid && u_props.lrsp_ready;
+    ldat_fired <= ldat_valid && u_props.ldat_ready;
+    wdat_fired <= wdat_valid && u_props.u_harness.u_dut.o_wdat_ready;
+  end
+
+  int first;
+  int entry;
+  logic [9:0] next_id = '0;
+
+  initial begin
+    watch = 1'b0;
+    req_valid = 1'b0;
+    req = '0;
+    ack_valid = 1'b0;
+    ack = '0;
+    wdat_valid = 1'b0;
+    wdat = '0;
+    ready = '0;
+    sent_valid = 1'b0;
+    sent = '0;
+    lrsp_valid = 1'b0;
+    lrsp = '0;
+    ldat_valid = 1'b0;
+    ldat = '0;
+    look_ready = 1'b0;
+    look_res_valid = 1'b0;
+    look_res_entry = '0;
+    look_res_proceed = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    for (int cycle = 0; cycle < CYCLES; cycle++) begin
+      @(negedge clk);
+      if (cycle == CYCLES / 2) rst_n = 1'b0;
+      if (cycle == CYCLES / 2 + 2) rst_n = 1'b1;
+      if ($urandom_range(2999) == 0) drain = !drain;
+      if ($urandom_range(2999) == 0) link_en = !link_en;
+      tick  = !tick || ($urandom_range(3) == 0);
+      watch = $urandom_range(15) == 0;
+      ready = 2'($urandom);
+
+      // requests carry ids that no outstanding request uses
+      if (!(req_valid && !req_fired && rst_n)) begin
+        req_valid = $urandom_range(1) == 1;
+        req.opcode = fab_req_op_e'($urandom);
+        req.id = fab_id_t'(next_id);
+        next_id++;
+        req.addr = line_addr_t'($urandom);
+      end
+
+      ack_valid = 1'b0;
+      ack.opcode = FRSP_COMP_ACK;
+      ack.idx = fab_id_t'($urandom);
+      if ($urandom_range(1) == 0) begin
+        first = $urandom_range(COMPACK_DEPTH - 1);
+        for (int step = 0; step < COMPACK_DEPTH; step++) begin
+          entry = (first + step) % COMPACK_DEPTH;
+          if (!ack_valid && u_props.u_harness.u_dut.ack_live[entry]
+              && !(u_props.u_harness.u_dut.dat_valid_r
+                   && (u_props.u_harness.u_dut.dat_r.idx[4:0] == 5'(entry)))) begin
+            ack_valid = 1'b1;
+            ack.id = {BID_ACK, 8'(entry)};
+          end
+        end
+      end
+      if (!(wdat_valid && !wdat_fired && rst_n)) begin
+        wdat_valid  = 1'b0;
+        wdat.data   = {16{$urandom}};
+        wdat.poison = poison_t'($urandom);
+        if ($urandom_range(1) == 0) begin
+          first = $urandom_range(DEPTH - 1);
+          for (int step = 0; step < DEPTH; step++) begin
+            entry = (first + step) % DEPTH;
+            if (!wdat_valid && (u_props.u_harness.u_dut.state_r[entry] == 4'd5)) begin
+              wdat_valid = 1'b1;
+              wdat.id = {BID_OUT, 8'(entry)};
+            end
+          end
+        end
+      end
+      sent_valid = 1'b0;
+      sent.src   = SRC_OUT;
+      if ($urandom_range(1) == 0) begin
+        first = $urandom_range(DEPTH - 1);
+        for (int step = 0; step < DEPTH; step++) begin
+          entry = (first + step) % DEPTH;
+          if (!sent_valid && (u_props.u_harness.u_dut.state_r[entry] == 4'd6)) begin
+            sent_valid  = 1'b1;
+            sent.handle = handle_t'(entry);
+          end
+        end
+      end
+      if (!(lrsp_valid && !lrsp_fired && rst_n)) begin
+        lrsp_valid = $urandom_range(7) == 0;
+        lrsp = rx_msg_t'({$urandom, $urandom, $urandom});
+        case ($urandom_range(
+            2
+        ))
+          0: lrsp.hdr.opcode = LOP_COMP;
+          1: lrsp.hdr.opcode = LOP_COMP_DBID;
+          default: lrsp.hdr.opcode = LOP_ERR_RESP;
+        endcase
+        lrsp.hdr.tag = ltag_t'($urandom_range(DEPTH - 1));
+        lrsp.hdr.gen = u_props.u_harness.u_dut.gen_r[IDX_W'(lrsp.hdr.tag)];
+      end
+      if (!(ldat_valid && !ldat_fired && rst_n)) begin
+        ldat_valid = $urandom_range(7) == 0;
+        ldat.hdr.opcode = ($urandom_range(1) == 0) ? DAT_COMP_DATA_S : DAT_COMP_DATA_E;
+        ldat.hdr.tag = ltag_t'($urandom_range(DEPTH - 1));
+        ldat.hdr.gen = u_props.u_harness.u_dut.gen_r[IDX_W'(ldat.hdr.tag)];
+        ldat.data = {16{$urandom}};
+      end
+      look_ready = $urandom_range(3) != 0;
+
+      // a lookup result only for an open lookup, and none while held
+      look_res_valid = 1'b0;
+      look_res_proceed = $urandom_range(3) != 0;
+      #1;
+      if (rst_n && ($urandom_range(1) == 1) && !u_props.look_hold) begin
+        first = $urandom_range(DEPTH - 1);
+        for (int step = 0; step < DEPTH; step++) begin
+          if (!look_res_valid && u_props.look_pending_r[IDX_W'(first+step)]) begin
+            look_res_valid = 1'b1;
+            look_res_entry = IDX_W'(first + step);
+          end
+        end
+      end
+    end
+    $display(
+        "tb_out_timeout: %0d cycles, %0d requests watched, %0d answered (%0d before any far response), no assertion failed",
+        CYCLES, watched, answered, undecoded);
+    $finish;
+  end
+
+endmodule
