@@ -1,0 +1,33 @@
+# A local-home snoop is taken, looked up in the conflict unit and the filter, answered and
+# freed in about six cycles, so twelve steps reach an entry freed twice, and an entry that
+# expires while its conflict request still waits for the port.
+[tasks]
+bmc
+cover
+
+[options]
+bmc: mode bmc
+bmc: depth 5
+cover: mode cover
+cover: depth 6
+timeout 540
+
+[engines]
+bmc: abc bmc3
+cover: smtbmc yices
+
+[script]
+read_slang --ignore-assertions dcb_pkg.sv dcb_filter_pkg.sv dcb_fifo.sv dcb_pick.sv dcb_ram_1r1w.sv dcb_filter_snoop.sv dcb_filter_snoop_harness.sv --top dcb_filter_snoop_harness
+read_slang dcb_pkg.sv dcb_filter_pkg.sv dcb_filter_snoop_props.sv --top dcb_filter_snoop_props
+hierarchy -top dcb_filter_snoop_props
+prep -top dcb_filter_snoop_props
+
+[files]
+../rtl/dcb_pkg.sv
+../rtl/dcb_filter_pkg.sv
+../rtl/dcb_fifo.sv
+../rtl/dcb_pick.sv
+../rtl/dcb_ram_1r1w.sv
+../rtl/dcb_filter_snoop.sv
+dcb_filter_snoop_harness.sv
+dcb_filter_snoop_props.sv
