@@ -1,13 +1,13 @@
-# Two lookups of one line take two stages each, and a waiter is woken one cycle after its
-# blocker frees and then takes its lookup again, so twelve cycles hold a first transaction
-# that crosses and frees and a second that waits, wakes and crosses after it.
+# The trackers use four entries of each table. A first transaction crosses, frees and hands its
+# line to a waiting second one by step 6 (cover c_handover), so eight steps reach the second
+# crossing and the cycle after it.
 [tasks]
 bmc
 cover
 
 [options]
 bmc: mode bmc
-bmc: depth 6
+bmc: depth 8
 cover: mode cover
 cover: depth 8
 timeout 540

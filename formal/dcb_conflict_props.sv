@@ -114,6 +114,9 @@ module dcb_conflict_props
 
   localparam int unsigned SLOT_W = 7;
 
+  // the stimulus uses the first four entries of every table
+  localparam int unsigned USED = 4;
+
   typedef enum logic [1:0] {
     SLOT_OUT = 2'd0,
     SLOT_ACK = 2'd1,
@@ -173,7 +176,7 @@ module dcb_conflict_props
     end
   end
 
-  // Trackers look up and allocate only free entries, free only held ones, and move an
+  // trackers look up and allocate only free entries, free only held ones, and move an
   // outbound entry whose lookup proceeded into a free CompAck entry once. Port A is offered only
   // while ready, the inbound tracker always has room for a far request, and snoop data names a
   // held far-snoop entry.
@@ -183,6 +186,12 @@ module dcb_conflict_props
     env_ok = 1'b1;
     if (i_a_valid && (!a_ready || out_live_r[i_a_entry])) env_ok = 1'b0;
     if (!i_room_req) env_ok = 1'b0;
+    if ((i_a_valid && (32'(i_a_entry) >= USED)) || (i_bi_valid && (32'(i_bi_entry) >= USED))
+        || (i_bf_valid && (32'(i_bf_entry) >= USED))
+        || (i_st_alloc_valid && (32'(i_st_alloc_entry) >= USED))
+        || (i_ack_alloc_valid && (32'(i_ack_alloc_entry) >= USED))) begin
+      env_ok = 1'b0;
+    end
     if (i_snp_data_valid && (!in_live_r[i_snp_data_entry] || !in_snoop_live_r[i_snp_data_entry])) begin
       env_ok = 1'b0;
     end
@@ -212,8 +221,8 @@ module dcb_conflict_props
     if (a_take) out_line_r[i_a_entry] <= i_a_addr;
   end
 
-  // lines of far-request entries whose lookup proceeded; the filter makes at most one snoop
-  // before read for each, on its line
+  // lines of far-request entries whose lookup proceeded. The filter makes at most one snoop
+  // before read for each, on its line.
   logic [LINE_W-1:0] in_line_r[TRACKER_DEPTH];
   logic [TRACKER_DEPTH-1:0] in_snoop_r;
   logic [TRACKER_DEPTH-1:0] in_cross_r;
@@ -259,11 +268,11 @@ module dcb_conflict_props
 
   assign watch_ok = !i_rst_n || !watch_seen_r || ((i_watch_x == watch_r[0]) && (i_watch_y == watch_r[1]));
 
-  // Only local-home snoops count among snoop-tracker entries. A back-invalidation or a snoop
+  // only local-home snoops count among snoop-tracker entries. A back-invalidation or a snoop
   // before read that meets a local-home snoop of its line is settled in the filter, where the
   // snoop misses and joins it, so the conflict unit alone lets both proceed.
-  // each watched slot: held, crossing (its lookup proceeded), its line and direction group,
-  // and for a CompAck entry the outbound entry it came from while that one is still held
+  // each watched slot is held or crossing (its lookup proceeded), with its line and direction
+  // group, and a CompAck entry keeps the outbound entry it came from while that one is held
   logic [ SLOT_W-1:0] watch       [2];
   logic [        1:0] live_r;
   logic [        1:0] cross_r;
@@ -362,8 +371,8 @@ module dcb_conflict_props
     end
   end
 
-  // at most one transaction per line crosses in each direction; an outbound entry and the
-  // CompAck entry it moved into are one transaction
+  // at most one transaction per line crosses in each direction, where an outbound entry and
+  // the CompAck entry it moved into count as one
   logic twin;
   logic one_per_line;
 

@@ -143,7 +143,7 @@ module dcb_in_tracker_harness
       .o_err                ()
   );
 
-  // Filter results and snoop-before-read completions name entries that wait for them, and a
+  // filter results and snoop-before-read completions name entries that wait for them, and a
   // result fits the operation: a removal for an entry in state 16 (remove wait), a write check
   // for kind 2 (WriteBack), a read otherwise.
   far_res_t       far_res;

@@ -115,7 +115,7 @@ module dcb_in_tracker_props
     if (!i_rst_n) checking_r <= 1'b1;
   end
 
-  // conflict unit: results only for lookups in flight, of the kind asked
+  // lookup results only for lookups in flight, of the kind asked
   logic [TRACKER_DEPTH-1:0] look_pending_r;
   logic [TRACKER_DEPTH-1:0] look_snoop_r;
   logic                     res_own;

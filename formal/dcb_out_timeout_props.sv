@@ -134,7 +134,7 @@ module dcb_out_timeout_props
     if (!i_rst_n) checking_r <= 1'b1;
   end
 
-  // timebase: a tick at least every TICK_PERIOD cycles
+  // a tick at least every TICK_PERIOD cycles
   localparam int unsigned GAP_W = $clog2(TICK_PERIOD + 1);
 
   logic [GAP_W-1:0] gap_r;
@@ -144,7 +144,7 @@ module dcb_out_timeout_props
     else gap_r <= gap_r + 1'b1;
   end
 
-  // conflict unit: one result per lookup, the last one with proceed, none while held
+  // one lookup result per lookup, the last one with proceed, none while held
   logic [DEPTH-1:0] look_pending_r;
 
   always_ff @(posedge i_clk) begin

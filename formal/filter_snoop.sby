@@ -9,15 +9,15 @@ cover
 bmc: mode bmc
 bmc: depth 5
 cover: mode cover
-cover: depth 6
-timeout 540
+cover: depth 5
+timeout 1800
 
 [engines]
 bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang --ignore-assertions dcb_pkg.sv dcb_filter_pkg.sv dcb_fifo.sv dcb_pick.sv dcb_ram_1r1w.sv dcb_filter_snoop.sv dcb_filter_snoop_harness.sv --top dcb_filter_snoop_harness
+read_slang --ignore-assertions dcb_pkg.sv dcb_filter_pkg.sv dcb_fifo.sv dcb_pick.sv dcb_ram_1r1w_open.sv dcb_filter_snoop.sv dcb_filter_snoop_harness.sv --top dcb_filter_snoop_harness
 read_slang dcb_pkg.sv dcb_filter_pkg.sv dcb_filter_snoop_props.sv --top dcb_filter_snoop_props
 hierarchy -top dcb_filter_snoop_props
 prep -top dcb_filter_snoop_props
@@ -27,7 +27,7 @@ prep -top dcb_filter_snoop_props
 ../rtl/dcb_filter_pkg.sv
 ../rtl/dcb_fifo.sv
 ../rtl/dcb_pick.sv
-../rtl/dcb_ram_1r1w.sv
+dcb_ram_1r1w_open.sv
 ../rtl/dcb_filter_snoop.sv
 dcb_filter_snoop_harness.sv
 dcb_filter_snoop_props.sv

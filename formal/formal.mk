@@ -1,26 +1,27 @@
 # proofs as sby file:task, each run in its own folder; every one must pass
 FORMAL_BUILD := $(abspath $(BUILD)/formal)
-FORMAL_PROOFS := link_rx_hdr_pool:bmc link_rx:bmc link_rx:cover link_tx_credit:kind \
-  link_tx_credit:cover out_tracker:bmc out_tracker:cover
-FORMAL_SIMS := link_rx_hdr_pool link_rx link_tx out_tracker
+FORMAL_PROOFS := link_rx_hdr_pool:bmc link_rx:bmc link_rx:long_reset link_rx:cover \
+  link_tx_credit:kind link_tx_credit:cover out_tracker:bmc out_tracker:cover \
+  in_tracker:bmc in_tracker:cover conflict:bmc conflict:cover \
+  out_timeout:bmc out_timeout:cover
+FORMAL_SIMS := link_rx_hdr_pool link_rx link_tx out_tracker in_tracker conflict out_timeout
 
 .PHONY: formal formal-sim
 
+# at most JOBS proofs at once
 formal:
 	@mkdir -p $(FORMAL_BUILD)
-	@for p in $(FORMAL_PROOFS); do \
-	  sby_file=$${p%%:*}; task=$${p##*:}; \
-	  rm -f $(FORMAL_BUILD)/$${sby_file}_$$task.rc; \
-	  ( cd formal && sby -f -d $(FORMAL_BUILD)/$${sby_file}_$$task $$sby_file.sby $$task \
-	      > $(FORMAL_BUILD)/$${sby_file}_$$task.log 2>&1; \
-	    echo $$? > $(FORMAL_BUILD)/$${sby_file}_$$task.rc ) & \
-	done; wait; \
+	@for p in $(FORMAL_PROOFS); do rm -f $(FORMAL_BUILD)/$${p%%:*}_$${p##*:}.rc; done
+	@printf '%s\n' $(FORMAL_PROOFS) | xargs -P $(JOBS) -I{} sh -c \
+	  'p={}; f=$${p%%:*}; t=$${p##*:}; cd formal && sby -f -d $(FORMAL_BUILD)/$${f}_$$t $$f.sby $$t \
+	     > $(FORMAL_BUILD)/$${f}_$$t.log 2>&1; echo $$? > $(FORMAL_BUILD)/$${f}_$$t.rc'; \
 	fail=0; \
 	for p in $(FORMAL_PROOFS); do \
 	  sby_file=$${p%%:*}; task=$${p##*:}; \
 	  rc=$$(cat $(FORMAL_BUILD)/$${sby_file}_$$task.rc 2>/dev/null || echo missing); \
 	  status=$$(grep -o 'DONE ([A-Z]*' $(FORMAL_BUILD)/$${sby_file}_$$task.log | tail -1 | cut -c7-); \
-	  echo "formal $$sby_file $$task: $${status:-ERROR} (rc $$rc)"; \
+	  secs=$$(grep -o 'Elapsed clock time.*(\([0-9]*\))' $(FORMAL_BUILD)/$${sby_file}_$$task.log | tail -1 | grep -o '([0-9]*)' | tr -d '()'); \
+	  echo "formal $$sby_file $$task: $${status:-ERROR} (rc $$rc) $$secs s"; \
 	  if [ "$$rc" != 0 ] || [ "$$status" != PASS ]; then \
 	    if grep -q "^formal:$$sby_file:$$task " dv/tests/known_failures.list; then \
 	      echo "known failure: formal $$sby_file $$task ($$(grep "^formal:$$sby_file:$$task " dv/tests/known_failures.list | cut -d' ' -f2-))"; \

@@ -17,9 +17,9 @@ cover: depth 6
 timeout 540
 
 [engines]
-bmc: smtbmc bitwuzla
-long_reset: smtbmc bitwuzla
-cover: smtbmc bitwuzla
+bmc: abc bmc3
+long_reset: abc bmc3
+cover: smtbmc yices
 
 [script]
 read_slang --ignore-assertions dcb_pkg.sv dcb_fifo.sv dcb_rr_arb.sv dcb_ram_1r1w.sv dcb_link_rx_check.sv dcb_link_rx_classify.sv dcb_link_rx_credit.sv dcb_link_rx_dat_pool.sv dcb_link_rx_err.sv dcb_link_rx_free_list.sv dcb_link_rx_hdr_pool.sv dcb_link_rx.sv dcb_link_rx_harness.sv --top dcb_link_rx_harness

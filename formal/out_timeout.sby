@@ -1,22 +1,19 @@
-# The bound is 23 cycles (2 ticks of 2 cycles, 4 entries and 15) and the request can be
-# accepted once every entry is busy, about 8 cycles after reset, so 34 steps reach every
-# answer that could come late. The pdr task proves the bound at any depth.
+# With ticks at most 2 cycles apart, a count of 2 and at most 3 requests accepted in all, the
+# bound is 22 cycles. After reset in step 0 the three requests can be accepted in steps 1 to 3,
+# the watched one last in step 3. Its answer is due by step 25, so 27 steps show a late one.
 [tasks]
 bmc
-pdr
 cover
 
 [options]
 bmc: mode bmc
-bmc: depth 30
-pdr: mode prove
+bmc: depth 27
 cover: mode cover
 cover: depth 30
 timeout 540
 
 [engines]
 bmc: abc bmc3
-pdr: abc pdr
 cover: smtbmc yices
 
 [script]

@@ -93,7 +93,7 @@ module tb_conflict;
 
   int e;
 
-  // Entries free only after their lookup has proceeded, so no waiter is freed; a snoop before
+  // entries free only after their lookup has proceeded, so no waiter is freed. A snoop before
   // read has no lookup and may free at any time.
   logic [SNOOP_TRACKER_DEPTH-1:0] st_done_r;
 
