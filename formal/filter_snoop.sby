@@ -1,6 +1,7 @@
-# A local-home snoop is taken, looked up in the conflict unit and the filter, answered and
-# freed in about six cycles, so twelve steps reach an entry freed twice, and an entry that
-# expires while its conflict request still waits for the port.
+# Five steps reach two allocations in one cycle (step 2) and a free (step 4), but not a free
+# reported to the conflict unit, which cover c_freed does not reach at this depth. The front end
+# alone takes minutes on this unit, so the proof is not in make formal and is run by hand with
+# make formal FORMAL_PROOFS=filter_snoop:bmc.
 [tasks]
 bmc
 cover
