@@ -1,7 +1,7 @@
-# Eight cycles carry a header flit from the input register through classification, the pool,
-# release and the credit return (six stages), with a second flit behind it, after a reset
-# taken at any step from an unconstrained start. The long_reset task holds every reset for at
-# least two cycles, since a one-cycle reset can leave the header pool room at a stale capacity.
+# Messages are parsed into the pools by step 5 and the first credit return comes at step 4
+# (cover task), so eight steps leave three more for a release and the return after it, after a
+# reset taken at any step from an unconstrained start. The long_reset task holds every reset for
+# at least two cycles, since a one-cycle reset can leave the header pool room at a stale capacity.
 [tasks]
 bmc
 long_reset

@@ -1,5 +1,5 @@
-# The harness pool has 8 entries and takes four messages a cycle, so five steps reach a full
-# pool, an overrun of it and a release that makes room again.
+# The harness pool has 8 entries and takes four messages a cycle, so it can fill in two cycles
+# and five steps leave room for a full pool, an overrun of it and a release.
 [tasks]
 bmc
 

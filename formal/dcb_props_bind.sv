@@ -1,0 +1,581 @@
+module dcb_entry_once_check #(
+    parameter  int unsigned DEPTH = 32,
+    localparam int unsigned IDX_W = $clog2(DEPTH)
+) (
+    input logic             i_clk,
+    input logic             i_rst_n,
+    input logic             i_alloc,
+    input logic [IDX_W-1:0] i_alloc_idx,
+    input logic [DEPTH-1:0] i_free,
+    input logic [DEPTH-1:0] i_live
+);
+
+  logic [DEPTH-1:0] busy_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r <= '0;
+    end else begin
+      busy_r <= busy_r & ~i_free;
+      if (i_alloc) busy_r[i_alloc_idx] <= 1'b1;
+    end
+  end
+
+  a_alloc_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> !busy_r[i_alloc_idx]);
+  a_free_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_free & ~busy_r) == '0);
+  a_free_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> !i_free[i_alloc_idx]);
+  a_live_shadow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_live == busy_r);
+
+endmodule
+
+module dcb_snoop_once_check #(
+    parameter  int unsigned DEPTH = 32,
+    localparam int unsigned IDX_W = $clog2(DEPTH)
+) (
+    input logic             i_clk,
+    input logic             i_rst_n,
+    input logic             i_alloc_fabric,
+    input logic [IDX_W-1:0] i_alloc_fabric_idx,
+    input logic             i_alloc_new,
+    input logic [IDX_W-1:0] i_alloc_new_idx,
+    input logic [DEPTH-1:0] i_free_vec,
+    input logic             i_cfl_accept,
+    input logic [IDX_W-1:0] i_cfl_entry,
+    input logic [DEPTH-1:0] i_freed
+);
+
+  logic [DEPTH-1:0] alloc;
+  logic [DEPTH-1:0] alloc_r;
+  logic [DEPTH-1:0] free_vec_r;
+  logic [DEPTH-1:0] cfl_held_r;
+
+  always_comb begin
+    alloc = '0;
+    if (i_alloc_fabric) alloc[i_alloc_fabric_idx] = 1'b1;
+    if (i_alloc_new) alloc[i_alloc_new_idx] = 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alloc_r    <= '0;
+      free_vec_r <= '1;
+      cfl_held_r <= '0;
+    end else begin
+      alloc_r    <= alloc;
+      free_vec_r <= i_free_vec;
+      cfl_held_r <= cfl_held_r & ~i_freed;
+      if (i_cfl_accept) cfl_held_r[i_cfl_entry] <= 1'b1;
+    end
+  end
+
+  // an entry leaves the free state exactly when it is allocated, and the conflict unit hears
+  // of a free only for an entry whose request it took
+  a_alloc_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (alloc & ~i_free_vec) == '0);
+  a_two_allocations :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_alloc_fabric && i_alloc_new |-> i_alloc_fabric_idx != i_alloc_new_idx);
+  a_busy_by_alloc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (free_vec_r & ~i_free_vec) == alloc_r);
+  a_freed_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_freed & ~cfl_held_r) == '0);
+
+endmodule
+
+module dcb_in_tracker_once_check #(
+    parameter  int unsigned DEPTH   = 32,
+    localparam int unsigned IDX_W   = $clog2(DEPTH),
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+) (
+    input logic               i_clk,
+    input logic               i_rst_n,
+    input logic               i_alloc,
+    input logic [  IDX_W-1:0] i_alloc_idx,
+    input logic [  DEPTH-1:0] i_free,
+    input logic [COUNT_W-1:0] i_busy
+);
+
+  logic [DEPTH-1:0] busy_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r <= '0;
+    end else begin
+      busy_r <= busy_r & ~i_free;
+      if (i_alloc) busy_r[i_alloc_idx] <= 1'b1;
+    end
+  end
+
+  a_alloc_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> !busy_r[i_alloc_idx]);
+  a_free_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_free & ~busy_r) == '0);
+  a_free_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> !i_free[i_alloc_idx]);
+  a_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(i_busy) == $countones(busy_r));
+
+endmodule
+
+module dcb_line_once_check
+  import dcb_pkg::*;
+  import dcb_conflict_pkg::*;
+#(
+    parameter  int unsigned DEPTH     = 32,
+    parameter  int unsigned LINE_W    = 46,
+    localparam int unsigned IDX_W     = $clog2(DEPTH),
+    localparam int unsigned ACK_DEPTH = COMPACK_DEPTH,
+    localparam int unsigned ACK_W     = $clog2(COMPACK_DEPTH),
+    localparam int unsigned ST_DEPTH  = SNOOP_TRACKER_DEPTH,
+    localparam int unsigned ST_W      = $clog2(SNOOP_TRACKER_DEPTH)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic              i_a_take,
+    input logic [ IDX_W-1:0] i_a_entry,
+    input logic [LINE_W-1:0] i_a_addr,
+    input logic              i_a_res_valid,
+    input logic [ IDX_W-1:0] i_a_res_entry,
+    input logic              i_a_res_proceed,
+    input logic [ DEPTH-1:0] i_out_free,
+    input logic              i_ack_alloc,
+    input logic [ ACK_W-1:0] i_ack_alloc_entry,
+    input logic [ IDX_W-1:0] i_ack_alloc_from,
+    input logic              i_ack_free,
+    input logic [ ACK_W-1:0] i_ack_free_entry,
+
+    input logic                      i_bi_take,
+    input logic       [   IDX_W-1:0] i_bi_entry,
+    input logic                      i_bi_snoop,
+    input logic       [  LINE_W-1:0] i_bi_addr,
+    input logic                      i_bf_take,
+    input logic       [    ST_W-1:0] i_bf_entry,
+    input logic       [  LINE_W-1:0] i_bf_addr,
+    input logic                      i_b_res_valid,
+    input look_kind_e                i_b_res_kind,
+    input logic       [   IDX_W-1:0] i_b_res_entry,
+    input outcome_e                  i_b_res_outcome,
+    input logic       [   DEPTH-1:0] i_in_free,
+    input logic       [ST_DEPTH-1:0] i_st_free
+);
+
+  // far lines leave in outbound and CompAck entries and arrive in far snoops. Local lines arrive
+  // in far requests and leave in local-home snoops. A back-invalidation or a snoop before read
+  // that meets a local-home snoop of its line is settled in the filter, where the snoop joins
+  // it, so those two are not counted here.
+  logic [    DEPTH-1:0] out_cross_r;
+  logic [   LINE_W-1:0] out_line_r  [    DEPTH];
+  logic [ACK_DEPTH-1:0] ack_cross_r;
+  logic [   LINE_W-1:0] ack_line_r  [ACK_DEPTH];
+  logic [    IDX_W-1:0] ack_from_r  [ACK_DEPTH];
+  logic [ACK_DEPTH-1:0] ack_twin_r;
+  logic [    DEPTH-1:0] in_cross_r;
+  logic [    DEPTH-1:0] in_snoop_r;
+  logic [   LINE_W-1:0] in_line_r   [    DEPTH];
+  logic [ ST_DEPTH-1:0] st_cross_r;
+  logic [   LINE_W-1:0] st_line_r   [ ST_DEPTH];
+  logic                 b_in;
+  logic                 b_st;
+
+  assign b_in = i_b_res_valid && (i_b_res_outcome == OUTCOME_PROCEED)
+      && ((i_b_res_kind == LOOK_FAR_REQ) || (i_b_res_kind == LOOK_FAR_SNP));
+  assign b_st = i_b_res_valid && (i_b_res_outcome == OUTCOME_PROCEED)
+      && (i_b_res_kind == LOOK_HOME_SNP);
+
+  always_ff @(posedge i_clk) begin
+    if (i_a_take) out_line_r[i_a_entry] <= i_a_addr;
+    if (i_ack_alloc) begin
+      ack_line_r[i_ack_alloc_entry] <= out_line_r[i_ack_alloc_from];
+      ack_from_r[i_ack_alloc_entry] <= i_ack_alloc_from;
+    end
+    if (i_bi_take) begin
+      in_line_r[i_bi_entry]  <= i_bi_addr;
+      in_snoop_r[i_bi_entry] <= i_bi_snoop;
+    end
+    if (i_bf_take) st_line_r[i_bf_entry] <= i_bf_addr;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_cross_r <= '0;
+      ack_cross_r <= '0;
+      ack_twin_r  <= '0;
+      in_cross_r  <= '0;
+      st_cross_r  <= '0;
+    end else begin
+      out_cross_r <= out_cross_r & ~i_out_free;
+      if (i_a_res_valid && i_a_res_proceed) out_cross_r[i_a_res_entry] <= 1'b1;
+      if (i_a_take) out_cross_r[i_a_entry] <= 1'b0;
+      for (int a = 0; a < ACK_DEPTH; a++) begin
+        if (i_out_free[ack_from_r[a]]) ack_twin_r[a] <= 1'b0;
+      end
+      if (i_ack_free) begin
+        ack_cross_r[i_ack_free_entry] <= 1'b0;
+        ack_twin_r[i_ack_free_entry]  <= 1'b0;
+      end
+      if (i_ack_alloc) begin
+        ack_cross_r[i_ack_alloc_entry] <= 1'b1;
+        ack_twin_r[i_ack_alloc_entry]  <= !i_out_free[i_ack_alloc_from];
+      end
+      in_cross_r <= in_cross_r & ~i_in_free;
+      if (b_in) in_cross_r[i_b_res_entry] <= 1'b1;
+      if (i_bi_take) in_cross_r[i_bi_entry] <= 1'b0;
+      st_cross_r <= st_cross_r & ~i_st_free;
+      if (b_st) st_cross_r[ST_W'(i_b_res_entry)] <= 1'b1;
+      if (i_bf_take) st_cross_r[i_bf_entry] <= 1'b0;
+    end
+  end
+
+  // two crossing transactions of one line in one direction
+  logic far_out_twice;
+  logic far_in_twice;
+  logic local_in_twice;
+  logic local_out_twice;
+
+  always_comb begin
+    far_out_twice   = 1'b0;
+    far_in_twice    = 1'b0;
+    local_in_twice  = 1'b0;
+    local_out_twice = 1'b0;
+    for (int i = 0; i < DEPTH; i++) begin
+      for (int j = i + 1; j < DEPTH; j++) begin
+        if (out_cross_r[i] && out_cross_r[j] && (out_line_r[i] == out_line_r[j])) begin
+          far_out_twice = 1'b1;
+        end
+        if (in_cross_r[i] && in_cross_r[j] && (in_snoop_r[i] == in_snoop_r[j])
+            && (in_line_r[i] == in_line_r[j])) begin
+          if (in_snoop_r[i]) far_in_twice = 1'b1;
+          else local_in_twice = 1'b1;
+        end
+      end
+      for (int a = 0; a < ACK_DEPTH; a++) begin
+        if (out_cross_r[i] && ack_cross_r[a] && (out_line_r[i] == ack_line_r[a])
+            && !(ack_twin_r[a] && (32'(ack_from_r[a]) == i))) begin
+          far_out_twice = 1'b1;
+        end
+      end
+    end
+    for (int a = 0; a < ACK_DEPTH; a++) begin
+      for (int b = a + 1; b < ACK_DEPTH; b++) begin
+        if (ack_cross_r[a] && ack_cross_r[b] && (ack_line_r[a] == ack_line_r[b])) begin
+          far_out_twice = 1'b1;
+        end
+      end
+    end
+    for (int s = 0; s < ST_DEPTH; s++) begin
+      for (int t = s + 1; t < ST_DEPTH; t++) begin
+        if (st_cross_r[s] && st_cross_r[t] && (st_line_r[s] == st_line_r[t])) begin
+          local_out_twice = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_far_out_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !far_out_twice);
+  a_far_in_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !far_in_twice);
+  a_local_in_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !local_in_twice);
+  a_local_out_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !local_out_twice);
+
+endmodule
+
+module dcb_tx_credit_check
+  import dcb_pkg::*;
+(
+    input logic                                           i_clk,
+    input logic                                           i_rst_n,
+    input pool_cnt_t [NUM_CREDIT_TYPES-1:0]               i_count,
+    input pool_cnt_t [NUM_CREDIT_TYPES-1:0]               i_size,
+    input logic      [NUM_CREDIT_TYPES-1:0][DCOUNT_W-1:0] i_used
+);
+
+  for (genvar t = 0; t < NUM_CREDIT_TYPES; t++) begin : g_type
+    a_within_size :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_count[t] <= i_size[t]);
+    a_spend_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) POOL_CNT_W'(i_used[t]) <= i_count[t]);
+  end
+
+endmodule
+
+module dcb_rx_pool_check
+  import dcb_pkg::*;
+#(
+    localparam int unsigned KIDX_W = 5,
+    localparam int unsigned RING_W = $clog2(DAT_POOL_DEPTH) + 1,
+    localparam int unsigned BAL_W  = 16
+) (
+    input logic                                            i_clk,
+    input logic                                            i_rst_n,
+    input logic                                            i_link_up,
+    input pool_cfg_t                                       i_pool_cfg,
+    input logic      [NUM_CREDIT_TYPES-1:0][CRD_CNT_W-1:0] i_crd_ret,
+    input logic      [NUM_CREDIT_TYPES-1:0][   KIDX_W-1:0] i_parsed,
+    input logic      [NUM_CREDIT_TYPES-1:0][ POOL_CNT_W:0] i_lost,
+    input pool_cnt_t [NUM_CREDIT_TYPES-1:0]                i_room,
+    input pool_cnt_t [NUM_CREDIT_TYPES-1:0]                i_cap,
+    input logic      [          RING_W-1:0]                i_ring_count,
+    input logic      [                 1:0]                i_out_count,
+    input logic                                            i_inflight
+);
+
+  // credits the far side holds in this receiver's view, over one link-up period
+  logic signed [NUM_CREDIT_TYPES-1:0][BAL_W-1:0] held_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_link_up) begin
+      held_r <= '0;
+    end else begin
+      for (int t = 0; t < NUM_CREDIT_TYPES; t++) begin
+        held_r[t] <= held_r[t] + BAL_W'(i_crd_ret[t]) - BAL_W'(i_parsed[t]) - BAL_W'(i_lost[t]);
+      end
+    end
+  end
+
+  // floors below 1 or summing past the pool leave behaviour undefined, and the room is reloaded
+  // one cycle after a new capacity while the link is down, so only link-up cycles with legal
+  // floors are checked.
+  logic checked;
+
+  assign checked = i_link_up && (i_pool_cfg.req_floor != '0) && (i_pool_cfg.snp_floor != '0)
+      && (i_pool_cfg.rsp_floor != '0)
+      && (32'(i_pool_cfg.req_floor) + 32'(i_pool_cfg.snp_floor) + 32'(i_pool_cfg.rsp_floor)
+          <= HDR_POOL_DEPTH);
+
+  for (genvar t = 0; t < NUM_CREDIT_TYPES; t++) begin : g_type
+    a_held_within_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        checked |-> $signed(held_r[t]) <= $signed(BAL_W'(i_room[t])));
+    a_room_within_cap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) checked |-> i_room[t] <= i_cap[t]);
+  end
+
+  a_dat_lines_within :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        checked |-> 32'(i_ring_count) + 32'(i_out_count) + 32'(i_inflight) + 32'(i_room[CRD_DAT])
+        <= DAT_POOL_DEPTH);
+
+endmodule
+
+module dcb_answer_time_check
+  import dcb_pkg::*;
+#(
+    parameter  int unsigned DEPTH    = 32,
+    localparam int unsigned IDX_W    = $clog2(DEPTH),
+    localparam int unsigned PERIOD_W = 16,
+    localparam int unsigned AGE_W    = 8
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic                    i_start,
+    input logic     [   IDX_W-1:0] i_start_idx,
+    input gen_t                    i_start_gen,
+    input fab_id_t                 i_req_id,
+    input logic                    i_rsp_valid,
+    input logic                    i_rsp_ready,
+    input fab_rsp_t                i_rsp,
+    input logic                    i_dat_valid,
+    input logic                    i_dat_ready,
+    input fab_id_t                 i_dat_id,
+    input logic                    i_lrsp_take,
+    input msg_hdr_t                i_lrsp,
+    input logic                    i_ldat_take,
+    input dat_hdr_t                i_ldat,
+    input logic     [PERIOD_W-1:0] i_tick_period,
+    input logic     [   AGE_W-1:0] i_tick_count
+);
+
+  // the bound of the specification, with a period of 0 acting as 1 and a count below 2 as 2
+  logic [31:0] bound;
+
+  assign bound = ((i_tick_count < AGE_W'(2)) ? 32'd2 : 32'(i_tick_count))
+      * ((i_tick_period == '0) ? 32'd1 : 32'(i_tick_period)) + DEPTH + 15;
+
+  // every entry from the acceptance of its request to its answer; cycles in which the
+  // requester holds an answer back do not count
+  logic    [DEPTH-1:0] waiting_r;
+  logic    [DEPTH-1:0] decoded_r;
+  fab_id_t             id_r       [DEPTH];
+  gen_t                gen_r      [DEPTH];
+  logic    [     31:0] age_r      [DEPTH];
+  logic                stalled;
+  logic                rsp_answer;
+  logic                dat_answer;
+
+  assign stalled = (i_rsp_valid && !i_rsp_ready) || (i_dat_valid && !i_dat_ready);
+  assign rsp_answer = i_rsp_valid && i_rsp_ready
+      && ((i_rsp.opcode == FRSP_COMP) || (i_rsp.opcode == FRSP_COMP_DBID)
+          || (i_rsp.opcode == FRSP_ERR_RESP));
+  assign dat_answer = i_dat_valid && i_dat_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      waiting_r <= '0;
+      decoded_r <= '0;
+    end else begin
+      for (int e = 0; e < DEPTH; e++) begin
+        if (waiting_r[e]) begin
+          if ((rsp_answer && (i_rsp.id == id_r[e])) || (dat_answer && (i_dat_id == id_r[e]))) begin
+            waiting_r[e] <= 1'b0;
+          end
+          if ((i_lrsp_take && (i_lrsp.opcode != LOP_CANCEL_ACK) && (32'(i_lrsp.tag) == e)
+               && (i_lrsp.gen == gen_r[e]))
+              || (i_ldat_take && (32'(i_ldat.tag) == e) && (i_ldat.gen == gen_r[e]))) begin
+            decoded_r[e] <= 1'b1;
+          end
+          if (!stalled) age_r[e] <= age_r[e] + 1;
+        end
+      end
+      if (i_start) begin
+        waiting_r[i_start_idx] <= 1'b1;
+        decoded_r[i_start_idx] <= 1'b0;
+        id_r[i_start_idx]      <= i_req_id;
+        gen_r[i_start_idx]     <= i_start_gen;
+        age_r[i_start_idx]     <= 1;
+      end
+    end
+  end
+
+  for (genvar e = 0; e < DEPTH; e++) begin : g_entry
+    a_answer_in_time :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        waiting_r[e] && !decoded_r[e] |-> age_r[e] <= bound);
+  end
+
+endmodule
+
+bind dcb_out_tracker dcb_entry_once_check #(
+    .DEPTH(TRACKER_DEPTH)
+) u_entry_once_check (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_alloc    (alloc_fire),
+    .i_alloc_idx(next_idx),
+    .i_free     (o_look_free),
+    .i_live     (live)
+);
+
+bind dcb_out_tracker dcb_entry_once_check #(
+    .DEPTH(COMPACK_DEPTH)
+) u_ack_once_check (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_alloc    (o_ack_alloc_valid),
+    .i_alloc_idx(o_ack_alloc_entry),
+    .i_free     (COMPACK_DEPTH'(o_ack_free_valid) << o_ack_free_entry),
+    .i_live     (ack_live)
+);
+
+bind dcb_in_tracker dcb_in_tracker_once_check #(
+    .DEPTH(TRACKER_DEPTH)
+) u_in_once_check (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_alloc    (o_look_valid),
+    .i_alloc_idx(o_look_entry),
+    .i_free     (o_look_free),
+    .i_busy     (o_busy)
+);
+
+bind dcb_filter_snoop dcb_snoop_once_check #(
+    .DEPTH(DEPTH)
+) u_snoop_once_check (
+    .i_clk             (i_clk),
+    .i_rst_n           (i_rst_n),
+    .i_alloc_fabric    (fsnp_fire),
+    .i_alloc_fabric_idx(high_idx),
+    .i_alloc_new       (i_new_valid),
+    .i_alloc_new_idx   (low_idx),
+    .i_free_vec        (free_vec),
+    .i_cfl_accept      (o_cfl_req_valid && i_cfl_req_ready),
+    .i_cfl_entry       (o_cfl_req.entry),
+    .i_freed           (o_freed)
+);
+
+bind dcb_conflict dcb_line_once_check #(
+    .DEPTH (TRACKER_DEPTH),
+    .LINE_W(LINE_W)
+) u_line_once_check (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_a_take         (i_a_valid && o_a_ready),
+    .i_a_entry        (i_a_entry),
+    .i_a_addr         (i_a_addr),
+    .i_a_res_valid    (o_a_res_valid),
+    .i_a_res_entry    (o_a_res_entry),
+    .i_a_res_proceed  (o_a_res_proceed),
+    .i_out_free       (i_out_free),
+    .i_ack_alloc      (i_ack_alloc_valid),
+    .i_ack_alloc_entry(i_ack_alloc_entry),
+    .i_ack_alloc_from (i_ack_alloc_from),
+    .i_ack_free       (i_ack_free_valid),
+    .i_ack_free_entry (i_ack_free_entry),
+    .i_bi_take        (i_bi_valid && o_bi_ready),
+    .i_bi_entry       (i_bi_entry),
+    .i_bi_snoop       (i_bi_snoop),
+    .i_bi_addr        (i_bi_addr),
+    .i_bf_take        (i_bf_valid && o_bf_ready),
+    .i_bf_entry       (i_bf_entry),
+    .i_bf_addr        (i_bf_addr),
+    .i_b_res_valid    (o_b_res_valid),
+    .i_b_res_kind     (o_b_res_kind),
+    .i_b_res_entry    (o_b_res_entry),
+    .i_b_res_outcome  (o_b_res_outcome),
+    .i_in_free        (i_in_free),
+    .i_st_free        (i_st_free)
+);
+
+bind dcb_link_tx_credit dcb_tx_credit_check u_tx_credit_check (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_count(count_r),
+    .i_size (size),
+    .i_used (i_used)
+);
+
+bind dcb_link_rx dcb_rx_pool_check u_rx_pool_check (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_link_up   (link_up),
+    .i_pool_cfg  (i_pool_cfg),
+    .i_crd_ret   (o_crd_ret),
+    .i_parsed    (crd_parsed),
+    .i_lost      (u_credit.lost),
+    .i_room      (crd_free),
+    .i_cap       (cap),
+    .i_ring_count(u_dat_pool.ring_count),
+    .i_out_count (u_dat_pool.out_count_r),
+    .i_inflight  (u_dat_pool.inflight_r)
+);
+
+bind dcb_top dcb_answer_time_check #(
+    .DEPTH(TRACKER_DEPTH)
+) u_answer_time_check (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_start      (u_out_tracker.o_start_valid),
+    .i_start_idx  (u_out_tracker.o_start_idx),
+    .i_start_gen  (u_out_tracker.o_start_gen),
+    .i_req_id     (u_out_tracker.i_req.id),
+    .i_rsp_valid  (u_out_tracker.o_rsp_valid),
+    .i_rsp_ready  (u_out_tracker.i_rsp_ready),
+    .i_rsp        (u_out_tracker.o_rsp),
+    .i_dat_valid  (u_out_tracker.o_dat_valid),
+    .i_dat_ready  (u_out_tracker.i_dat_ready),
+    .i_dat_id     (u_out_tracker.o_dat.id),
+    .i_lrsp_take  (u_out_tracker.i_lrsp_valid && u_out_tracker.o_lrsp_ready),
+    .i_lrsp       (u_out_tracker.i_lrsp.hdr),
+    .i_ldat_take  (u_out_tracker.i_ldat_valid && u_out_tracker.o_ldat_ready),
+    .i_ldat       (u_out_tracker.i_ldat.hdr),
+    .i_tick_period(u_contain.i_cfg_tick_period),
+    .i_tick_count (u_contain.i_cfg_tick_count)
+);
