@@ -95,7 +95,7 @@ module dcb_link_rx
 
   // The floors follow POOL_LOCAL only while the link is down and both pools are
   // empty, so a write never changes the room of entries still held.
-  assign cap_load = !link_up && hdr_empty && dat_empty;
+  assign cap_load = !i_rst_n || (!link_up && hdr_empty && dat_empty);
   assign cap = cap_load ? cfg_cap : cap_r;
 
   always_ff @(posedge i_clk) begin

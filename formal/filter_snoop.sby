@@ -1,0 +1,34 @@
+# Five steps reach two allocations in one cycle (step 2) and a free (step 4), but not a free
+# reported to the conflict unit, which cover c_freed does not reach at this depth. The front end
+# alone takes minutes on this unit, so the proof is not in make formal and is run by hand with
+# make formal FORMAL_PROOFS=filter_snoop:bmc.
+[tasks]
+bmc
+cover
+
+[options]
+bmc: mode bmc
+bmc: depth 5
+cover: mode cover
+cover: depth 5
+timeout 1800
+
+[engines]
+bmc: abc bmc3
+cover: smtbmc yices
+
+[script]
+read_slang --ignore-assertions dcb_pkg.sv dcb_filter_pkg.sv dcb_fifo.sv dcb_pick.sv dcb_ram_1r1w_open.sv dcb_filter_snoop.sv dcb_filter_snoop_harness.sv --top dcb_filter_snoop_harness
+read_slang dcb_pkg.sv dcb_filter_pkg.sv dcb_filter_snoop_props.sv --top dcb_filter_snoop_props
+hierarchy -top dcb_filter_snoop_props
+prep -top dcb_filter_snoop_props
+
+[files]
+../rtl/dcb_pkg.sv
+../rtl/dcb_filter_pkg.sv
+../rtl/dcb_fifo.sv
+../rtl/dcb_pick.sv
+dcb_ram_1r1w_open.sv
+../rtl/dcb_filter_snoop.sv
+dcb_filter_snoop_harness.sv
+dcb_filter_snoop_props.sv
