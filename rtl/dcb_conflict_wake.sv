@@ -18,20 +18,39 @@ module dcb_conflict_wake #(
     output logic [IDX_W-1:0] o_wake_idx
 );
 
-  logic [DEPTH-1:0] waited_r;
-  logic [DEPTH-1:0] pending_r;
-  logic [DEPTH-1:0] mark_vec;
-  logic [DEPTH-1:0] waited_now;
-  logic [DEPTH-1:0] picked;
-  logic             pick_valid;
-  logic [IDX_W-1:0] pick_idx;
-  logic             wake_valid_r;
-  logic [IDX_W-1:0] wake_idx_r;
+  logic [MARKS-1:0]            mark_valid_r;
+  logic [MARKS-1:0][IDX_W-1:0] mark_idx_r;
+  logic [DEPTH-1:0]            free_r;
+  logic [DEPTH-1:0]            waited_r;
+  logic [DEPTH-1:0]            pending_r;
+  logic [DEPTH-1:0]            mark_vec;
+  logic [DEPTH-1:0]            waited_now;
+  logic [DEPTH-1:0]            picked;
+  logic                        pick_valid;
+  logic [IDX_W-1:0]            pick_idx;
+  logic                        wake_valid_r;
+  logic [IDX_W-1:0]            wake_idx_r;
+
+  // Marks and frees are registered together, so a blocker freed in the cycle
+  // its waiter is recorded still finds the mark one cycle later.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mark_valid_r <= '0;
+      free_r       <= '0;
+    end else begin
+      mark_valid_r <= i_mark_valid;
+      free_r       <= i_free;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    mark_idx_r <= i_mark_idx;
+  end
 
   always_comb begin
     mark_vec = '0;
     for (int m = 0; m < MARKS; m++) begin
-      if (i_mark_valid[m]) mark_vec[i_mark_idx[m]] = 1'b1;
+      if (mark_valid_r[m]) mark_vec[mark_idx_r[m]] = 1'b1;
     end
   end
 
@@ -50,7 +69,6 @@ module dcb_conflict_wake #(
     if (pick_valid) picked[pick_idx] = 1'b1;
   end
 
-  // a blocker freed in the cycle it is recorded still wakes its waiter
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       waited_r     <= '0;
@@ -58,8 +76,8 @@ module dcb_conflict_wake #(
       wake_valid_r <= 1'b0;
       wake_idx_r   <= '0;
     end else begin
-      waited_r     <= waited_now & ~i_free;
-      pending_r    <= (pending_r & ~picked) | (i_free & waited_now);
+      waited_r     <= waited_now & ~free_r;
+      pending_r    <= (pending_r & ~picked) | (free_r & waited_now);
       wake_valid_r <= pick_valid;
       wake_idx_r   <= pick_idx;
     end

@@ -47,6 +47,9 @@ rtl/dcb_filter_cfl.sv
 rtl/dcb_filter_contain.sv
 rtl/dcb_filter.sv
 rtl/dcb_conflict_wake.sv
+rtl/dcb_conflict_table.sv
+rtl/dcb_conflict_port_a.sv
+rtl/dcb_conflict_port_b.sv
 rtl/dcb_conflict.sv
 rtl/dcb_fab_in.sv
 rtl/dcb_fab_out.sv

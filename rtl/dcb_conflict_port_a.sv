@@ -1,0 +1,344 @@
+module dcb_conflict_port_a
+  import dcb_pkg::*;
+  import dcb_conflict_pkg::*;
+#(
+    parameter  int unsigned DEPTH     = TRACKER_DEPTH_DEFAULT,
+    parameter  int unsigned LINE_W    = LINE_MAX_W,
+    localparam int unsigned ENTRY_W   = $clog2(DEPTH),
+    localparam int unsigned ACK_DEPTH = COMPACK_DEPTH,
+    localparam int unsigned ACK_W     = $clog2(ACK_DEPTH)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // outbound tracker
+    input  logic               i_valid,
+    output logic               o_ready,
+    input  logic [ENTRY_W-1:0] i_entry,
+    input  logic [ LINE_W-1:0] i_addr,
+    input  logic               i_hold,
+    output logic               o_res_valid,
+    output logic [ENTRY_W-1:0] o_res_entry,
+    output logic               o_res_proceed,
+    output logic [ LINE_W-1:0] o_res_addr,
+
+    // outbound table
+    input logic [DEPTH-1:0]             i_out_valid,
+    input logic [DEPTH-1:0]             i_out_done,
+    input logic [DEPTH-1:0]             i_out_tail,
+    input logic [DEPTH-1:0]             i_out_woken,
+    input logic [DEPTH-1:0][LINE_W-1:0] i_out_addr,
+    input logic [DEPTH-1:0]             i_out_free,
+
+    // CompAck table
+    input logic [ACK_DEPTH-1:0]             i_ack_valid,
+    input logic [ACK_DEPTH-1:0][LINE_W-1:0] i_ack_addr,
+    input logic [ACK_DEPTH-1:0]             i_ack_free,
+    input logic                             i_ack_alloc_valid,
+    input logic [    ACK_W-1:0]             i_ack_alloc_entry,
+    input logic [  ENTRY_W-1:0]             i_ack_alloc_from,
+
+    // table updates
+    output logic                 o_alloc,
+    output logic                 o_retry_take,
+    output logic   [ENTRY_W-1:0] o_retry_idx,
+    output logic                 o_commit,
+    output logic   [ENTRY_W-1:0] o_commit_entry,
+    output logic                 o_commit_wait,
+    output table_e               o_wait_tbl,
+    output logic   [ENTRY_W-1:0] o_wait_idx,
+    output logic                 o_wait_tail
+);
+
+  typedef logic [LINE_W-1:0] addr_t;
+  typedef logic [ENTRY_W-1:0] entry_t;
+
+  // retry: woken entry picked, then its line read
+  logic   pick_valid;
+  entry_t pick_idx;
+  logic   ra1_valid_r;
+  entry_t ra1_idx_r;
+  logic   ra2_valid_r;
+  entry_t ra2_idx_r;
+  addr_t  ra2_addr_r;
+  logic   ra1_load;
+  logic   ra2_load;
+  logic   advance;
+  logic   retry_go;
+  logic   ra2_valid_nxt;
+
+  dcb_pick #(
+      .WIDTH(DEPTH)
+  ) u_pick_woken (
+      .i_bits (i_out_woken),
+      .o_valid(pick_valid),
+      .o_idx  (pick_idx)
+  );
+
+  assign ra2_load = !ra2_valid_r || retry_go;
+  assign ra1_load = !ra1_valid_r || ra2_load;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ra1_valid_r <= 1'b0;
+      ra2_valid_r <= 1'b0;
+    end else begin
+      if (ra1_load) ra1_valid_r <= pick_valid;
+      ra2_valid_r <= ra2_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ra1_load) ra1_idx_r <= pick_idx;
+    if (ra2_load) begin
+      ra2_idx_r  <= ra1_idx_r;
+      ra2_addr_r <= i_out_addr[ra1_idx_r];
+    end
+  end
+
+  assign o_retry_take = ra1_load && pick_valid;
+  assign o_retry_idx  = pick_idx;
+
+  // accepted requests that find stage 1 busy wait in the spare register
+  logic   ready_r;
+  logic   take;
+  logic   spare_valid_r;
+  entry_t spare_entry_r;
+  addr_t  spare_addr_r;
+  logic   spare_valid_nxt;
+
+  assign take    = i_valid && ready_r;
+  assign o_ready = ready_r;
+  assign o_alloc = take;
+
+  // stage 1 order: spare, retry, new request
+  logic   s1_valid;
+  logic   s1_retry;
+  entry_t s1_entry;
+  addr_t  s1_addr;
+  logic   s2_valid_r;
+  logic   s2_live;
+
+  assign retry_go = advance && !spare_valid_r && ra2_valid_r;
+  assign s1_valid = advance && (spare_valid_r || retry_go || take);
+  assign s1_retry = !spare_valid_r && ra2_valid_r;
+  assign s1_entry = spare_valid_r ? spare_entry_r : (ra2_valid_r ? ra2_idx_r : i_entry);
+  assign s1_addr = spare_valid_r ? spare_addr_r : (ra2_valid_r ? ra2_addr_r : i_addr);
+
+  assign spare_valid_nxt = spare_valid_r ? !advance : (take && !advance);
+  assign ra2_valid_nxt = ra2_load ? ra1_valid_r : ra2_valid_r;
+
+  // The ready is registered, so a request can arrive in a cycle where stage 2
+  // holds. It then waits in the spare register and the ready drops. The frees
+  // from the tracker reach only the candidate vectors, because an entry in
+  // lookup or waiting never frees.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ready_r       <= 1'b0;
+      spare_valid_r <= 1'b0;
+    end else begin
+      ready_r       <= !spare_valid_nxt && !ra2_valid_nxt;
+      spare_valid_r <= spare_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take && !advance) begin
+      spare_entry_r <= i_entry;
+      spare_addr_r  <= i_addr;
+    end
+  end
+
+  // stage 1: partial compare
+  logic [    DEPTH-1:0] s1_out;
+  logic [ACK_DEPTH-1:0] s1_ack;
+
+  always_comb begin
+    for (int k = 0; k < DEPTH; k++) begin
+      s1_out[k] = i_out_valid[k] && (i_out_addr[k][PARTIAL_W-1:0] == s1_addr[PARTIAL_W-1:0])
+                  && (entry_t'(k) != s1_entry);
+    end
+    for (int j = 0; j < ACK_DEPTH; j++) begin
+      s1_ack[j] = i_ack_valid[j] && (i_ack_addr[j][PARTIAL_W-1:0] == s1_addr[PARTIAL_W-1:0]);
+    end
+    // a read moving into the CompAck table takes its match along
+    if (i_ack_alloc_valid) s1_ack[i_ack_alloc_entry] = s1_out[i_ack_alloc_from];
+  end
+
+  // stage 2 registers
+  logic                   s2_retry_r;
+  entry_t                 s2_entry_r;
+  addr_t                  s2_addr_r;
+  logic   [    DEPTH-1:0] s2_out_r;
+  logic   [ACK_DEPTH-1:0] s2_ack_r;
+  logic   [ACK_DEPTH-1:0] s2_ack_held;
+
+  assign s2_live = i_out_valid[s2_entry_r];
+  assign advance = !s2_valid_r || !i_hold || !s2_live;
+
+  always_comb begin
+    s2_ack_held = s2_ack_r;
+    if (i_ack_alloc_valid) s2_ack_held[i_ack_alloc_entry] = s2_out_r[i_ack_alloc_from];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_valid_r <= 1'b0;
+      s2_out_r   <= '0;
+      s2_ack_r   <= '0;
+    end else if (advance) begin
+      s2_valid_r <= s1_valid;
+      s2_out_r   <= s1_out & ~i_out_free;
+      s2_ack_r   <= s1_ack & ~i_ack_free;
+    end else begin
+      s2_out_r <= s2_out_r & ~i_out_free;
+      s2_ack_r <= s2_ack_held & ~i_ack_free;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (advance && s1_valid) begin
+      s2_retry_r <= s1_retry;
+      s2_entry_r <= s1_entry;
+      s2_addr_r  <= s1_addr;
+    end
+  end
+
+  // stage 2: full compare of the candidates
+  logic [    DEPTH-1:0] s2_line;
+  logic [    DEPTH-1:0] s2_done_hit;
+  logic [    DEPTH-1:0] s2_tail_hit;
+  logic [ACK_DEPTH-1:0] s2_ack_hit;
+
+  always_comb begin
+    for (int k = 0; k < DEPTH; k++) begin
+      s2_line[k] = s2_out_r[k]
+                   && (i_out_addr[k][LINE_W-1:PARTIAL_W] == s2_addr_r[LINE_W-1:PARTIAL_W]);
+    end
+    for (int j = 0; j < ACK_DEPTH; j++) begin
+      s2_ack_hit[j] = s2_ack_r[j] && i_ack_valid[j]
+                      && (i_ack_addr[j][LINE_W-1:PARTIAL_W] == s2_addr_r[LINE_W-1:PARTIAL_W]);
+    end
+  end
+
+  // a repeated lookup takes no notice of the entries queued behind it
+  assign s2_done_hit = s2_line & i_out_done;
+  assign s2_tail_hit = s2_retry_r ? '0 : (s2_line & i_out_tail);
+
+  logic               done_any;
+  entry_t             done_first;
+  logic               tail_any;
+  entry_t             tail_first;
+  logic               ack_any;
+  logic   [ACK_W-1:0] ack_first;
+
+  dcb_pick #(
+      .WIDTH(DEPTH)
+  ) u_pick_done (
+      .i_bits (s2_done_hit),
+      .o_valid(done_any),
+      .o_idx  (done_first)
+  );
+
+  dcb_pick #(
+      .WIDTH(DEPTH)
+  ) u_pick_tail (
+      .i_bits (s2_tail_hit),
+      .o_valid(tail_any),
+      .o_idx  (tail_first)
+  );
+
+  dcb_pick #(
+      .WIDTH(ACK_DEPTH)
+  ) u_pick_ack (
+      .i_bits (s2_ack_hit),
+      .o_valid(ack_any),
+      .o_idx  (ack_first)
+  );
+
+  logic commit;
+  logic blocked;
+
+  assign commit         = s2_valid_r && !i_hold && s2_live;
+  assign blocked        = done_any || ack_any || tail_any;
+
+  assign o_res_valid    = commit;
+  assign o_res_entry    = s2_entry_r;
+  assign o_res_proceed  = !blocked;
+  assign o_res_addr     = s2_addr_r;
+
+  assign o_commit       = commit;
+  assign o_commit_entry = s2_entry_r;
+  assign o_commit_wait  = blocked;
+  assign o_wait_tail    = tail_any;
+
+  always_comb begin
+    if (tail_any) begin
+      o_wait_tbl = TBL_OUT;
+      o_wait_idx = tail_first;
+    end else if (ack_any) begin
+      o_wait_tbl = TBL_ACK;
+      o_wait_idx = ENTRY_W'(ack_first);
+    end else begin
+      o_wait_tbl = TBL_OUT;
+      o_wait_idx = done_first;
+    end
+  end
+
+  // assertions
+  logic [    DEPTH-1:0] ref_done;
+  logic [    DEPTH-1:0] ref_tail;
+  logic [ACK_DEPTH-1:0] ref_ack;
+  logic                 ref_blocked;
+
+  // full compare over every entry, for the checks only
+  always_comb begin
+    for (int k = 0; k < DEPTH; k++) begin
+      ref_done[k] = i_out_done[k] && (i_out_addr[k] == s2_addr_r) && (entry_t'(k) != s2_entry_r);
+      ref_tail[k] = !s2_retry_r && i_out_tail[k] && (i_out_addr[k] == s2_addr_r)
+                    && (entry_t'(k) != s2_entry_r);
+    end
+    for (int j = 0; j < ACK_DEPTH; j++) begin
+      ref_ack[j] = i_ack_valid[j] && (i_ack_addr[j] == s2_addr_r);
+    end
+  end
+
+  assign ref_blocked = (ref_done != '0) || (ref_tail != '0) || (ref_ack != '0);
+
+  property p_exact;
+    @(posedge i_clk) disable iff (!i_rst_n) commit |-> (blocked == ref_blocked);
+  endproperty
+
+  property p_new_entry;
+    @(posedge i_clk) disable iff (!i_rst_n) take |-> !i_out_valid[i_entry];
+  endproperty
+
+  property p_no_free_in_lookup;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      !(s2_valid_r && i_out_free[s2_entry_r]) && !(spare_valid_r && i_out_free[spare_entry_r])
+      && !(ra1_valid_r && i_out_free[ra1_idx_r]) && !(ra2_valid_r && i_out_free[ra2_idx_r]);
+  endproperty
+
+  property p_ready_means_room;
+    @(posedge i_clk) disable iff (!i_rst_n) ready_r |-> !spare_valid_r && !ra2_valid_r;
+  endproperty
+
+  property p_result_held;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      s2_valid_r && i_hold && s2_live |=> s2_valid_r && $stable(
+        s2_entry_r
+    );
+  endproperty
+
+  a_exact :
+  assert property (p_exact);
+  a_new_entry :
+  assert property (p_new_entry);
+  a_no_free_in_lookup :
+  assert property (p_no_free_in_lookup);
+  a_ready_means_room :
+  assert property (p_ready_means_room);
+  a_result_held :
+  assert property (p_result_held);
+
+endmodule

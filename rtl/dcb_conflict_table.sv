@@ -1,0 +1,152 @@
+module dcb_conflict_table
+  import dcb_conflict_pkg::*;
+#(
+    parameter  int unsigned DEPTH = 128,
+    parameter  int unsigned BLK_W = 7,
+    localparam int unsigned IDX_W = $clog2(DEPTH)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // allocation, and allocation of an entry that needs no lookup
+    input logic             i_alloc_valid,
+    input logic [IDX_W-1:0] i_alloc_idx,
+    input logic             i_live_valid,
+    input logic [IDX_W-1:0] i_live_idx,
+
+    // woken entries taken for their repeated lookup, or returned
+    input logic             i_retry_take,
+    input logic [IDX_W-1:0] i_retry_idx,
+    input logic             i_retry_return,
+    input logic [IDX_W-1:0] i_retry_return_idx,
+
+    // lookup results
+    input logic               i_commit,
+    input logic   [IDX_W-1:0] i_commit_idx,
+    input logic               i_commit_wait,
+    input table_e             i_commit_blk_tbl,
+    input logic   [BLK_W-1:0] i_commit_blk_idx,
+
+    // entries that gained a successor, and frees
+    input logic [DEPTH-1:0] i_link,
+    input logic [DEPTH-1:0] i_free,
+
+    // freed blockers of every table
+    input logic [NUM_TABLES-1:0]            i_wake_valid,
+    input logic [NUM_TABLES-1:0][BLK_W-1:0] i_wake_idx,
+
+    output logic [DEPTH-1:0] o_valid,
+    output logic [DEPTH-1:0] o_done,
+    output logic [DEPTH-1:0] o_woken,
+    output logic [DEPTH-1:0] o_tail
+);
+
+  logic   [DEPTH-1:0]            valid_r;
+  logic   [DEPTH-1:0]            done_r;
+  logic   [DEPTH-1:0]            wait_r;
+  logic   [DEPTH-1:0]            woken_r;
+  logic   [DEPTH-1:0]            queued_r;
+  logic   [DEPTH-1:0]            succ_r;
+  table_e [DEPTH-1:0]            blk_tbl_r;
+  logic   [DEPTH-1:0][BLK_W-1:0] blk_idx_r;
+
+  logic   [DEPTH-1:0]            valid_nxt;
+  logic   [DEPTH-1:0]            done_nxt;
+  logic   [DEPTH-1:0]            wait_nxt;
+  logic   [DEPTH-1:0]            woken_nxt;
+  logic   [DEPTH-1:0]            queued_nxt;
+
+  // the broadcast is registered, so each waiter sees one compare per table
+  always_comb begin
+    valid_nxt  = valid_r;
+    done_nxt   = done_r;
+    wait_nxt   = wait_r;
+    woken_nxt  = woken_r;
+    queued_nxt = queued_r;
+    for (int k = 0; k < DEPTH; k++) begin
+      if (wait_r[k] && i_wake_valid[blk_tbl_r[k]]
+          && (i_wake_idx[blk_tbl_r[k]] == blk_idx_r[k])) begin
+        wait_nxt[k]  = 1'b0;
+        woken_nxt[k] = 1'b1;
+      end
+    end
+    if (i_retry_take) woken_nxt[i_retry_idx] = 1'b0;
+    if (i_retry_return) woken_nxt[i_retry_return_idx] = 1'b1;
+    if (i_alloc_valid) valid_nxt[i_alloc_idx] = 1'b1;
+    if (i_live_valid) begin
+      valid_nxt[i_live_idx] = 1'b1;
+      done_nxt[i_live_idx]  = 1'b1;
+    end
+    if (i_commit) begin
+      if (i_commit_wait) begin
+        wait_nxt[i_commit_idx]   = 1'b1;
+        queued_nxt[i_commit_idx] = 1'b1;
+      end else begin
+        done_nxt[i_commit_idx]   = 1'b1;
+        queued_nxt[i_commit_idx] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r  <= '0;
+      done_r   <= '0;
+      wait_r   <= '0;
+      woken_r  <= '0;
+      queued_r <= '0;
+      succ_r   <= '0;
+    end else begin
+      valid_r  <= valid_nxt & ~i_free;
+      done_r   <= done_nxt & ~i_free;
+      wait_r   <= wait_nxt & ~i_free;
+      woken_r  <= woken_nxt & ~i_free;
+      queued_r <= queued_nxt & ~i_free;
+      succ_r   <= (succ_r | i_link) & ~i_free;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_commit && i_commit_wait) begin
+      blk_tbl_r[i_commit_idx] <= i_commit_blk_tbl;
+      blk_idx_r[i_commit_idx] <= i_commit_blk_idx;
+    end
+  end
+
+  assign o_valid = valid_r;
+  assign o_done  = done_r;
+  assign o_woken = woken_r;
+  assign o_tail  = queued_r & ~succ_r;
+
+  // assertions
+  property p_states;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      ((wait_r & woken_r) == '0) && ((wait_r & ~queued_r) == '0) && ((woken_r & ~queued_r) == '0)
+      && ((queued_r & done_r) == '0) && ((queued_r & ~valid_r) == '0)
+      && ((done_r & ~valid_r) == '0);
+  endproperty
+
+  property p_alloc_free_entry;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (!i_alloc_valid || !valid_r[i_alloc_idx]) && (!i_live_valid || !valid_r[i_live_idx]);
+  endproperty
+
+  property p_commit_pending;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      i_commit |-> valid_r[i_commit_idx] && !done_r[i_commit_idx] && !wait_r[i_commit_idx];
+  endproperty
+
+  property p_link_queued;
+    @(posedge i_clk) disable iff (!i_rst_n) (i_link & ~(queued_r & ~succ_r)) == '0;
+  endproperty
+
+  a_states :
+  assert property (p_states);
+  a_alloc_free_entry :
+  assert property (p_alloc_free_entry);
+  a_commit_pending :
+  assert property (p_commit_pending);
+  a_link_queued :
+  assert property (p_link_queued);
+
+endmodule
