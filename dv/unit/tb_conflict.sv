@@ -116,9 +116,20 @@ module tb_conflict;
   bit    st_bi[STS];
   bit    st_join[STS];
   addr_t st_ad[STS];
-  int    out_new_at[DEPTH];
-  int    in_new_at[DEPTH];
-  int    st_new_at[STS];
+  int    out_due[DEPTH];
+  int    in_due[DEPTH];
+  int    st_due[STS];
+  // entries that have waited once, with the order in which they first waited
+  bit    out_q[DEPTH];
+  bit    in_q[DEPTH];
+  bit    st_q[STS];
+  int    out_seq[DEPTH];
+  int    in_seq[DEPTH];
+  int    st_seq[STS];
+  int    wait_seq;
+  // entries in the order they proceed: port A local requests, port B far requests
+  int    served_a[$];
+  int    served_b[$];
   int    out_stall[DEPTH];
   int    in_stall[DEPTH];
   int    st_stall[STS];
@@ -143,10 +154,12 @@ module tb_conflict;
   endfunction
 
   // outcome the table gives, judged on the state at the start of the cycle
+  // a new lookup also waits behind every waiter of its kind on the line
   function automatic outcome_e expect_a(input int e);
     for (int k = 0; k < n_depth; k++) begin
       if (k != e && (out_st[k] == E_DONE || out_st[k] == E_MARK) && out_ad[k] == out_ad[e])
         return OUTCOME_WAIT;
+      if (k != e && !out_q[e] && out_q[k] && out_ad[k] == out_ad[e]) return OUTCOME_WAIT;
     end
     for (int j = 0; j < n_acks; j++) if (ack_live[j] && ack_ad[j] == out_ad[e]) return OUTCOME_WAIT;
     return OUTCOME_PROCEED;
@@ -164,12 +177,16 @@ module tb_conflict;
         if (i != e && !in_snp[i] && (in_st[i] == E_DONE || in_st[i] == E_MARK) && in_ad[i] == a)
           blocked = 1;
         for (int j = 0; j < n_sts; j++) if (st_st[j] == E_DONE && st_ad[j] == a) blocked = 1;
+        for (int i = 0; i < n_depth; i++)
+        if (i != e && !in_q[e] && in_q[i] && !in_snp[i] && in_ad[i] == a) blocked = 1;
       end
       LOOK_FAR_SNP: begin
         for (int k = 0; k < n_depth; k++) if (out_st[k] == E_MARK && out_ad[k] == a) blocked = 1;
         for (int j = 0; j < n_acks; j++) if (ack_live[j] && ack_ad[j] == a) blocked = 1;
         for (int i = 0; i < n_depth; i++)
         if (i != e && in_snp[i] && in_st[i] == E_DONE && in_ad[i] == a) blocked = 1;
+        for (int i = 0; i < n_depth; i++)
+        if (i != e && !in_q[e] && in_q[i] && in_snp[i] && in_ad[i] == a) blocked = 1;
       end
       LOOK_HOME_SNP: begin
         for (int j = 0; j < n_sts; j++)
@@ -177,6 +194,8 @@ module tb_conflict;
           if (st_join[j]) join_idx = j;
           else blocked = 1;
         end
+        for (int j = 0; j < n_sts; j++)
+        if (j != e && !st_q[e] && st_q[j] && !st_bi[j] && !st_join[j] && st_ad[j] == a) blocked = 1;
         for (int i = 0; i < n_depth; i++)
         if (!in_snp[i] && in_st[i] == E_MARK && in_ad[i] == a) blocked = 1;
       end
@@ -309,6 +328,13 @@ module tb_conflict;
              ));
       if (a_res_addr != out_ad[e]) fail("port A result address");
       if (!a_res_proceed) waits_seen++;
+      if (a_res_proceed) begin
+        for (int k = 0; k < n_depth; k++)
+        if (k != e && out_q[e] && out_q[k] && out_ad[k] == out_ad[e] && out_seq[k] < out_seq[e])
+          fail($sformatf("port A entry %0d proceeds ahead of older waiter %0d", e, k));
+        served_a.push_back(e);
+      end
+      out_due[e] = -10;
       got_a[e] = 1;
       last_a[e] = a_res_proceed ? OUTCOME_PROCEED : OUTCOME_WAIT;
       out_stall[e] = 0;
@@ -324,6 +350,14 @@ module tb_conflict;
         got_in[e]   = 1;
         last_in[e]  = b_res_outcome;
         in_stall[e] = 0;
+        in_due[e]   = -10;
+        if (b_res_outcome == OUTCOME_PROCEED) begin
+          for (int i = 0; i < n_depth; i++)
+          if (i != e && in_q[e] && in_q[i] && in_snp[i] == in_snp[e] && in_ad[i] == in_ad[e]
+              && in_seq[i] < in_seq[e])
+            fail($sformatf("port B entry %0d proceeds ahead of older waiter %0d", e, i));
+          if (!in_snp[e]) served_b.push_back(e);
+        end
       end else begin
         if (st_st[e] != E_PEND)
           fail($sformatf("port B result for snoop entry %0d not in lookup", e));
@@ -333,6 +367,13 @@ module tb_conflict;
         last_st[e] = b_res_outcome;
         last_join[e] = int'(b_res_join);
         st_stall[e] = 0;
+        st_due[e] = -10;
+        if (b_res_outcome != OUTCOME_WAIT && !st_bi[e]) begin
+          for (int j = 0; j < n_sts; j++)
+          if (j != e && st_q[e] && st_q[j] && !st_bi[j] && !st_join[j] && st_ad[j] == st_ad[e]
+              && st_seq[j] < st_seq[e])
+            fail($sformatf("home snoop %0d proceeds ahead of older waiter %0d", e, j));
+        end
       end
       want = expect_b(b_res_kind, e, join_idx);
       if (want != b_res_outcome)
@@ -353,18 +394,16 @@ module tb_conflict;
       if (b_res_outcome == OUTCOME_WAIT) waits_seen++;
     end
 
-    // first lookup of a new entry answers in the next cycle
+    // first lookup of a new entry answers in the next cycle, one cycle later for
+    // the second of two port B lookups taken together, and port A results wait
+    // out every cycle of hold
     for (int k = 0; k < n_depth; k++) begin
-      if (out_new_at[k] == cycle - 1 && !a_hold && !a_res_valid) fail("port A result late");
-      if (out_new_at[k] == cycle - 1 && !a_hold && a_res_valid && int'(a_res_entry) != k)
-        fail("port A result for another entry");
-      if (out_new_at[k] == cycle - 1 && a_hold) out_new_at[k] = cycle;
-      if (in_new_at[k] == cycle - 1 && !(b_res_valid && int'(b_res_entry) == k))
-        fail("port B result late");
+      if (a_hold && out_due[k] >= cycle) out_due[k]++;
+      if (out_due[k] == cycle) fail($sformatf("port A result late for entry %0d", k));
+      if (in_due[k] == cycle) fail($sformatf("port B result late for entry %0d", k));
     end
     for (int j = 0; j < n_sts; j++) begin
-      if (st_new_at[j] == cycle - 1 && !(b_res_valid && int'(b_res_entry) == j))
-        fail("port B filter result late");
+      if (st_due[j] == cycle) fail($sformatf("port B filter result late for entry %0d", j));
     end
 
     // entries whose line is clear must see a result within a bound
@@ -400,46 +439,78 @@ module tb_conflict;
     cycle++;
 
     // reference updates of this cycle
-    if (a_res_valid && a_res_proceed) out_st[a_res_entry] = E_DONE;
+    if (a_res_valid && a_res_proceed) begin
+      out_st[a_res_entry] = E_DONE;
+      out_q[a_res_entry]  = 0;
+    end else if (a_res_valid && !out_q[a_res_entry]) begin
+      out_q[a_res_entry]   = 1;
+      out_seq[a_res_entry] = wait_seq++;
+    end
     if (b_res_valid && b_res_outcome != OUTCOME_WAIT) begin
-      if (b_res_kind == LOOK_FAR_REQ || b_res_kind == LOOK_FAR_SNP) in_st[b_res_entry] = E_DONE;
-      else st_st[b_res_entry] = E_DONE;
+      if (b_res_kind == LOOK_FAR_REQ || b_res_kind == LOOK_FAR_SNP) begin
+        in_st[b_res_entry] = E_DONE;
+        in_q[b_res_entry]  = 0;
+      end else begin
+        st_st[b_res_entry] = E_DONE;
+        st_q[b_res_entry]  = 0;
+      end
+    end else if (b_res_valid) begin
+      if (b_res_kind == LOOK_FAR_REQ || b_res_kind == LOOK_FAR_SNP) begin
+        if (!in_q[b_res_entry]) begin
+          in_q[b_res_entry]   = 1;
+          in_seq[b_res_entry] = wait_seq++;
+        end
+      end else if (!st_q[b_res_entry]) begin
+        st_q[b_res_entry]   = 1;
+        st_seq[b_res_entry] = wait_seq++;
+      end
     end
     for (int k = 0; k < n_depth; k++) begin
       if (act_arrive[k] && out_st[k] == E_DONE) out_st[k] = E_MARK;
       if (act_answer[k] && in_st[k] == E_DONE && !in_snp[k]) in_st[k] = E_MARK;
-      if (act_out_free[k]) out_st[k] = E_FREE;
-      if (act_in_free[k]) in_st[k] = E_FREE;
+      if (act_out_free[k]) begin
+        out_st[k] = E_FREE;
+        out_q[k]  = 0;
+      end
+      if (act_in_free[k]) begin
+        in_st[k] = E_FREE;
+        in_q[k]  = 0;
+      end
     end
-    for (int j = 0; j < n_sts; j++) if (act_st_free[j]) st_st[j] = E_FREE;
+    for (int j = 0; j < n_sts; j++) begin
+      if (act_st_free[j]) begin
+        st_st[j] = E_FREE;
+        st_q[j]  = 0;
+      end
+    end
     if (act_ack_alloc >= 0) begin
       ack_live[act_ack_alloc] = 1;
       ack_ad[act_ack_alloc]   = out_ad[act_ack_from];
     end
     if (act_ack_free >= 0) ack_live[act_ack_free] = 0;
     if (act_st_alloc >= 0) begin
-      st_st[act_st_alloc] = E_DONE;
-      st_bi[act_st_alloc] = 0;
+      st_st[act_st_alloc]   = E_DONE;
+      st_bi[act_st_alloc]   = 0;
       st_join[act_st_alloc] = 1;
-      st_ad[act_st_alloc] = act_st_addr;
+      st_ad[act_st_alloc]   = act_st_addr;
     end
     if (a_taken) begin
-      out_st[act_a_entry] = E_PEND;
-      out_ad[act_a_entry] = act_a_addr;
-      out_new_at[act_a_entry] = cycle - 1;
+      out_st[act_a_entry]  = E_PEND;
+      out_ad[act_a_entry]  = act_a_addr;
+      out_due[act_a_entry] = cycle + (a_hold ? 1 : 0);
     end
     if (bi_taken) begin
-      in_st[act_bi_entry] = E_PEND;
+      in_st[act_bi_entry]  = E_PEND;
       in_snp[act_bi_entry] = act_bi_snoop;
-      in_ad[act_bi_entry] = act_bi_addr;
-      in_new_at[act_bi_entry] = cycle - 1;
+      in_ad[act_bi_entry]  = act_bi_addr;
+      in_due[act_bi_entry] = cycle + (bf_taken ? 1 : 0);
     end
     if (bf_taken) begin
-      st_st[act_bf_entry] = E_PEND;
-      st_bi[act_bf_entry] = act_bf_bi;
+      st_st[act_bf_entry]   = E_PEND;
+      st_bi[act_bf_entry]   = act_bf_bi;
       st_join[act_bf_entry] = act_bf_bi;
-      st_ad[act_bf_entry] = act_bf_addr;
-      st_new_at[act_bf_entry] = cycle - 1;
+      st_ad[act_bf_entry]   = act_bf_addr;
+      st_due[act_bf_entry]  = cycle + (bi_taken ? 1 : 0);
     end
     clear_actions();
   endtask
@@ -455,8 +526,10 @@ module tb_conflict;
       out_st[k] = E_FREE;
       in_st[k] = E_FREE;
       in_snp[k] = 0;
-      out_new_at[k] = -10;
-      in_new_at[k] = -10;
+      out_due[k] = -10;
+      in_due[k] = -10;
+      out_q[k] = 0;
+      in_q[k] = 0;
       out_stall[k] = 0;
       in_stall[k] = 0;
       got_a[k] = 0;
@@ -467,7 +540,8 @@ module tb_conflict;
       st_st[j] = E_FREE;
       st_bi[j] = 0;
       st_join[j] = 0;
-      st_new_at[j] = -10;
+      st_due[j] = -10;
+      st_q[j] = 0;
       st_stall[j] = 0;
       got_st[j] = 0;
     end
@@ -715,6 +789,70 @@ module tb_conflict;
     finish_test("same_cycle_wake");
   endtask
 
+  // Sixteen requests to one line, alternating between the ports, arrive while
+  // a slow blocker and then each served request hold the line. Every request
+  // must proceed, and in the order it was accepted on its port.
+  task automatic test_arrival_order();
+    int arrived_a[$];
+    int arrived_b[$];
+    int free_at_a[DEPTH];
+    int free_at_b[DEPTH];
+    int next_a;
+    int next_b;
+    int sent;
+    int c;
+    reset_all();
+    served_a.delete();
+    served_b.delete();
+    for (int k = 0; k < DEPTH; k++) begin
+      free_at_a[k] = -1;
+      free_at_b[k] = -1;
+    end
+    next_a = 1;
+    next_b = 1;
+    sent   = 0;
+    new_out(0, LINE_X);
+    new_in(0, 0, LINE_X);
+    arrived_a.push_back(0);
+    arrived_b.push_back(0);
+    step();
+    for (c = 0; c < 1500 && (served_a.size() < 9 || served_b.size() < 9); c++) begin
+      // one new request every third cycle, while earlier ones wake and retry
+      if (sent < 16 && c % 3 == 1) begin
+        if (sent % 2 == 0) new_out(next_a, LINE_X);
+        else new_in(next_b, 0, LINE_X);
+      end
+      // the blocker holds the line for 60 cycles, every later request for 10
+      for (int k = 0; k < DEPTH; k++) begin
+        if (free_at_a[k] == cycle) act_out_free[k] = 1;
+        if (free_at_b[k] == cycle) act_in_free[k] = 1;
+      end
+      act_room_req = $urandom_range(9) != 0;
+      step();
+      if (a_taken) begin
+        arrived_a.push_back(next_a);
+        next_a++;
+        sent++;
+      end
+      if (bi_taken) begin
+        arrived_b.push_back(next_b);
+        next_b++;
+        sent++;
+      end
+      for (int k = 0; k < DEPTH; k++) begin
+        if (out_st[k] == E_DONE && free_at_a[k] < cycle) free_at_a[k] = cycle + (k == 0 ? 60 : 10);
+        if (in_st[k] == E_DONE && free_at_b[k] < cycle) free_at_b[k] = cycle + (k == 0 ? 60 : 10);
+      end
+    end
+    if (arrived_a.size() != 9 || arrived_b.size() != 9)
+      fail($sformatf("only %0d and %0d requests accepted", arrived_a.size(), arrived_b.size()));
+    if (served_a != arrived_a)
+      fail($sformatf("port A served %p, accepted %p", served_a, arrived_a));
+    if (served_b != arrived_b)
+      fail($sformatf("port B served %p, accepted %p", served_b, arrived_b));
+    finish_test("arrival_order");
+  endtask
+
   // random traffic on a few lines with partial-key aliases
   addr_t lines[6];
 
@@ -815,11 +953,13 @@ module tb_conflict;
     results_b = 0;
     waits_seen = 0;
     joins_seen = 0;
+    wait_seq = 0;
     test_local_requests();
     test_far_snoops();
     test_far_requests();
     test_home_snoops();
     test_same_cycle_wake();
+    test_arrival_order();
     test_random(1, 20000);
     test_random(2, 20000);
     test_random(3, 20000);
