@@ -1137,13 +1137,28 @@ Lines homed in the far socket are tracked in outbound entries, CompAck-table
 entries and far-snoop entries of the inbound tracker. Lines homed in this
 socket are tracked in far-request entries of the inbound tracker and in
 snoop-tracker entries. A new entry is compared with every tracked transaction
-of its own domain, including those still entering the lookup. Only a
-transaction whose own lookup has proceeded blocks another. An entry that
-waits, or that repeats its lookup after a wake-up, blocks nothing. A waiting
-entry records the entry it waits for and repeats the lookup when that entry
-frees. The order in which waiting entries of one line proceed is therefore
-free, and a new entry may proceed ahead of them. At most one transaction per
-line crosses the bridge in each direction.
+of its own domain, including those still entering the lookup. A transaction
+whose own lookup has proceeded blocks another as the table below states. A
+waiting entry records the entry it waits for and repeats the lookup when that
+entry frees. At most one transaction per line crosses the bridge in each
+direction.
+
+Entries of one line that wait are served in arrival order within each kind.
+The kinds are local requests, far requests, far snoops and local-home snoops.
+An entry counts as waiting from its first wait outcome until it proceeds. A
+new entry that finds a waiting entry of its own kind on its line waits behind
+the most recent one, whatever else it finds, and repeats its lookup only when
+that entry frees. A repeated lookup is judged by the table alone, so it never
+waits for entries that arrived after it. Each entry therefore proceeds after
+every entry of its line and kind that waited before it, and before every one
+that arrived after it. Entries of different kinds keep the outcomes of the
+table, and each home orders them among themselves. A back-invalidation is
+never queued, because it already waits for every far-request entry of its
+line.
+
+An entry that ends while it waits, by a timeout or a drain, wakes the entry
+behind it, which repeats its lookup at once. The order of that entry against
+older waiters is then free.
 
 An outbound entry is *sent* once its request has left on the link. It is
 marked *response arrived* when its Comp, CompDBID or ErrResp is decoded, or
@@ -1157,6 +1172,10 @@ sees the mark.
    * - new entry
      - finds on the same line
      - outcome
+   * - local request, far request, far snoop or local-home snoop, on its first lookup
+     - an entry of its own kind that waits
+     - waits for the most recent such entry to free. A local-home snoop that
+       can join an entry joins it instead.
    * - local ReadShared, ReadUnique, WriteBack
      - outbound entry or CompAck-table entry
      - waits for it to free

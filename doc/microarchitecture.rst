@@ -41,8 +41,8 @@ Units
      - ``TRACKER_DEPTH`` inbound entries, the reverse maps of far request tags
        and far snoop tags
    * - ``dcb_conflict``
-     - two lookup ports with two-stage line-address match, waiting lists and
-       wake-up
+     - two lookup ports with two-stage line-address match, per-line waiting
+       lists in arrival order and wake-up
    * - ``dcb_filter``
      - the banked remote filter, its write queue and victim choice, the snoop
        tracker for local-home snoops, back-invalidations and snoops before read
@@ -153,11 +153,12 @@ finds two faults in one cycle queues the second internally.
    * - conflict lookup, port A
      - ``dcb_out_tracker``
      - ``dcb_conflict``
-     - line address, entry, result two cycles later
+     - line address, entry, registered ready, result in the next cycle
    * - conflict lookup, port B
      - ``dcb_in_tracker``, ``dcb_filter``
      - ``dcb_conflict``
-     - line address, entry kind and index, result two cycles later
+     - line address, entry kind and index, registered ready, result in the
+       next cycle
    * - pool configuration
      - ``dcb_regs``
      - ``dcb_link_rx``, ``dcb_link_tx``
@@ -331,38 +332,112 @@ entry through them.
 Conflict unit
 -------------
 
+The unit is split into five modules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - module
+     - contents
+   * - ``dcb_conflict``
+     - the line addresses and kind bits, the CompAck table, the taken-WriteBack
+       compare, the wake-up marks and the one-per-line assertions
+   * - ``dcb_conflict_port_a``
+     - lookup port A with its spare register, retry pipeline and two stages
+   * - ``dcb_conflict_port_b``
+     - lookup port B with its spare register, retry pipeline and two stages
+   * - ``dcb_conflict_table``
+     - the wait state of one table (outbound, inbound or snoop tracker), used
+       three times
+   * - ``dcb_conflict_wake``
+     - the blockers waited on in one table and the registered wake-up
+       broadcast, used four times
+
 Port A serves the outbound tracker, whose lines are homed in the far socket.
 Port B is shared by the inbound tracker and the filter, whose far-snoop
 lookups compare with remote-homed entries and whose far-request and
 local-home snoop lookups compare with local-homed entries. An entry is written
-into the table at stage 1 and is visible to lookups from the next cycle.
+into the table in the cycle it is accepted and is visible to lookups from the
+next cycle.
 
-Stage 1 compares the low bits of the line address with every allocated entry
-and registers a candidate vector. Stage 2 compares the remaining bits for the
-candidates, qualifies each candidate by its state at stage 2 (sent, response
-arrived, answered by the home, back-invalidation) and reduces the result to
-one blocker index. A lookup is blocked only by entries whose own lookup has
-completed and proceeded. Entries that are waiting, woken or still in the
-lookup pipeline never block. A lookup also compares with the allocations in
-the stage ahead of it and in the same stage on the other port, and two new
-entries of one line never both proceed.
+Lookup stages
+~~~~~~~~~~~~~
 
-A waiting entry stores its blocker's kind and index. When an entry frees,
-every entry waiting on it is woken in the same cycle and repeats its lookup.
-A lookup whose chosen blocker frees in its own stage-2 cycle goes straight to
-woken and repeats its lookup, because the wake-up of that cycle has already
-passed it.
+Stage 1 compares the low four bits of the line address with every allocated
+entry and registers a candidate vector. Stage 2 compares the remaining bits
+for the candidates, qualifies each candidate by its state at stage 2 (done,
+sent, response arrived, answered by the home, back-invalidation, queued tail)
+and reduces the result to one blocker index. A lookup also compares with the
+allocations of the same cycle on port A, on the other half of port B and in
+the snoop tracker without lookup, and two new entries of one line never both
+proceed.
+
+.. list-table:: Lookup latency
+   :header-rows: 1
+   :widths: 40 60
+
+   * - case
+     - result
+   * - port A, new lookup
+     - in the cycle after acceptance, later by one cycle for each cycle in
+       which ``i_a_hold`` holds the result stage, and by one more when the
+       lookup was accepted while a result was held
+   * - port B, new lookup
+     - in the cycle after acceptance, or one cycle later for the second of
+       two lookups accepted in one cycle
+
+Both ports register their readies. A port whose stage 1 is taken in the cycle
+of an acceptance keeps the new lookup in a spare register and drops its ready
+for the next cycle. The spare goes first, then a repeated lookup, then new
+lookups. The ready is also low while a repeated lookup waits in the last retry
+register, so the woken entries are never starved by a stream of new ones. On
+port B, back-invalidations go first among new lookups, and local-home snoops
+and far lookups take turns. Port B never holds a result, because its callers
+start a lookup only when their fabric queue has room. A woken port B entry is picked only when the
+fabric queue of its kind has room, and it goes back among the woken entries if
+that room has gone by the time it reaches stage 1.
+
+The results leave the unit from the stage-2 registers through the compare and
+the candidate reduction. The frees reported by the trackers reach only
+registers inside the unit, and the commit of a result depends only on the
+unit's own state and the port A hold. The trackers never free an outbound or
+inbound entry that is in lookup, which the unit asserts. A snoop-tracker entry
+can time out in lookup, and its result is then dropped.
+
+Waiting lists
+~~~~~~~~~~~~~
+
+Each table holds, per entry, the bits valid, done, waiting, woken, queued and
+successor, and the kind and index of the entry waited for. Queued is set by a
+wait result and cleared when the entry proceeds. Successor is set when a later
+lookup queues behind the entry. A queued entry without a successor is the tail
+of its line.
+
+A new lookup of a local request, far request, far snoop or local-home snoop
+that finds the tail of its own kind on its line waits for that tail, ahead of
+any blocker the table names, and sets the tail's successor bit. The entries of
+one line and kind therefore form a chain in the order of their first wait, and
+each waits for the one ahead of it to free. A repeated lookup ignores the
+queued entries, because every entry ahead of it has freed by the time it is
+woken. When a queued snoop-tracker entry times out, the entry behind it is
+woken early and its order against the entries further ahead is lost.
+
+Wake-up
+~~~~~~~
+
+Each wake module registers the blocker marks of both ports and the free vector
+of its table, so a blocker that frees in the cycle its waiter is recorded
+still wakes it. A freed blocker that was waited on becomes pending, and one
+pending blocker per table and cycle is picked and registered as the broadcast.
+Every waiting entry compares its recorded blocker with the four broadcasts and
+moves to woken. One woken entry per port and cycle is picked into a two-stage
+retry pipeline, which reads its line address and presents it to stage 1.
 
 A move from outbound entry *i* to CompAck-table entry *j* sets match bit *j*
 in every lookup in stage 1 or stage 2 that holds match bit *i*, including the
 lookup entering stage 1 in that cycle. The response-arrived mark is read at
 stage 2.
-
-Port B picks queued back-invalidations first, then woken snoop-tracker
-entries, then woken inbound entries, and then new local-home snoops and new
-far requests in turn. A stage-2 result on port A waits while link transmit
-stalls. Port B never stalls, because its callers start a lookup only when
-their fabric queue has room.
 
 Remote filter
 -------------
