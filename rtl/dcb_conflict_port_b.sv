@@ -223,8 +223,8 @@ module dcb_conflict_port_b
   assign o_retry_return_tbl = rb2_tbl_r;
   assign o_retry_return_idx = rb2_idx_r;
 
-  // new lookups: both readies are registered, so both sources can be taken in
-  // one cycle and the second waits in the spare register
+  // new lookups: both sources can be taken in one cycle, and the second waits
+  // in the spare register
   logic       ready_r;
   logic       filter_turn_r;
   logic       bf_take;

@@ -56,7 +56,7 @@ module dcb_conflict_table
   logic   [DEPTH-1:0]            woken_nxt;
   logic   [DEPTH-1:0]            queued_nxt;
 
-  // the broadcast is registered, so each waiter sees one compare per table
+  // wake-up, retries and results
   always_comb begin
     valid_nxt  = valid_r;
     done_nxt   = done_r;

@@ -791,8 +791,9 @@ module tb_conflict;
 
   // Sixteen requests to one line, alternating between the ports, arrive while
   // a slow blocker and then each served request hold the line. Every request
-  // must proceed, and in the order it was accepted on its port.
-  task automatic test_arrival_order();
+  // must proceed, and in the order it was accepted on its port. Entries are
+  // taken from the top down, so an order by index would be the reverse.
+  task automatic test_arrival_order(input int spacing, input int first_hold, input int hold);
     int arrived_a[$];
     int arrived_b[$];
     int free_at_a[DEPTH];
@@ -808,40 +809,41 @@ module tb_conflict;
       free_at_a[k] = -1;
       free_at_b[k] = -1;
     end
-    next_a = 1;
-    next_b = 1;
+    next_a = DEPTH - 2;
+    next_b = DEPTH - 2;
     sent   = 0;
-    new_out(0, LINE_X);
-    new_in(0, 0, LINE_X);
-    arrived_a.push_back(0);
-    arrived_b.push_back(0);
+    new_out(DEPTH - 1, LINE_X);
+    new_in(DEPTH - 1, 0, LINE_X);
+    arrived_a.push_back(DEPTH - 1);
+    arrived_b.push_back(DEPTH - 1);
     step();
     for (c = 0; c < 1500 && (served_a.size() < 9 || served_b.size() < 9); c++) begin
-      // one new request every third cycle, while earlier ones wake and retry
-      if (sent < 16 && c % 3 == 1) begin
+      // new requests keep arriving while earlier ones wake and retry
+      act_room_req = $urandom_range(9) != 0;
+      if (sent < 16 && c % spacing == 0) begin
         if (sent % 2 == 0) new_out(next_a, LINE_X);
-        else new_in(next_b, 0, LINE_X);
+        else if (act_room_req) new_in(next_b, 0, LINE_X);
       end
-      // the blocker holds the line for 60 cycles, every later request for 10
       for (int k = 0; k < DEPTH; k++) begin
         if (free_at_a[k] == cycle) act_out_free[k] = 1;
         if (free_at_b[k] == cycle) act_in_free[k] = 1;
       end
-      act_room_req = $urandom_range(9) != 0;
       step();
       if (a_taken) begin
         arrived_a.push_back(next_a);
-        next_a++;
+        next_a--;
         sent++;
       end
       if (bi_taken) begin
         arrived_b.push_back(next_b);
-        next_b++;
+        next_b--;
         sent++;
       end
       for (int k = 0; k < DEPTH; k++) begin
-        if (out_st[k] == E_DONE && free_at_a[k] < cycle) free_at_a[k] = cycle + (k == 0 ? 60 : 10);
-        if (in_st[k] == E_DONE && free_at_b[k] < cycle) free_at_b[k] = cycle + (k == 0 ? 60 : 10);
+        if (out_st[k] == E_DONE && free_at_a[k] < cycle)
+          free_at_a[k] = cycle + (k == DEPTH - 1 ? first_hold : hold);
+        if (in_st[k] == E_DONE && free_at_b[k] < cycle)
+          free_at_b[k] = cycle + (k == DEPTH - 1 ? first_hold : hold);
       end
     end
     if (arrived_a.size() != 9 || arrived_b.size() != 9)
@@ -850,7 +852,7 @@ module tb_conflict;
       fail($sformatf("port A served %p, accepted %p", served_a, arrived_a));
     if (served_b != arrived_b)
       fail($sformatf("port B served %p, accepted %p", served_b, arrived_b));
-    finish_test("arrival_order");
+    finish_test($sformatf("arrival_order_%0d_%0d_%0d", spacing, first_hold, hold));
   endtask
 
   // random traffic on a few lines with partial-key aliases
@@ -959,7 +961,10 @@ module tb_conflict;
     test_far_requests();
     test_home_snoops();
     test_same_cycle_wake();
-    test_arrival_order();
+    test_arrival_order(3, 60, 10);
+    test_arrival_order(2, 8, 4);
+    test_arrival_order(5, 12, 7);
+    test_arrival_order(1, 30, 3);
     test_random(1, 20000);
     test_random(2, 20000);
     test_random(3, 20000);
