@@ -394,16 +394,17 @@ lookups. The ready is also low while a repeated lookup waits in the last retry
 register, so the woken entries are never starved by a stream of new ones. On
 port B, back-invalidations go first among new lookups, and local-home snoops
 and far lookups take turns. Port B never holds a result, because its callers
-start a lookup only when their fabric queue has room. A woken port B entry is picked only when the
-fabric queue of its kind has room, and it goes back among the woken entries if
-that room has gone by the time it reaches stage 1.
+start a lookup only when their fabric queue has room. A woken port B entry is
+picked only when the fabric queue of its kind has room, and it goes back among
+the woken entries if that room has gone by the time it reaches stage 1.
 
 The results leave the unit from the stage-2 registers through the compare and
 the candidate reduction. The frees reported by the trackers reach only
 registers inside the unit, and the commit of a result depends only on the
-unit's own state and the port A hold. The trackers never free an outbound or
-inbound entry that is in lookup, which the unit asserts. A snoop-tracker entry
-can time out in lookup, and its result is then dropped.
+unit's own state, the port A hold and the snoop-tracker frees, which the
+filter registers. The trackers never free an outbound or inbound entry that is
+in lookup or waiting, which the unit asserts. A snoop-tracker entry can time
+out in lookup, and its result is then dropped.
 
 Waiting lists
 ~~~~~~~~~~~~~
