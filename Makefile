@@ -109,3 +109,4 @@ synth:
 	grep -A2 "^Cell type report" $(SYNTH_WORK)/reports/asap7/dcb/base/synth_stat.txt | tail -1 || true
 
 include formal/formal.mk
+include syn/pnr.mk

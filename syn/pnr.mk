@@ -1,0 +1,70 @@
+# layout of each unit at reduced sizes with the stock OpenROAD flow, outside CI
+PNR_WORK := $(CURDIR)/$(BUILD)/pnr
+
+# unit, module parameters and run folder tag
+PNR_UNITS := conflict in_tracker filter out_tracker link_rx_hdr_pool link_tx \
+  link_rx_dat_pool link_rx_check link_rx_classify link_rx_credit link_rx_err \
+  contain filter_cfl filter_contain fab_in fab_out regs
+
+PNR_PARAMS_conflict := TRACKER_DEPTH 32 LINE_W 38
+PNR_PARAMS_in_tracker := TRACKER_DEPTH 32 LINE_W 38
+PNR_PARAMS_out_tracker := TRACKER_DEPTH 32 LINE_W 38
+PNR_PARAMS_filter := FILTER_SETS 256 LINE_W 38
+PNR_PARAMS_filter_cfl := TRACKER_DEPTH 32 LINE_W 38
+PNR_PARAMS_contain := TRACKER_DEPTH 32
+PNR_PARAMS_regs := TRACKER_DEPTH 32 FILTER_SETS 256 PA_WIDTH 44
+PNR_PARAMS_fab_in := LINE_W 38
+PNR_PARAMS_fab_out := LINE_W 38
+PNR_PARAMS_link_rx_hdr_pool := DEPTH 32 STAMP_W 16
+
+pnr_size = $(if $(PNR_PARAMS_$(1)),$(subst $(eval) ,_,$(PNR_PARAMS_$(1))),default)
+PNR_CORES ?= 4
+pnr_flow = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk NUM_CORES=$(PNR_CORES) \
+  WORK_HOME=$(PNR_WORK) UNIT=dcb_$(1) SIZE=$(call pnr_size,$(1)) PARAMS="$(PNR_PARAMS_$(1))"
+
+.PHONY: pnr pnr-check gl-netlist gl-x gl-test $(addprefix pnr-,$(PNR_UNITS))
+
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+	python3 scripts/pnr_check.py $(PNR_WORK) $(foreach u,$(PNR_UNITS),$(u):$(call pnr_size,$(u)))
+
+pnr-check:
+	python3 scripts/pnr_check.py $(PNR_WORK) $(foreach u,$(PNR_UNITS),$(u):$(call pnr_size,$(u)))
+
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(PNR_WORK)
+	$(call pnr_flow,$*) finish
+	$(call pnr_flow,$*) run RUN_SCRIPT=$(CURDIR)/syn/pnr/report.tcl RUN_LOG_NAME_STEM=7_pnr_summary
+
+# gate level: the reduced top synthesized without layout. PA_WIDTH stays at 52
+# because the two-socket testbench drives 46-bit line addresses.
+GL_PARAMS := TRACKER_DEPTH 32 FILTER_SETS 256 PA_WIDTH 52
+GL_SIZE := $(subst $(eval) ,_,$(GL_PARAMS))
+GL_NETLIST := $(PNR_WORK)/results/asap7/top/$(GL_SIZE)/1_2_yosys.v
+GL_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v)
+GL_MACROS := $(wildcard dv/gl/fake*.sv)
+GL_TEST ?= latency
+
+gl-netlist:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(PNR_WORK)
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
+	  WORK_HOME=$(PNR_WORK) UNIT=dcb_top SIZE=$(GL_SIZE) PARAMS="$(GL_PARAMS)" \
+	  $(GL_NETLIST)
+
+# icarus starts every flop and RAM word at X; a port width mismatch fails the run
+gl-x: gl-netlist
+	@mkdir -p $(BUILD)/gl
+	iverilog -g2012 -o $(BUILD)/gl/reset.vvp dv/gl/tb_gl_reset.sv $(GL_MACROS) \
+	  $(GL_NETLIST) $(GL_CELLS) 2>&1 | grep -v "sorry: ifnone" | tee $(BUILD)/gl/reset_build.log
+	@! grep -qi "port.*expects\|error" $(BUILD)/gl/reset_build.log
+	vvp -n $(BUILD)/gl/reset.vvp | tee $(BUILD)/gl/reset.log
+	@grep -q "^gl-x: pass" $(BUILD)/gl/reset.log
+
+gl-test: gl-netlist
+	@mkdir -p $(BUILD)/gl_tb
+	$(VERILATOR) --binary --timing -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
+	  -Wno-TIMESCALEMOD -j $(JOBS) -Idv/tb --top-module tb_top -Mdir $(BUILD)/gl_tb \
+	  $(filter %_pkg.sv,$(shell cat rtl/dcb_top.f)) $(TB_FILES) $(GL_MACROS) \
+	  $(GL_NETLIST) $(GL_CELLS) > $(BUILD)/gl_tb/build.log
+	$(BUILD)/gl_tb/Vtb_top $$(grep "^$(GL_TEST) " dv/tests/tests.list | cut -d' ' -f2-)
