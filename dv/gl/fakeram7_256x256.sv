@@ -1,0 +1,23 @@
+module fakeram7_256x256 (
+    input  logic         clk,
+    input  logic         ce_in,
+    input  logic         we_in,
+    input  logic [  7:0] addr_in,
+    input  logic [255:0] wd_in,
+    output logic [255:0] rd_out
+);
+
+  logic [255:0] mem[256];
+
+  // an unknown enable or address spoils the read so that X is never hidden
+  always_ff @(posedge clk) begin
+    if ($isunknown(ce_in) || (ce_in && $isunknown({we_in, addr_in}))) begin
+      rd_out <= 'x;
+    end else if (ce_in && we_in) begin
+      mem[addr_in] <= wd_in;
+    end else if (ce_in) begin
+      rd_out <= mem[addr_in];
+    end
+  end
+
+endmodule
