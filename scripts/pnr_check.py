@@ -19,6 +19,10 @@ def read(path):
 def summary(path):
     text = read(path)
     values = {}
+    match = re.search(r"^stage (cts|finish)$", text, re.M)
+    if not match:
+        raise Missing(f"no stage in {path.name}")
+    values["stage"] = match.group(1)
     for key in ("cells", "macros", "unrouted"):
         match = re.search(rf"^{key} (\d+)$", text, re.M)
         if not match:
@@ -62,10 +66,14 @@ def check_unit(work, unit, size):
     reports = work / "reports" / "asap7" / unit / size
     logs = work / "logs" / "asap7" / unit / size
     values = summary(reports / "pnr_summary.rpt")
-    values["drc"] = route_violations(logs / "5_2_route.log")
     values["wall"], values["memory"] = resources(logs)
     failures = []
-    if values["drc"]:
+    if values["stage"] == "cts":
+        values["drc"] = "-"
+        failures.append("stopped after CTS, placement parasitics")
+    else:
+        values["drc"] = route_violations(logs / "5_2_route.log")
+    if values["drc"] not in (0, "-"):
         failures.append(f"{values['drc']} DRC")
     if values["unrouted"]:
         failures.append(f"{values['unrouted']} unrouted")
@@ -104,8 +112,8 @@ def main():
         if failures:
             failed.append(unit)
             for corner, check, slack, start, end in values["paths"]:
-                if corner == "WC" and check == "setup" and float(slack) < 0:
-                    print(f"    {slack:>9} {start} -> {end}")
+                if float(slack) < 0:
+                    print(f"    {corner} {check} {slack:>9} {start} -> {end}")
     if failed:
         sys.exit(f"pnr: {len(failed)} of {len(sys.argv) - 2} units fail: {' '.join(failed)}")
 

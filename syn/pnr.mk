@@ -1,23 +1,32 @@
 # layout of each unit at reduced sizes with the stock OpenROAD flow, outside CI
 PNR_WORK := $(CURDIR)/$(BUILD)/pnr
 
-# unit, module parameters and run folder tag
-PNR_UNITS := conflict in_tracker filter out_tracker link_rx_hdr_pool link_tx \
-  link_rx_dat_pool link_rx_check link_rx_classify link_rx_credit link_rx_err \
-  contain filter_cfl filter_contain fab_in fab_out regs
+# units in run order. A unit past about 40,000 cells at its smallest legal size
+# is laid out as its submodules, or stops after clock tree synthesis where one
+# file holds most of its logic.
+PNR_UNITS := in_tracker out_tracker conflict link_rx_hdr_pool contain filter_store \
+  link_tx link_rx_dat_pool link_rx_check filter_decide link_tx_data link_tx_pack \
+  link_tx_out fab_in fab_out regs link_rx_classify link_rx_credit link_rx_err \
+  link_tx_credit filter_contain filter_cfl
 
-PNR_PARAMS_conflict := TRACKER_DEPTH 32 LINE_W 38
 PNR_PARAMS_in_tracker := TRACKER_DEPTH 32 LINE_W 38
 PNR_PARAMS_out_tracker := TRACKER_DEPTH 32 LINE_W 38
-PNR_PARAMS_filter := FILTER_SETS 256 LINE_W 38
-PNR_PARAMS_filter_cfl := TRACKER_DEPTH 32 LINE_W 38
+PNR_PARAMS_conflict := TRACKER_DEPTH 32 LINE_W 38
+PNR_PARAMS_link_rx_hdr_pool := DEPTH 32 STAMP_W 16
 PNR_PARAMS_contain := TRACKER_DEPTH 32
-PNR_PARAMS_regs := TRACKER_DEPTH 32 FILTER_SETS 256 PA_WIDTH 44
+PNR_PARAMS_filter_store := FILTER_SETS 256 WAY_W 32
+PNR_PARAMS_filter_decide := WAY_W 32
+PNR_PARAMS_filter_cfl := TRACKER_DEPTH 32 LINE_W 38
 PNR_PARAMS_fab_in := LINE_W 38
 PNR_PARAMS_fab_out := LINE_W 38
-PNR_PARAMS_link_rx_hdr_pool := DEPTH 32 STAMP_W 16
+PNR_PARAMS_regs := TRACKER_DEPTH 32 FILTER_SETS 256 PA_WIDTH 44
+
+PNR_STAGE_in_tracker := cts
+PNR_STAGE_conflict := cts
+PNR_STAGE_link_tx := cts
 
 pnr_size = $(if $(PNR_PARAMS_$(1)),$(subst $(eval) ,_,$(PNR_PARAMS_$(1))),default)
+pnr_stage = $(or $(PNR_STAGE_$(1)),finish)
 PNR_CORES ?= 4
 pnr_flow = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk NUM_CORES=$(PNR_CORES) \
   WORK_HOME=$(PNR_WORK) UNIT=dcb_$(1) SIZE=$(call pnr_size,$(1)) PARAMS="$(PNR_PARAMS_$(1))"
@@ -33,8 +42,9 @@ pnr-check:
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(PNR_WORK)
-	$(call pnr_flow,$*) finish
-	$(call pnr_flow,$*) run RUN_SCRIPT=$(CURDIR)/syn/pnr/report.tcl RUN_LOG_NAME_STEM=7_pnr_summary
+	$(call pnr_flow,$*) $(call pnr_stage,$*)
+	$(call pnr_flow,$*) PNR_STAGE=$(call pnr_stage,$*) run RUN_SCRIPT=$(CURDIR)/syn/pnr/report.tcl \
+	  RUN_LOG_NAME_STEM=7_pnr_summary
 
 # gate level: the reduced top synthesized without layout. PA_WIDTH stays at 52
 # because the two-socket testbench drives 46-bit line addresses.

@@ -1,6 +1,11 @@
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 6_final.odb 6_final.sdc
-read_spef $::env(RESULTS_DIR)/6_final.spef
+if { [env_var_equals PNR_STAGE cts] } {
+  load_design 4_cts.odb 4_cts.sdc
+  estimate_parasitics -placement
+} else {
+  load_design 6_final.odb 6_final.sdc
+  read_spef $::env(RESULTS_DIR)/6_final.spef
+}
 set_propagated_clock [all_clocks]
 
 set block [ord::get_db_block]
@@ -18,6 +23,7 @@ foreach inst [$block getInsts] {
     incr cells
   }
 }
+puts $out "stage [expr {[env_var_equals PNR_STAGE cts] ? "cts" : "finish"}]"
 puts $out "cells $cells"
 puts $out "macros $macros"
 
