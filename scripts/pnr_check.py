@@ -35,6 +35,10 @@ def summary(path):
         if not match:
             raise Missing(f"no {corner} {check} slack in {path.name}")
         values[corner, check] = (float(match.group(1)), float(match.group(2)))
+    match = re.search(r"^WC setup internal wns (-?[\d.]+)$", text, re.M)
+    if not match:
+        raise Missing(f"no register to register slack in {path.name}")
+    values["internal"] = float(match.group(1))
     values["paths"] = re.findall(r"^path (\S+) (\S+) (\S+) (\S+) (\S+)$", text, re.M)
     return values
 
@@ -89,7 +93,7 @@ def main():
     work = Path(sys.argv[1])
     print(
         f"{'unit':<18} {'size':<34} {'cells':>7} {'WC setup WNS/TNS (ps)':>22} "
-        f"{'BC hold':>8} {'WC hold':>8} {'BC setup':>9} {'DRC':>5} {'unrouted':>8} "
+        f"{'reg-reg':>8} {'BC hold':>8} {'WC hold':>8} {'BC setup':>9} {'DRC':>5} {'unrouted':>8} "
         f"{'wall':>6} {'GB':>5}  result"
     )
     failed = []
@@ -104,7 +108,7 @@ def main():
         wns, tns = values["WC", "setup"]
         print(
             f"{unit:<18} {size:<34} {values['cells']:>7} {wns:>10.1f} {tns:>11.1f} "
-            f"{values['BC', 'hold'][0]:>8.1f} {values['WC', 'hold'][0]:>8.1f} "
+            f"{values['internal']:>8.1f} {values['BC', 'hold'][0]:>8.1f} {values['WC', 'hold'][0]:>8.1f} "
             f"{values['BC', 'setup'][0]:>9.1f} {values['drc']:>5} {values['unrouted']:>8} "
             f"{values['wall'] / 3600:>5.1f}h {values['memory'] / 2**20:>5.1f}  "
             f"{'fail: ' + ', '.join(failures) if failures else 'pass'}"

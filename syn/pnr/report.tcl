@@ -62,6 +62,13 @@ foreach scene {WC BC} {
   }
 }
 
+# register to register, apart from the port budgets
+set paths [find_timing_paths -scenes WC -path_delay max -from [all_registers] \
+  -to [all_registers] -sort_by_slack]
+if { [llength $paths] > 0 } {
+  puts $out [format "WC setup internal wns %.1f" [get_property [lindex $paths 0] slack]]
+}
+
 # five worst paths of each corner and check
 foreach scene {WC BC} {
   foreach {check delay} {setup max hold min} {
