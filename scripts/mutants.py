@@ -2,18 +2,25 @@
 """Draw and run one-line RTL mutants (deliberate test bugs, applied to copies only).
 
 draw UNIT COUNT TEST   append COUNT rows for UNIT to the table, lines drawn with shuf
-run [UNIT ...]         apply each row of the named units to a copy of rtl/ and run its test
+run [ID|UNIT ...]      apply each row to a copy of rtl/ and run the test named in its row
+locate                 print where each row's old text is found now
 """
 import os
 import re
 import shutil
 import subprocess
 import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
 
 TABLE = "dv/mutants/mutants.tsv"
+ANCHORS = "dv/mutants/anchors.tsv"
 WAIVERS = "dv/mutants/waivers.tsv"
+TESTS = "dv/tests/tests.list"
+WORK = "build/mutants"
 HEADER = "id\tunit\tfile\tline\tkind\told\tnew\ttest\n"
 SEED = "dunnville-ccb-mutants"
+MAX_WAIVED = 2
 
 # fixed operator list, tried in this order on a drawn line
 OPERATORS = [
@@ -38,9 +45,14 @@ NONBLOCKING = re.compile(r"^\s*(?:(?:else\s+)?if\s*\(.*\)\s*|else\s+)?[A-Za-z_][
 SKIP = re.compile(r"^\s*(//|assert|assume|cover|property|endproperty|a_|@|\$|`|input|output|"
                   r"localparam|parameter|typedef|import|module|endmodule|function|endfunction)")
 
+# a mutant build gives up C++ optimization, which costs less than it saves on one short test
+LIGHT_CXX = ["-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_SLOW=-O0", "-MAKEFLAGS", "OPT_GLOBAL=-O0"]
+TIME_LIMIT = 2400
 
-def unit_files(unit):
-    names = sorted(f for f in os.listdir("rtl") if f.startswith(unit) and f.endswith(".sv"))
+
+def unit_files(unit, root="."):
+    names = sorted(f for f in os.listdir(os.path.join(root, "rtl"))
+                   if f.startswith(unit) and f.endswith(".sv"))
     return [os.path.join("rtl", f) for f in names]
 
 
@@ -52,17 +64,63 @@ def logic_end(lines):
     return len(lines)
 
 
-def read_table():
-    if not os.path.exists(TABLE):
+def read_tsv(path):
+    if not os.path.exists(path):
         return []
-    with open(TABLE) as table:
-        rows = [line.rstrip("\n").split("\t") for line in table][1:]
-    return rows
+    with open(path) as table:
+        return [line.rstrip("\n").split("\t") for line in table if line.strip()]
+
+
+def read_table():
+    return read_tsv(TABLE)[1:]
+
+
+def neighbours(lines, index):
+    before = next((lines[k].strip() for k in range(index - 1, -1, -1) if lines[k].strip()), "")
+    after = next((lines[k].strip() for k in range(index + 1, len(lines)) if lines[k].strip()), "")
+    return before, after
+
+
+def locate(row, root="."):
+    """Find the row's old text among its unit's files, whatever the moves since the draw.
+
+    Several equal lines are told apart by the neighbouring lines kept in the anchor file,
+    then by the file and line the row was drawn on.
+    """
+    ident, unit, path, number, _, old, _, _ = row
+    anchors = {a[0]: a[1:] for a in read_tsv(ANCHORS)}
+    files = unit_files(unit, root)
+    if path not in files and os.path.exists(os.path.join(root, path)):
+        files.append(path)
+    found = []
+    for name in files:
+        with open(os.path.join(root, name)) as source:
+            lines = source.read().split("\n")
+        for index in range(logic_end(lines)):
+            if lines[index].strip() != old:
+                continue
+            before, after = neighbours(lines, index)
+            score = 0
+            if ident in anchors:
+                score += 2 * (before == anchors[ident][0]) + 2 * (after == anchors[ident][1])
+            score += name == path
+            found.append((-score, abs(index + 1 - int(number)) if name == path else 1 << 30,
+                          name, index + 1))
+    if not found:
+        return None
+    found.sort()
+    if len(found) > 1 and found[0][:2] == found[1][:2]:
+        return "ambiguous"
+    return found[0][2], found[0][3]
 
 
 def draw(unit, count, test):
     rows = read_table()
     taken = {(row[2], row[3]) for row in rows}
+    for row in rows:
+        place = locate(row)
+        if isinstance(place, tuple):
+            taken.add((place[0], str(place[1])))
     candidates = []
     for path in unit_files(unit):
         with open(path) as source:
@@ -97,77 +155,136 @@ def draw(unit, count, test):
                 new = re.sub(pattern, replacement, text, count=1)
                 added.append([unit, path, number, kind, text.strip(), new.strip(), test])
                 break
-    first = len(rows) + 1
+    # ids are never reused, so a removed row leaves a gap
+    first = max((int(row[0][1:]) for row in rows), default=0) + 1
     with open(TABLE, "a") as table:
         if not rows:
             table.write(HEADER)
         for offset, row in enumerate(added):
             table.write("\t".join([f"M{first + offset:02d}"] + row) + "\n")
+    with open(ANCHORS, "a") as anchors:
+        for offset, row in enumerate(added):
+            with open(row[1]) as source:
+                lines = source.read().split("\n")
+            before, after = neighbours(lines, int(row[2]) - 1)
+            anchors.write(f"M{first + offset:02d}\t{before}\t{after}\n")
     print(f"{unit}: {len(added)} rows added")
 
 
-def make_command(test, build):
-    # test names: unit-NAME.SIZE, top-one:TEST or test-regs
+def test_args(name):
+    for line in read_tsv(TESTS):
+        words = line[0].split()
+        if words and words[0] == name:
+            return words[1:]
+    return None
+
+
+def make_command(test):
+    """The row's make target and the binary it builds, or None for an unknown test."""
+    light = " ".join(["-Wall -Irtl --assert"] + LIGHT_CXX)
+    common = ["JOBS=2", f"VFLAGS={light}"]
     if test.startswith("top-one:"):
-        return ["make", "top-one", f"TEST={test.split(':', 1)[1]}", f"BUILD={build}", "JOBS=2"], \
-            os.path.join(build, "tb", "Vtb_top")
+        name = test.split(":", 1)[1]
+        if test_args(name) is None:
+            return None
+        return ["make", "top-one", f"TEST={name}"] + common, os.path.join("build", "tb", "Vtb_top")
     if test.startswith("unit-"):
         name, size = test[len("unit-"):].split(".")
-        return ["make", test, f"BUILD={build}", "JOBS=2"], \
-            os.path.join(build, f"unit_{name}_{size}", f"Vtb_{name}")
-    return ["make", test, f"BUILD={build}", "JOBS=2"], os.path.join(build, "regs_header", "Vdcb_regs")
+        return ["make", test] + common, os.path.join("build", f"unit_{name}_{size}", f"Vtb_{name}")
+    return None
+
+
+def build_and_run(test, work, log):
+    """Build the row's test in the copy and run it, and return a verdict."""
+    target = make_command(test)
+    if target is None:
+        return "no-test"
+    command, binary = target
+    with open(log, "w") as out:
+        try:
+            result = subprocess.run(command, cwd=work, stdout=out, stderr=subprocess.STDOUT,
+                                    timeout=TIME_LIMIT)
+        except subprocess.TimeoutExpired:
+            return "timeout"
+    if not os.path.exists(os.path.join(work, binary)):
+        return "no-build"
+    if result.returncode == 0:
+        return "survived"
+    with open(log, errors="replace") as out:
+        text = out.read()
+    # a kill is a failed check, an assertion or the cycle watchdog, never a crash
+    if re.search(r"^(\[\d+\] )?%(Fatal|Error)", text, re.M):
+        return "killed"
+    return "crash"
+
+
+def copy_tree(work):
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    for item in ["rtl", "dv", "sw", "scripts", "formal", "Makefile"]:
+        if os.path.isdir(item):
+            shutil.copytree(item, os.path.join(work, item))
+        elif os.path.exists(item):
+            shutil.copy(item, work)
 
 
 def run_one(row):
-    ident, unit, path, number, kind, old, new, test = row
-    work = os.path.join("build", "mutants", ident)
-    shutil.rmtree(work, ignore_errors=True)
-    os.makedirs(work)
-    for item in ["rtl", "dv", "sw", "formal", "syn", "Makefile", "scripts"]:
-        if os.path.isdir(item):
-            shutil.copytree(item, os.path.join(work, item))
-        else:
-            shutil.copy(item, work)
+    ident, test = row[0], row[7]
+    work = os.path.join(WORK, ident)
+    log = os.path.join(WORK, f"{ident}.log")
+    start = time.time()
+    place = locate(row)
+    if place is None:
+        return ident, "gone", "", 0
+    if place == "ambiguous":
+        return ident, "ambiguous", "", 0
+    path, number = place
+    copy_tree(work)
     target = os.path.join(work, path)
     with open(target) as source:
         lines = source.read().split("\n")
-    line = lines[int(number) - 1]
-    if line.strip() != old:
-        return ident, "stale"
-    lines[int(number) - 1] = line.replace(old, new, 1)
+    text = lines[number - 1]
+    lines[number - 1] = text.replace(row[5], row[6], 1)
+    if lines[number - 1] == text:
+        return ident, "not-applied", f"{path}:{number}", 0
     with open(target, "w") as source:
         source.write("\n".join(lines))
-    command, binary = make_command(test, "build")
-    try:
-        result = subprocess.run(command, cwd=work, capture_output=True, timeout=1800)
-    except subprocess.TimeoutExpired:
-        return ident, "timeout"
-    if not os.path.exists(os.path.join(work, binary)):
-        return ident, "no-build"
-    return ident, "killed" if result.returncode != 0 else "survived"
+    verdict = build_and_run(test, os.path.abspath(work), os.path.abspath(log))
+    if verdict in ("killed", "survived"):
+        shutil.rmtree(work, ignore_errors=True)
+    return ident, verdict, f"{path}:{number}", time.time() - start
 
 
-def run(units):
-    from concurrent.futures import ThreadPoolExecutor
-    rows = [row for row in read_table() if not units or row[1] in units]
-    workers = max(1, (os.cpu_count() or 2) // 2)
+def run(selection):
+    rows = [row for row in read_table()
+            if not selection or row[0] in selection or row[1] in selection]
+    os.makedirs(WORK, exist_ok=True)
+    workers = int(os.environ.get("MUTANT_WORKERS", max(1, (os.cpu_count() or 2) // 2)))
     with ThreadPoolExecutor(max_workers=workers) as pool:
         results = list(pool.map(run_one, rows))
-    waived = {}
-    if os.path.exists(WAIVERS):
-        with open(WAIVERS) as waivers:
-            for line in waivers:
-                if line.strip():
-                    ident, reason = line.rstrip("\n").split("\t", 1)
-                    waived[ident] = reason
-    passed = 0
-    for (ident, verdict), row in zip(results, rows):
-        note = f" waived: {waived[ident]}" if verdict == "survived" and ident in waived else ""
-        print(f"{ident} {row[1]} {verdict} ({row[7]}){note}")
-        if verdict == "killed" or note:
-            passed += 1
-    print(f"mutants: {passed} passed, {len(results) - passed} failed")
-    return 0 if passed == len(results) and len(waived) <= 2 else 1
+    waived = {w[0]: w[1] for w in read_tsv(WAIVERS) if len(w) >= 2 and w[0] != "id"}
+    counts = {"killed": 0, "survived": 0, "waived": 0, "failed": 0}
+    for (ident, verdict, place, seconds), row in zip(results, rows):
+        note = ""
+        if verdict == "killed":
+            counts["killed"] += 1
+        elif verdict == "survived" and ident in waived:
+            counts["waived"] += 1
+            note = f" waived: {waived[ident]}"
+        elif verdict == "survived":
+            counts["survived"] += 1
+        else:
+            counts["failed"] += 1
+        print(f"{ident} {row[1]} {verdict} at {place or '-'} ({row[7]}, {seconds:.0f} s){note}")
+    print(f"mutants: {len(rows)} rows, {counts['killed']} killed, {counts['survived']} survived, "
+          f"{counts['waived']} waived, {counts['failed']} not run")
+    ok = counts["survived"] == 0 and counts["failed"] == 0 and len(waived) <= MAX_WAIVED
+    return 0 if ok and rows else 1
+
+
+def show():
+    for row in read_table():
+        print(row[0], row[2], row[3], locate(row))
 
 
 if __name__ == "__main__":
@@ -175,6 +292,8 @@ if __name__ == "__main__":
         draw(sys.argv[2], int(sys.argv[3]), sys.argv[4])
     elif len(sys.argv) >= 2 and sys.argv[1] == "run":
         sys.exit(run(sys.argv[2:]))
+    elif len(sys.argv) == 2 and sys.argv[1] == "locate":
+        show()
     else:
         print(__doc__)
         sys.exit(2)
