@@ -125,3 +125,4 @@ synth:
 	grep -A2 "^Cell type report" $(SYNTH_WORK)/reports/asap7/dcb/base/synth_stat.txt | tail -1 || true
 
 include formal/formal.mk
+include dv/coverage/coverage.mk

@@ -1,0 +1,88 @@
+Verification closure
+====================
+
+Code coverage
+-------------
+
+``make coverage`` builds the two-socket testbench a second time with
+Verilator's line and branch coverage (``--coverage-line``) and cover
+properties (``--coverage-user``), in ``build/cov``. Every test of
+``dv/tests/tests.list`` then runs on that build, in parallel, and writes its own
+coverage file. Known failures run as well, because their traffic adds to the
+figures. ``scripts/coverage.py`` merges the files with ``verilator_coverage``
+and counts the line and branch points of the files in ``rtl/`` only. The
+testbench, the cover monitors and the assertion section at the end of every
+module are not counted.
+
+A line is covered when any instance of its module reaches it. A branch is
+covered when any instance takes it. The target fails when either figure is
+under 90%, when a listed test did not run, when a test outside
+``dv/tests/known_failures.list`` failed, or when a passing test wrote no
+coverage file. The uncovered lines and branches are written to
+``build/cov/uncovered.txt``.
+
+Every exclusion is a row of ``dv/coverage/exclusions.tsv`` with its file, its
+lines and its reason. A row may name every RTL file only for the assertion
+section, from the ``// assertions`` label to the end of the file.
+
+Cover points
+------------
+
+The test plan's cover points are rows of ``dv/coverage/cover_points.tsv``.
+Each row is read in one of three ways:
+
+- ``log``: a pattern over the logs of the coverage run, summed over every test.
+  These are the counts that the testbench prints, such as the conflict-table
+  rows and pool floors printed at the end of every contention test and the
+  injected and logged faults of the bad-input test.
+- ``cover``: a cover property of the coverage build, bound to an RTL module
+  from ``dv/coverage/``. These are used where the testbench prints nothing.
+- ``pass``: a test that checks the event itself and passed in the coverage run.
+
+A point is hit when its count is above zero. A missed point fails the target
+and is listed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - group
+     - points
+     - how it is counted
+   * - conflict table rows
+     - 14
+     - ``cover row`` counts of the contention tests, both bridges
+   * - error causes 1 to 16
+     - 16
+     - faults logged with the right cause in ``faults`` and ``faults_s2``, causes with no injected fault from the matcher's list of extra records, and the causes that ``late_cancel``, ``silent_home`` and ``linkdown_busy`` check
+   * - flit classification outcomes
+     - 13
+     - every row of the slot checks and flit checks, from the bad-input test, and the header and data flits sent
+   * - transmit credit counter at zero and at the far pool size
+     - 10
+     - cover properties on the transmit credit counters, per credit type (a fall to zero, since every counter starts at zero)
+   * - receive pool floor reached
+     - 5
+     - ``cover pool`` counts of the contention tests, per credit type
+   * - link down in each tracker state
+     - 28
+     - cover properties on the start of the drain with an entry in each state, 11 outbound and 17 inbound
+   * - each reset alone in mid-traffic, first access after reset
+     - 3
+     - the reset notes printed by ``reset_mid`` and ``reset_first_access``, per bridge
+   * - corner cases of the requirements
+     - 5
+     - ``snoop_ack``, ``case_filter_victim_pinned``, ``late_cancel``, ``linkdown_busy`` and ``class_floor`` passing
+
+The state names of the link-down points follow the outbound tracker's state
+type and the inbound tracker's state type in the order they are declared. When
+a tracker's states change, ``dv/coverage/dcb_cover_out_drain.sv`` or
+``dv/coverage/dcb_cover_in_drain.sv`` and the table change with them.
+
+Mutants
+-------
+
+``make mutants`` runs every row of ``dv/mutants/mutants.tsv``. The rules for
+finding a row, building its copy and counting a kill are in
+``dv/mutants/README.md``. The run fails on a survivor that is not waived, on a
+row that could not be built, placed or run, and on more than two waivers.
