@@ -142,7 +142,7 @@ def main():
         path = os.path.relpath(keys.get("f", ""))
         kind = kind_of(keys)
         if kind == "user":
-            user[keys.get("h", "") + "." + keys.get("o", "")] += count
+            user[keys.get("h", "").replace("__DOT__", ".")] += count
             continue
         if not path.startswith("rtl/"):
             continue
