@@ -181,7 +181,8 @@ def test_args(name):
 
 def make_command(test):
     """The row's make target and the binary it builds, or None for an unknown test."""
-    light = " ".join(["-Wall -Irtl --assert"] + LIGHT_CXX)
+    cache = ["-MAKEFLAGS", "OBJCACHE=ccache"] if shutil.which("ccache") else []
+    light = " ".join(["-Wall -Irtl --assert"] + LIGHT_CXX + cache)
     common = ["JOBS=2", f"VFLAGS={light}"]
     if test.startswith("top-one:"):
         name = test.split(":", 1)[1]
@@ -260,8 +261,18 @@ def run(selection):
             if not selection or row[0] in selection or row[1] in selection]
     os.makedirs(WORK, exist_ok=True)
     workers = int(os.environ.get("MUTANT_WORKERS", max(1, (os.cpu_count() or 2) // 2)))
+    # the testbench objects are the same in every copy, so with ccache the first top-level
+    # build fills the cache alone and the others reuse it
+    os.environ.setdefault("CCACHE_DIR", os.path.abspath(os.path.join(WORK, "ccache")))
+    first = [row for row in rows if row[7].startswith("top-one:")][:1]
+    if not shutil.which("ccache"):
+        first = []
+    done = {row[0]: run_one(row) for row in first}
     with ThreadPoolExecutor(max_workers=workers) as pool:
-        results = list(pool.map(run_one, rows))
+        rest = dict(zip([row[0] for row in rows if row[0] not in done],
+                        pool.map(run_one, [row for row in rows if row[0] not in done])))
+    done.update(rest)
+    results = [done[row[0]] for row in rows]
     waived = {w[0]: w[1] for w in read_tsv(WAIVERS) if len(w) >= 2 and w[0] != "id"}
     counts = {"killed": 0, "survived": 0, "waived": 0, "failed": 0}
     for (ident, verdict, place, seconds), row in zip(results, rows):

@@ -15,7 +15,9 @@ line. A row whose old text is gone or cannot be placed fails the run.
 
 Each copy is built with light C++ optimization, because the single test of a row
 is short. Copies are built in parallel (`MUTANT_WORKERS`, by default half the
-cores, each build with two jobs).
+cores, each build with two jobs). When ccache is installed, the first top-level
+copy is built alone and the others reuse its testbench objects, which are the
+same in every copy and take most of the compile time.
 
 | verdict | meaning |
 |---|---|
