@@ -46,7 +46,7 @@ SKIP = re.compile(r"^\s*(//|assert|assume|cover|property|endproperty|a_|@|\$|`|i
                   r"localparam|parameter|typedef|import|module|endmodule|function|endfunction)")
 
 # a mutant build gives up C++ optimization, which costs less than it saves on one short test
-LIGHT_CXX = ["-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_SLOW=-O0", "-MAKEFLAGS", "OPT_GLOBAL=-O0"]
+LIGHT_CXX = ["-MAKEFLAGS", "OPT_FAST=-O0", "-MAKEFLAGS", "OPT_SLOW=-O0", "-MAKEFLAGS", "OPT_GLOBAL=-O0"]
 TIME_LIMIT = 2400
 
 
