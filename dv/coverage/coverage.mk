@@ -6,7 +6,8 @@ COV_FILES := dv/coverage/dcb_cover_credit.sv dv/coverage/dcb_cover_out_drain.sv 
 
 .PHONY: coverage coverage-build coverage-run
 
-coverage: coverage-run
+coverage: coverage-build
+	$(MAKE) coverage-run
 	python3 scripts/coverage.py --dir $(COV_DIR) --tests dv/tests/tests.list
 
 coverage-build:
@@ -15,7 +16,7 @@ coverage-build:
 	  -Mdir $(COV_DIR)/obj -f rtl/dcb_top.f $(COV_FILES) $(TB_FILES) > $(COV_DIR)/build.log 2>&1
 
 # every listed test runs, known failures included, because each adds to the merged figures
-coverage-run: coverage-build
+coverage-run:
 	@rm -rf $(COV_DIR)/dat $(COV_DIR)/logs; mkdir -p $(COV_DIR)/dat $(COV_DIR)/logs
 	@grep -v -e '^#' -e '^\s*$$' dv/tests/tests.list | xargs -P $(JOBS) -L 1 sh -c \
 	  'timeout 1200 $(COV_DIR)/obj/Vtb_top "$$@" +verilator+coverage+file+$(COV_DIR)/dat/$$0.dat \
