@@ -142,7 +142,9 @@ def main():
         path = os.path.relpath(keys.get("f", ""))
         kind = kind_of(keys)
         if kind == "user":
-            user[keys.get("h", "").replace("__DOT__", ".")] += count
+            # named by module and label, so that every instance adds to one count
+            module = keys.get("page", "").split("/")[-1]
+            user[f"{module}.{keys.get('o', '')}"] += count
             continue
         if not path.startswith("rtl/"):
             continue
