@@ -86,3 +86,32 @@ Mutants
 finding a row, building its copy and counting a kill are in
 ``dv/mutants/README.md``. The run fails on a survivor that is not waived, on a
 row that could not be built, placed or run, and on more than two waivers.
+
+Results
+-------
+
+One ``make coverage`` run on this revision, with the contention tests merged,
+gave the figures below. The target failed, because of the missed points and
+because ``race_d100_s6_wide`` failed without being listed as a known failure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - figure
+     - target
+     - measured
+   * - RTL lines
+     - 90%
+     - 92.4% (1,550 of 1,677)
+   * - RTL branches
+     - 90%
+     - 92.4% (1,151 of 1,246)
+   * - cover points
+     - all hit
+     - 66 hit, 28 missed
+
+The missed points are conflict rows 5 and 14, error causes 10, 14 and 16,
+the SNP, RSP and DAT credit counters falling to zero, every pool floor,
+bridge 0 reset alone in mid-traffic, six outbound states and ten inbound
+states at the start of a link-down drain.
