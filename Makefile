@@ -126,3 +126,4 @@ synth:
 
 include formal/formal.mk
 include syn/pnr.mk
+include dv/coverage/coverage.mk

@@ -669,6 +669,7 @@ module tb_top;
   `include "tb_tests_regs.svh"
   `include "tb_tests_corner.svh"
   `include "tb_race.svh"
+  `include "tb_tests_mutants.svh"
 
   initial begin
     string cases_dir;
