@@ -469,47 +469,16 @@ module dcb_filter_snoop
     if (tx_send) ent_nxt[send_idx].state = ST_SENT;
     if (tx_cancel) cancel_nxt[can_idx][can_gen] = 1'b0;
     if (freq_take) ent_nxt[wb_idx].state = ST_WB_WAIT;
-    if (frsp_take) ent_nxt[rsp_idx].state = ST_FREE;
+    if (frsp_take) begin
+      ent_nxt[rsp_idx].state = ST_FREE;
+      if (ent_r[rsp_idx].src != rsp_idx) ent_nxt[ent_r[rsp_idx].src].hold = 1'b0;
+    end
     if (go_any) ent_nxt[go_idx].state = ST_FREE;
     if (dat_take) begin
       if (ent_r[dat_idx].kind == KIND_BEFORE_READ) ent_nxt[dat_idx].state = ST_GO_DUE;
       else ent_nxt[dat_idx].state = ST_FREE;
-      // a joined snoop that read the data of its back-invalidation releases it
+      // a joined snoop that has been answered releases the entry it joined
       if (ent_r[dat_idx].src != dat_idx) ent_nxt[ent_r[dat_idx].src].hold = 1'b0;
-    end
-
-    // conflict results
-    if (i_cfl_res_valid && (ent_r[i_cfl_res.entry].state == ST_CFL_WAIT)) begin
-      if (ent_r[i_cfl_res.entry].kind != KIND_HOME) begin
-        ent_nxt[i_cfl_res.entry].state = ST_SEND;
-      end else begin
-        ent_nxt[i_cfl_res.entry].keep  = i_cfl_res.keep_grant;
-        ent_nxt[i_cfl_res.entry].state = ST_FLT_Q;
-        if (i_cfl_res.outcome == CRES_JOIN) begin
-          j = i_cfl_res.join_entry;
-          if (((ent_r[j].kind == KIND_BACK_INVAL) || (ent_r[j].kind == KIND_BEFORE_READ))
-              && !ent_r[j].has_joiner) begin
-            if ((ent_r[j].state == ST_CFL_Q) || (ent_r[j].state == ST_CFL_WAIT) || (ent_r[j].state == ST_SEND)
-                || (ent_r[j].state == ST_SENT)) begin
-              ent_nxt[i_cfl_res.entry].state = ST_JOINED;
-              ent_nxt[j].has_joiner = 1'b1;
-              ent_nxt[j].joiner = i_cfl_res.entry;
-            end else if ((ent_r[j].kind == KIND_BACK_INVAL) && ((ent_r[j].state == ST_WB_REQ)
-                         || (ent_r[j].state == ST_WB_WAIT) || (ent_r[j].state == ST_WD_DUE))) begin
-              // the write already holds the data: answer from it at once
-              ent_nxt[i_cfl_res.entry].state      = ST_DAT_DUE;
-              ent_nxt[i_cfl_res.entry].src        = j;
-              ent_nxt[i_cfl_res.entry].res_data   = 1'b1;
-              ent_nxt[i_cfl_res.entry].res_shared = 1'b0;
-              ent_nxt[i_cfl_res.entry].zero       = ent_r[j].zero;
-              ent_nxt[i_cfl_res.entry].res_poison = ent_r[j].res_poison;
-              ent_nxt[j].hold                     = 1'b1;
-              ent_nxt[j].has_joiner               = 1'b1;
-              ent_nxt[j].joiner                   = i_cfl_res.entry;
-            end
-          end
-        end
-      end
     end
 
     // pipeline results
@@ -551,7 +520,10 @@ module dcb_filter_snoop
     end
 
     // far snoop response without data
+    // Joins made earlier in this cycle are read from the next state, so a snoop that joins
+    // in the cycle its entry's result arrives is still answered.
     if (lrsp_take) begin
+      j = ent_nxt[lrsp_idx].joiner;
       case (ent_r[lrsp_idx].kind)
         KIND_HOME: begin
           ent_nxt[lrsp_idx].res_shared = lrsp_shared;
@@ -559,18 +531,21 @@ module dcb_filter_snoop
           ent_nxt[lrsp_idx].state      = ent_r[lrsp_idx].keep ? ST_RSP_DUE : ST_UPD_Q;
         end
         KIND_BACK_INVAL: begin
-          if (ent_r[lrsp_idx].has_joiner) begin
-            ent_nxt[ent_r[lrsp_idx].joiner].res_shared = 1'b0;
-            ent_nxt[ent_r[lrsp_idx].joiner].res_data   = 1'b0;
-            ent_nxt[ent_r[lrsp_idx].joiner].state      = ST_RSP_DUE;
+          if (ent_nxt[lrsp_idx].has_joiner) begin
+            ent_nxt[j].res_shared = 1'b0;
+            ent_nxt[j].res_data   = 1'b0;
+            ent_nxt[j].src        = j;
+            ent_nxt[j].state      = ST_RSP_DUE;
           end
           ent_nxt[lrsp_idx].state = ST_FREE;
         end
         default: begin
-          if (ent_r[lrsp_idx].has_joiner) begin
-            ent_nxt[ent_r[lrsp_idx].joiner].res_shared = 1'b0;
-            ent_nxt[ent_r[lrsp_idx].joiner].res_data   = 1'b0;
-            ent_nxt[ent_r[lrsp_idx].joiner].state      = ST_RSP_DUE;
+          if (ent_nxt[lrsp_idx].has_joiner) begin
+            ent_nxt[j].res_shared  = 1'b0;
+            ent_nxt[j].res_data    = 1'b0;
+            ent_nxt[j].src         = lrsp_idx;
+            ent_nxt[j].state       = ST_RSP_DUE;
+            ent_nxt[lrsp_idx].hold = 1'b1;
           end
           ent_nxt[lrsp_idx].state = ST_GO_DUE;
         end
@@ -580,38 +555,74 @@ module dcb_filter_snoop
 
     // far snoop data
     if (ldat_take) begin
+      j = ent_nxt[ldat_idx].joiner;
       ent_nxt[ldat_idx].res_shared = ldat_shared;
-      ent_nxt[ldat_idx].res_data   = 1'b1;
+      ent_nxt[ldat_idx].res_data = 1'b1;
       ent_nxt[ldat_idx].res_poison = ldat_poison;
-      case (ent_r[ldat_idx].kind)
-        KIND_HOME: begin
+      if ((ent_r[ldat_idx].kind == KIND_HOME) || !ent_nxt[ldat_idx].has_joiner) begin
+        if (ent_r[ldat_idx].kind == KIND_HOME) begin
           ent_nxt[ldat_idx].state = ent_r[ldat_idx].keep ? ST_DAT_DUE : ST_UPD_Q;
+        end else begin
+          ent_nxt[ldat_idx].state = ST_WB_REQ;
         end
-        KIND_BACK_INVAL: begin
-          if (ent_r[ldat_idx].has_joiner) begin
-            // the joined snoop takes the data, and the write is skipped
-            ent_nxt[ent_r[ldat_idx].joiner].res_shared = 1'b0;
-            ent_nxt[ent_r[ldat_idx].joiner].res_data   = 1'b1;
-            ent_nxt[ent_r[ldat_idx].joiner].res_poison = ldat_poison;
-            ent_nxt[ent_r[ldat_idx].joiner].state      = ST_DAT_DUE;
-            ent_nxt[ldat_idx].state                    = ST_FREE;
-          end else begin
-            ent_nxt[ldat_idx].state = ST_WB_REQ;
-          end
+      end else begin
+        // the joined snoop takes the data and the write is skipped
+        ent_nxt[j].res_shared   = 1'b0;
+        ent_nxt[j].res_data     = 1'b1;
+        ent_nxt[j].res_poison   = ldat_poison;
+        ent_nxt[j].zero         = 1'b0;
+        ent_nxt[j].src          = ldat_idx;
+        ent_nxt[j].state        = ST_DAT_DUE;
+        ent_nxt[ldat_idx].hold  = 1'b1;
+        ent_nxt[ldat_idx].state = (ent_r[ldat_idx].kind == KIND_BEFORE_READ) ? ST_GO_DUE : ST_FREE;
+      end
+    end
+
+    // conflict results
+    if (i_cfl_res_valid && (ent_r[i_cfl_res.entry].state == ST_CFL_WAIT)) begin
+      if (ent_r[i_cfl_res.entry].kind != KIND_HOME) begin
+        ent_nxt[i_cfl_res.entry].state = ST_SEND;
+      end else begin
+        ent_nxt[i_cfl_res.entry].keep = i_cfl_res.keep_grant;
+        ent_nxt[i_cfl_res.entry].state = ST_FLT_Q;
+        j = i_cfl_res.join_entry;
+        if ((i_cfl_res.outcome == CRES_JOIN)
+            && ((ent_r[j].kind == KIND_BACK_INVAL) || (ent_r[j].kind == KIND_BEFORE_READ))
+            && !ent_nxt[j].has_joiner) begin
+          case (ent_nxt[j].state)
+            ST_CFL_Q, ST_CFL_WAIT, ST_SEND, ST_SENT: begin
+              ent_nxt[i_cfl_res.entry].state = ST_JOINED;
+              ent_nxt[j].has_joiner          = 1'b1;
+              ent_nxt[j].joiner              = i_cfl_res.entry;
+            end
+            // the write already holds the data, so the snoop is answered from it at once
+            ST_WB_REQ, ST_WB_WAIT, ST_WD_DUE: begin
+              ent_nxt[i_cfl_res.entry].state      = ST_DAT_DUE;
+              ent_nxt[i_cfl_res.entry].src        = j;
+              ent_nxt[i_cfl_res.entry].res_data   = 1'b1;
+              ent_nxt[i_cfl_res.entry].res_shared = 1'b0;
+              ent_nxt[i_cfl_res.entry].zero       = ent_nxt[j].zero;
+              ent_nxt[i_cfl_res.entry].res_poison = ent_nxt[j].res_poison;
+              ent_nxt[j].hold                     = 1'b1;
+              ent_nxt[j].has_joiner               = 1'b1;
+              ent_nxt[j].joiner                   = i_cfl_res.entry;
+            end
+            // a snoop before read that has finished without data or after its write
+            ST_GO_DUE: begin
+              if (ent_r[j].kind == KIND_BEFORE_READ) begin
+                ent_nxt[i_cfl_res.entry].state      = ST_RSP_DUE;
+                ent_nxt[i_cfl_res.entry].src        = j;
+                ent_nxt[i_cfl_res.entry].res_data   = 1'b0;
+                ent_nxt[i_cfl_res.entry].res_shared = 1'b0;
+                ent_nxt[j].hold                     = 1'b1;
+                ent_nxt[j].has_joiner               = 1'b1;
+                ent_nxt[j].joiner                   = i_cfl_res.entry;
+              end
+            end
+            default: ;
+          endcase
         end
-        default: begin
-          // the joined local-home snoop takes the data, and the read goes on without a write
-          if (ent_r[ldat_idx].has_joiner) begin
-            ent_nxt[ent_r[ldat_idx].joiner].res_shared = 1'b0;
-            ent_nxt[ent_r[ldat_idx].joiner].res_data   = 1'b1;
-            ent_nxt[ent_r[ldat_idx].joiner].res_poison = ldat_poison;
-            ent_nxt[ent_r[ldat_idx].joiner].state      = ST_DAT_DUE;
-            ent_nxt[ldat_idx].state                    = ST_GO_DUE;
-          end else begin
-            ent_nxt[ldat_idx].state = ST_WB_REQ;
-          end
-        end
-      endcase
+      end
     end
 
     // home answers
@@ -659,15 +670,15 @@ module dcb_filter_snoop
       end
     end
 
-    // a back-invalidation keeps its data until its joined snoop has read it, and then skips
-    // a write it has not yet issued
+    // A joined entry keeps its data until its joiner has been answered, and then skips a
+    // write it has not yet issued. A snoop before read also holds its far read until then.
     for (int e = 0; e < DEPTH; e++) begin
       if ((ent_nxt[e].kind == KIND_BACK_INVAL) || (ent_nxt[e].kind == KIND_SWEEP)) begin
         if (ent_nxt[e].hold && (ent_nxt[e].state == ST_FREE)) ent_nxt[e].state = ST_HOLD;
         if (!ent_nxt[e].hold && (ent_nxt[e].state == ST_HOLD)) ent_nxt[e].state = ST_FREE;
-        if (!ent_nxt[e].hold && ent_nxt[e].has_joiner && (ent_nxt[e].state == ST_WB_REQ)) begin
-          ent_nxt[e].state = ST_FREE;
-        end
+      end
+      if (!ent_nxt[e].hold && ent_nxt[e].has_joiner && (ent_nxt[e].state == ST_WB_REQ)) begin
+        ent_nxt[e].state = (ent_nxt[e].kind == KIND_BEFORE_READ) ? ST_GO_DUE : ST_FREE;
       end
       if (ent_nxt[e].state == ST_FREE) begin
         ent_nxt[e].pin        = 1'b0;

@@ -74,7 +74,7 @@ module dcb_filter_snoop_home
       wb_due[e]  = (i_ent[e].state == ST_WB_REQ) && !i_ent[e].hold;
       rsp_due[e] = i_ent[e].state == ST_RSP_DUE;
       dat_due[e] = (i_ent[e].state == ST_DAT_DUE) || (i_ent[e].state == ST_WD_DUE);
-      go_due[e]  = i_ent[e].state == ST_GO_DUE;
+      go_due[e]  = (i_ent[e].state == ST_GO_DUE) && !i_ent[e].hold;
     end
   end
 
@@ -200,9 +200,8 @@ module dcb_filter_snoop_home
     end
   end
 
-  // far data is kept in the slot of the entry that answers with it
-  assign buf_wr_idx = ((i_ent[i_far_dat_idx].kind != KIND_HOME) && i_ent[i_far_dat_idx].has_joiner)
-                      ? i_ent[i_far_dat_idx].joiner : i_far_dat_idx;
+  // far data stays in the slot of the entry that took it, and a joiner reads it from there
+  assign buf_wr_idx = i_far_dat_idx;
 
   dcb_ram_1r1w #(
       .DEPTH(DEPTH),
