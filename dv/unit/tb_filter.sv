@@ -216,6 +216,11 @@ module tb_filter;
   in_idx_t go_q[$];
   cfl_req_t cfl_q[$];
   bit auto_proceed = 1;
+  bit cfl_manual = 0;
+  cfl_res_t cfl_manual_res;
+  longint go_cycle = 0;
+  longint frsp_cycle = 0;
+  longint fdat_cycle = 0;
   bit auto_home = 1;
   int n_freq = 0;
   longint hold_addr = -1;
@@ -232,7 +237,12 @@ module tb_filter;
       if (frsp_valid) frsp_q.push_back(frsp);
       if (fdat_valid) fdat_q.push_back(fdat);
       if (err_valid) err_q.push_back(err);
-      if (go_valid) go_q.push_back(go_entry);
+      if (go_valid) begin
+        go_q.push_back(go_entry);
+        go_cycle = cycle;
+      end
+      if (frsp_valid) frsp_cycle = cycle;
+      if (fdat_valid) fdat_cycle = cycle;
       if (cfl_req_valid && cfl_req_ready) cfl_q.push_back(cfl_req);
     end
   end
@@ -241,7 +251,11 @@ module tb_filter;
     always @(posedge clk) begin
     cfl_req_t r;
     cfl_res_valid <= 1'b0;
-    if (auto_proceed && cfl_q.size() > 0) begin
+    if (cfl_manual) begin
+      cfl_res_valid <= 1'b1;
+      cfl_res <= cfl_manual_res;
+      cfl_manual = 0;
+    end else if (auto_proceed && cfl_q.size() > 0) begin
       r = cfl_q.pop_front();
       cfl_res_valid <= 1'b1;
       cfl_res <= '{entry: r.entry, outcome: CRES_PROCEED, join_entry: '0, keep_grant: 1'b0};
@@ -571,6 +585,119 @@ module tb_filter;
           && fdat_q[0].data == {16{32'h0bad_f00d}}, "joined snoop answered with the far data");
     check(freq_q.size() == 0 && hrsp_valid == 0, "back-invalidation skipped its write");
     fdat_q.delete();
+
+    // a read unique right behind a read that evicts another line of its set
+    base = 15;
+    for (int i = 0; i < 16; i++) far_read(0, 80, base + longint'(i + 1) * FILTER_SETS, "fill S");
+    go_q.delete();
+    line = base + longint'(2) * FILTER_SETS;
+    victim = base + longint'(1) * FILTER_SETS;
+    far_valid = 1'b1;
+    far = '{op: FOP_READ_SHARED, entry: 8'd81, addr: line_addr_t'(base + longint'(95) * FILTER_SETS)};
+    do @(posedge clk); while (!far_ready);
+    #1;
+    far = '{op: FOP_READ_UNIQUE, entry: 8'd82, addr: line_addr_t'(line)};
+    do @(posedge clk); while (!far_ready);
+    #1;
+    far_valid = 1'b0;
+    wait_res(r);
+    check(r.outcome == FRES_GO && r.entry == 81, "evicting read allocates");
+    wait_res(r);
+    check(r.outcome == FRES_SNOOP && r.entry == 82, "read unique behind it snoops before the read");
+    n = 0;
+    for (int i = 0; i < 2; i++) begin
+      wait_q_snp(m, ok);
+      if (ok && longint'(m.addr) == victim) n += 1;
+      if (ok && longint'(m.addr) == line) n += 2;
+      tick(5);
+      check(go_q.size() == 0, "read held while a snoop is outstanding");
+      if (ok) send_rsp(LOP_SNP_RESP_I, m);
+    end
+    check(n == 3, "back-invalidation and snoop before read both sent");
+    tick(10);
+    check(go_q.size() == 1 && go_q[0] == 82, "read released after its snoop");
+    go_q.delete();
+    void'(model_alloc(base + longint'(95) * FILTER_SETS, 1, victim));
+    model_ways[set_of(line)][model_find(line)].state = 2;
+
+    // a local-home snoop meets a snoop before read whose write is at the home
+    line = longint'(FILTER_SETS) * 9 + 61;
+    far_read(1, 83, line, "read unique");
+    far_read(0, 84, line, "read shared of a line held E");
+    wait_q_snp(m, ok);
+    check(ok && m.opcode == LOP_SNP_UNIQUE, "SnpUnique before the read");
+    hold_addr = line;
+    hold_seen = 0;
+    if (ok) send_dat(DAT_SNP_DATA_I, m, {16{32'hd00d_0002}});
+    tick(10);
+    check(hold_seen, "far data goes to the home as a WriteBack");
+    auto_proceed = 0;
+    fdat_q.delete();
+    local_snoop(FSNP_SHARED, 107, line);
+    tick(4);
+    check(cfl_q.size() == 1, "local-home snoop takes its lookup");
+    if (cfl_q.size() > 0) begin
+      cfl_manual_res = '{entry: cfl_q[0].entry, outcome: CRES_JOIN, join_entry: snoop_idx_t'(m.tag),
+                         keep_grant: 1'b0};
+      cfl_manual = 1;
+      void'(cfl_q.pop_front());
+    end
+    tick(15);
+    check(snp_q.size() == 0, "joined snoop sends nothing to the far socket");
+    check(fdat_q.size() == 1 && fdat_q[0].opcode == DAT_SNP_DATA_I && fdat_q[0].id == 107
+          && fdat_q[0].data == {16{32'hd00d_0002}}, "joined snoop answered with the far data");
+    check(go_q.size() == 0, "read waits for the home to answer the write");
+    foreach (freq_q[i]) begin
+      if (longint'(freq_q[i].addr) == line) begin
+        hrsp <= '{opcode: FRSP_COMP, id: freq_q[i].id, idx: '0};
+        hrsp_valid <= 1'b1;
+        freq_q.delete(i);
+        break;
+      end
+    end
+    hold_addr = -1;
+    tick(10);
+    check(go_q.size() == 1 && go_q[0] == 84 && go_cycle > fdat_cycle,
+          "read released after the joined snoop and the write");
+    go_q.delete();
+    fdat_q.delete();
+    auto_proceed = 1;
+
+    // a local-home snoop joins in the cycle the snoop before read ends without data
+    line = longint'(FILTER_SETS) * 9 + 62;
+    far_read(1, 85, line, "read unique");
+    far_read(0, 86, line, "read shared of a line held E");
+    wait_q_snp(m, ok);
+    check(ok && m.opcode == LOP_SNP_UNIQUE, "SnpUnique before the read");
+    auto_proceed = 0;
+    frsp_q.delete();
+    local_snoop(FSNP_UNIQUE, 108, line);
+    tick(4);
+    check(cfl_q.size() == 1, "local-home snoop takes its lookup");
+    if (cfl_q.size() > 0) begin
+      cfl_manual_res = '{entry: cfl_q[0].entry, outcome: CRES_JOIN, join_entry: snoop_idx_t'(m.tag),
+                         keep_grant: 1'b0};
+      cfl_manual = 1;
+      void'(cfl_q.pop_front());
+    end
+    @(posedge clk);
+    #1;
+    lrsp_valid = 1'b1;
+    lrsp = '{hdr: '{opcode: LOP_SNP_RESP_I, shared: 1'b0, tag: m.tag, gen: m.gen, addr: '0}, flit_num: 16'd13};
+    #1;
+    check(cfl_res_valid && lrsp_ready, "join result and snoop result in one cycle");
+    @(posedge clk);
+    #1;
+    lrsp_valid = 1'b0;
+    tick(15);
+    check(snp_q.size() == 0, "joined snoop sends nothing to the far socket");
+    check(frsp_q.size() == 1 && frsp_q[0].opcode == FRSP_SNP_RESP_I && frsp_q[0].id == 108,
+          "joined snoop answered SnpResp_I");
+    check(go_q.size() == 1 && go_q[0] == 86 && go_cycle >= frsp_cycle,
+          "read released once the joined snoop is answered");
+    go_q.delete();
+    frsp_q.delete();
+    auto_proceed = 1;
 
     // far WriteBack of a victim whose back-invalidation still waits on its lookup is taken
     base = 13;
