@@ -1225,13 +1225,19 @@ sees the mark.
      - deferred until it frees
    * - local-home snoop
      - back-invalidation or snoop before read
-     - joins it and is answered from its result, and that entry skips its own write of the far data. When the entry has already issued its write, the snoop is answered at once with that data.
+     - joins it and is answered from its result, and that entry skips its own write of the far data. When the entry has already issued its write, the snoop is answered at once with that data. When a snoop before read has ended without data, or after its write has finished, the snoop is answered SnpResp_I.
    * - local-home snoop
      - other snoop-tracker entry
      - waits for it to free
+   * - far request
+     - back-invalidation of its line, queued or in progress, at the lookup or at the filter
+     - waits for it to free, then looks up the filter again
    * - back-invalidation
-     - far-request entry
-     - waits for it to free. This arises only for a far request that reached the lookup after the victim was chosen.
+     - far WriteBack taken as held E
+     - waits for it to free
+   * - back-invalidation
+     - far ReadShared or ReadUnique entry
+     - proceeds, because that request waits for the back-invalidation at the filter
 
 A local request takes no notice of far-snoop entries, and a far request no
 notice of local-home snoops it does not find in the snoop tracker. Their order
@@ -1284,6 +1290,34 @@ the WriteBack reaches the filter.
 
 In both orders the line is written to the local home once, with the far data.
 
+A far ReadShared or ReadUnique can reach the filter after its line was chosen
+as a victim, while the far socket may still hold the line. Such a request
+finds the line absent, and it must not be granted until the back-invalidation
+has left the far socket without the line. It therefore waits for the
+back-invalidation to free and then looks up the filter again. The
+back-invalidation waits only for a far WriteBack taken as held E, never for a
+far read, so the two cannot wait on each other.
+
+A line address selects its filter set with its low bits, and the rest of the
+line address is the tag.
+
+.. list-table:: Filter address fields
+   :header-rows: 1
+   :widths: 25 35 40
+
+   * - field
+     - physical address bits
+     - use
+   * - set
+     - [5 + log2(``FILTER_SETS``) : 6]
+     - selects the set
+   * - bank
+     - [5 + log2(``FILTER_SETS``/256) : 6]
+     - low bits of the set, selects the bank (none at 256 sets)
+   * - tag
+     - [``PA_WIDTH`` - 1 : 6 + log2(``FILTER_SETS``)]
+     - compared with every way of the set
+
 Operations on one filter set take effect in the order they leave the lookup,
 and a lookup sees every earlier update of its set. Operations on different
 sets are independent and their relative order is free. A lookup and an update
@@ -1307,7 +1341,12 @@ finds its own outbound entry not answered, and it proceeds.
 
 When a local-home snoop joins the entry, as stated under
 `Conflicts and ordering`_, the far request goes on to the local home once
-that snoop has been answered.
+that snoop has been answered. This holds in every phase of the entry: before
+its snoop leaves, while the snoop is at the far socket, in the cycle its
+result arrives, and while its write is at the local home. Far data taken by
+the joined snoop is not written by the entry unless its WriteBack has already
+been issued. The far read is also held until the local home has answered
+that WriteBack.
 
 Tracker update ports
 ~~~~~~~~~~~~~~~~~~~~
