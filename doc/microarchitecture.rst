@@ -554,10 +554,10 @@ line joins it in the same way, and the snoop-tracker entry is linked to the
 joiner and answers it from its result.
 
 Far snoop data is kept in the data buffer slot of the entry that took it, and
-a joiner reads it from there. The joined entry is held from the moment the
-joiner has its answer until that answer is taken by the fabric output. While
-held, a back-invalidation does not free, and a snoop before read issues
-neither its WriteBack nor the release of its far read. An entry that is
+a joiner reads it from there. An entry whose joiner answers from its data, or
+from the result of a snoop before read, is held until that answer is taken by
+the fabric output. While held, a back-invalidation does not free, and a snoop
+before read issues neither its WriteBack nor the release of its far read. An entry that is
 released before its WriteBack was issued skips the write. The table update
 applies a link result before a conflict result of the same cycle, and a link
 result reads the joiner link from the updated value. A join made in the cycle
