@@ -520,8 +520,8 @@ module dcb_filter_snoop
     end
 
     // far snoop response without data
-    // Joins made earlier in this cycle are read from the next state, so a snoop that joins
-    // in the cycle its entry's result arrives is still answered.
+    // Link results are applied ahead of conflict results and read the joiner from the next
+    // state, so a snoop that joins in the cycle its entry's result arrives is still answered.
     if (lrsp_take) begin
       j = ent_nxt[lrsp_idx].joiner;
       case (ent_r[lrsp_idx].kind)
