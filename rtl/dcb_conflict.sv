@@ -60,6 +60,7 @@ module dcb_conflict
     // inbound entries
     input logic [TRACKER_DEPTH-1:0] i_in_free,
     input logic [TRACKER_DEPTH-1:0] i_in_answered,
+    input logic [TRACKER_DEPTH-1:0] i_in_write,
 
     // lines of inbound entries
     input  logic [1:0][ENTRY_W-1:0] i_in_rd_entry,
@@ -235,6 +236,7 @@ module dcb_conflict
       .i_in_woken        (in_woken),
       .i_in_addr         (in_addr_r),
       .i_in_answered     (i_in_answered),
+      .i_in_write        (i_in_write),
       .i_in_free         (i_in_free),
       .i_st_valid        (st_valid),
       .i_st_back_inv     (st_back_inv_r),

@@ -64,6 +64,7 @@ module dcb_conflict_port_b
     input logic [DEPTH-1:0]             i_in_woken,
     input logic [DEPTH-1:0][LINE_W-1:0] i_in_addr,
     input logic [DEPTH-1:0]             i_in_answered,
+    input logic [DEPTH-1:0]             i_in_write,
     input logic [DEPTH-1:0]             i_in_free,
 
     // snoop-tracker table, with the entries live without a lookup
@@ -423,7 +424,7 @@ module dcb_conflict_port_b
         q_join    = i_st_valid & i_st_join & i_st_done;
         q_st_tail = i_st_tail & ~i_st_back_inv & ~i_st_join;
       end
-      default: q_in = i_in_valid & ~i_in_snoop;
+      default: q_in = i_in_valid & ~i_in_snoop & i_in_write;
     endcase
     // a repeated lookup takes no notice of the entries queued behind it
     if (s2_retry_r) begin

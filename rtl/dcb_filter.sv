@@ -110,6 +110,7 @@ module dcb_filter
   snoop_res_t                   snp_res;
   logic                         snp_join_valid;
   logic                         inval_waiting;
+  logic                         inval_live;
   snoop_idx_t                   snp_join_idx;
   way_mask_t                    snp_pins;
   logic                         snp_free;
@@ -263,6 +264,7 @@ module dcb_filter
       .i_drain        (i_drain),
       .i_downgrade    (s2_r.downgrade),
       .i_inval_waiting(inval_waiting),
+      .i_inval_live   (inval_live),
       .o_hit          (hit),
       .o_held_e       (held_e),
       .o_way          (way),
@@ -442,6 +444,7 @@ module dcb_filter
       .o_join_valid   (snp_join_valid),
       .o_join_idx     (snp_join_idx),
       .o_inval_waiting(inval_waiting),
+      .o_inval_live   (inval_live),
       .i_pin_set      (o_pin_set),
       .o_pin_ways     (snp_pins),
       .o_cfl_req_valid(o_cfl_req_valid),

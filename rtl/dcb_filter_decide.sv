@@ -15,6 +15,7 @@ module dcb_filter_decide
     input logic                     i_drain,
     input logic                     i_downgrade,
     input logic                     i_inval_waiting,
+    input logic                     i_inval_live,
 
     output logic                           o_hit,
     output logic                           o_held_e,
@@ -127,7 +128,9 @@ module dcb_filter_decide
     o_sweep_mask = '0;
     case (i_op)
       OP_READ_SHARED, OP_READ_UNIQUE: begin
-        if (o_hit) begin
+        if (!o_hit && i_inval_live) begin
+          o_outcome = FRES_RETRY;
+        end else if (o_hit) begin
           if ((i_op == OP_READ_SHARED) && (hit_state == FST_S)) begin
             o_outcome = FRES_GO;
           end else if (i_spare) begin

@@ -30,6 +30,7 @@ module dcb_filter_snoop
     output logic       o_join_valid,
     output snoop_idx_t o_join_idx,
     output logic       o_inval_waiting,
+    output logic       o_inval_live,
     input  set_idx_t   i_pin_set,
     output way_mask_t  o_pin_ways,
 
@@ -748,6 +749,17 @@ module dcb_filter_snoop
   end
 
   assign o_inval_waiting = (line_match & inval_waiting) != '0;
+
+  // back-invalidations of the line in any state
+  logic [DEPTH-1:0] inval_live;
+
+  always_comb begin
+    for (int e = 0; e < DEPTH; e++) begin
+      inval_live[e] = (ent_r[e].kind == KIND_BACK_INVAL) && (ent_r[e].state != ST_FREE);
+    end
+  end
+
+  assign o_inval_live = (line_match & inval_live) != '0;
 
   always_comb begin
     o_join_valid = 1'b0;

@@ -71,6 +71,7 @@ module dcb_in_tracker
     input  logic       [       LINE_W-1:0] i_look_res_addr,
     output logic       [TRACKER_DEPTH-1:0] o_look_free,
     output logic       [TRACKER_DEPTH-1:0] o_look_answered,
+    output logic       [TRACKER_DEPTH-1:0] o_look_write,
     output logic                           o_look_snp_data_valid,
     output logic       [      ENTRY_W-1:0] o_look_snp_data_entry,
 
@@ -568,6 +569,7 @@ module dcb_in_tracker
   always_comb begin
     for (int e = 0; e < TRACKER_DEPTH; e++) begin
       o_look_answered[e] = !kind_snoop(kind_r[e]) && state_answered(state_r[e]);
+      o_look_write[e]    = kind_r[e] == KIND_WRITE_BACK;
     end
   end
 

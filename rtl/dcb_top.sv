@@ -348,6 +348,7 @@ module dcb_top
   logic [LINE_W-1:0] look_b_res_addr;
   logic [TRACKER_DEPTH-1:0] look_in_free;
   logic [TRACKER_DEPTH-1:0] look_in_answered;
+  logic [TRACKER_DEPTH-1:0] look_in_write;
   logic look_bf_valid;
   logic look_bf_ready;
   logic [ST_W-1:0] look_bf_entry;
@@ -412,6 +413,7 @@ module dcb_top
       .o_b_res_addr     (look_b_res_addr),
       .i_in_free        (look_in_free),
       .i_in_answered    (look_in_answered),
+      .i_in_write       (look_in_write),
       .i_in_rd_entry    (look_in_rd_entry),
       .o_in_rd_addr     (look_in_rd_addr),
       .i_st_alloc_valid (look_st_alloc_valid),
@@ -648,6 +650,7 @@ module dcb_top
       .i_look_res_addr   (look_b_res_addr),
       .o_look_free       (look_in_free),
       .o_look_answered   (look_in_answered),
+      .o_look_write      (look_in_write),
       .o_look_snp_data_valid(look_snp_data_valid),
       .o_look_snp_data_entry(look_snp_data_entry),
       .o_line_rd_entry   (look_in_rd_entry),
