@@ -675,6 +675,11 @@ task automatic run_test(string cases_dir);
     "class_floor": test_class_floor();
     "silent_home": test_silent_home();
     "reset_first_access": test_reset_first_access();
+    "filter_wb_race": test_filter_wb_race();
+    "filter_set_full": test_filter_set_full();
+    "throughput_filter_full": test_throughput_filter_full();
+    "lost_records": test_lost_records();
+    "linkdown_sweep_poison": test_linkdown_sweep_poison();
     default: run_case($sformatf("%s/%s.case", cases_dir, test_name));
   endcase
 endtask

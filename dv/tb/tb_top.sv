@@ -655,6 +655,7 @@ module tb_top;
   `include "tb_tests.svh"
   `include "tb_tests_regs.svh"
   `include "tb_tests_corner.svh"
+  `include "tb_tests_filter.svh"
 
   initial begin
     string cases_dir;
