@@ -678,7 +678,8 @@ task automatic run_test(string cases_dir);
     "filter_wb_race": test_filter_wb_race();
     "filter_set_full": test_filter_set_full();
     "throughput_filter_full": test_throughput_filter_full();
-    "lost_records": test_lost_records();
+    "lost_records": test_lost_records(0);
+    "lost_records_outbound": test_lost_records(1);
     "linkdown_sweep_poison": test_linkdown_sweep_poison();
     default: run_case($sformatf("%s/%s.case", cases_dir, test_name));
   endcase

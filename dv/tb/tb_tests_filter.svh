@@ -310,8 +310,26 @@ task automatic test_throughput_filter_full();
   final_checks();
 endtask
 
+// orphan response or CompData naming an outbound tag above the default depth
+function automatic void inject_outbound_orphan(bit data);
+  bit [4:0] ops[3] = '{L_COMP, L_COMPDBID, L_ERR};
+  bit [7:0] tag = 8'(128 + rnd_range(128));
+  bit [2:0] gen = 3'(rnd());
+  tb_msg m;
+  if (data) begin
+    m = new_dat(3'(1 + rnd_range(2)), tag, gen, 2'd0, {16{rnd()}});
+    m.fault = K_ORPHAN_DAT;
+  end else begin
+    m = new_full(ops[rnd_range(3)], tag, gen, '0, 0);
+    m.fault = K_ORPHAN_RSP;
+  end
+  m.counted = 1;
+  link.dir[1].steal[data ? T_DAT : T_RSP]++;
+  link.dir[1].inject_q.push_back(m);
+endfunction
+
 // orphan responses, orphan data and timeouts at once, with the log left full
-task automatic test_lost_records();
+task automatic test_lost_records(bit outbound_only);
   bit [31:0] st;
   bit [31:0] v;
   bit err;
@@ -354,11 +372,22 @@ task automatic test_lost_records();
   for (int k = 0; k < 1200; k++) begin
     @(negedge clk);
     for (int n = 0; n < 4 && link.dir[1].credit_room(T_RSP) >= 6; n++)
-      link.dir[1].inject_extra(K_ORPHAN_RSP);
+      if (outbound_only) inject_outbound_orphan(0);
+      else link.dir[1].inject_extra(K_ORPHAN_RSP);
     for (int n = 0; n < 2 && link.dir[1].credit_room(T_DAT) >= 16; n++)
-      link.dir[1].inject_extra(K_ORPHAN_DAT);
+      if (outbound_only) inject_outbound_orphan(1);
+      else link.dir[1].inject_extra(K_ORPHAN_DAT);
   end
-  cycles(2000);
+  // units still hand queued records to the log long after the flood
+  t0 = cycle;
+  lost = -1;
+  while (cycle - t0 < 100000) begin
+    cycles(1000);
+    apb_read(0, 12'h040, st, err);
+    if (int'(st[31:16]) == lost) break;
+    lost = int'(st[31:16]);
+  end
+  check(int'(st[31:16]) == lost, "error records still arriving 100,000 cycles after the flood");
   foreach (reads[k]) check(reads[k].done && reads[k].outcome == OUT_ERR, $sformatf(
       "read of line %0h with lost data did not end with an error response", reads[k].line));
 
