@@ -127,3 +127,4 @@ synth:
 include formal/formal.mk
 include syn/pnr.mk
 include dv/coverage/coverage.mk
+include dv/tests/corners.mk

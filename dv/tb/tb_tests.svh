@@ -681,6 +681,12 @@ task automatic run_test(string cases_dir);
     "race_heavy": test_race(150, 160, 100, 10, 20000);
     "waiters": test_waiters();
     "race_linkdown": test_race_linkdown(12, 4000);
+    "filter_wb_race": test_filter_wb_race();
+    "filter_set_full": test_filter_set_full();
+    "throughput_filter_full": test_throughput_filter_full();
+    "lost_records": test_lost_records(0);
+    "lost_records_outbound": test_lost_records(1);
+    "linkdown_sweep_poison": test_linkdown_sweep_poison();
     default: run_case($sformatf("%s/%s.case", cases_dir, test_name));
   endcase
 endtask

@@ -1,4 +1,8 @@
-module tb_top;
+module tb_top #(
+    parameter int unsigned TRACKER_DEPTH = dcb_pkg::TRACKER_DEPTH_DEFAULT,
+    parameter int unsigned FILTER_SETS = dcb_pkg::FILTER_SETS_DEFAULT,
+    parameter int unsigned PA_WIDTH = dcb_pkg::PA_WIDTH_DEFAULT
+);
   import dcb_pkg::*;
   import tb_pkg::*;
   import tb_link_pkg::*;
@@ -78,7 +82,11 @@ module tb_top;
   logic                    irq             [2];
 
   for (genvar s = 0; s < 2; s++) begin : g_socket
-    dcb_top u_bridge (
+    dcb_top #(
+        .TRACKER_DEPTH(TRACKER_DEPTH),
+        .FILTER_SETS  (FILTER_SETS),
+        .PA_WIDTH     (PA_WIDTH)
+    ) u_bridge (
         .i_clk            (clk),
         .i_rst_n          (rst_n[s]),
         .i_req_in_valid   (req_in_valid[s]),
@@ -670,6 +678,7 @@ module tb_top;
   `include "tb_tests_corner.svh"
   `include "tb_race.svh"
   `include "tb_tests_mutants.svh"
+  `include "tb_tests_filter.svh"
 
   initial begin
     string cases_dir;
