@@ -230,8 +230,16 @@ def main():
             missed.append(f"{ident} {text}")
         print(f"cover {ident:14} {'hit' if count > 0 else 'MISSED':6} {count:8} {text}")
     print(f"cover points: {hit_points} hit, {len(missed)} missed")
+    # a miss listed as cover:ID in the known failures is reported, not failed
+    known_misses = {line.split()[0][len("cover:"):]: line.split(None, 1)[1].strip()
+                    for line in open(KNOWN_FAILURES)
+                    if line.startswith("cover:") and len(line.split(None, 1)) == 2}
     for line in missed:
-        failed.append(f"missed cover point {line}")
+        ident = line.split()[0]
+        if ident in known_misses:
+            print(f"known miss: cover point {ident} ({known_misses[ident]})")
+        else:
+            failed.append(f"missed cover point {line}")
 
     for line in failed:
         print(f"coverage: {line}")

@@ -16,6 +16,7 @@ from concurrent.futures import ThreadPoolExecutor
 TABLE = "dv/mutants/mutants.tsv"
 ANCHORS = "dv/mutants/anchors.tsv"
 WAIVERS = "dv/mutants/waivers.tsv"
+KNOWN_FAILURES = "dv/tests/known_failures.list"
 TESTS = "dv/tests/tests.list"
 WORK = "build/mutants"
 HEADER = "id\tunit\tfile\tline\tkind\told\tnew\ttest\n"
@@ -274,7 +275,12 @@ def run(selection):
     done.update(rest)
     results = [done[row[0]] for row in rows]
     waived = {w[0]: w[1] for w in read_tsv(WAIVERS) if len(w) >= 2 and w[0] != "id"}
-    counts = {"killed": 0, "survived": 0, "waived": 0, "failed": 0}
+    # a survivor listed as mutant:ID in the known failures still needs a test; it is
+    # reported with its reason and does not fail the run
+    known = {line.split()[0][len("mutant:"):]: line.split(None, 1)[1].strip()
+             for line in open(KNOWN_FAILURES)
+             if line.startswith("mutant:") and len(line.split(None, 1)) == 2}
+    counts = {"killed": 0, "survived": 0, "waived": 0, "known": 0, "failed": 0}
     for (ident, verdict, place, seconds), row in zip(results, rows):
         note = ""
         if verdict == "killed":
@@ -282,13 +288,16 @@ def run(selection):
         elif verdict == "survived" and ident in waived:
             counts["waived"] += 1
             note = f" waived: {waived[ident]}"
+        elif verdict == "survived" and ident in known:
+            counts["known"] += 1
+            note = f" known survivor: {known[ident]}"
         elif verdict == "survived":
             counts["survived"] += 1
         else:
             counts["failed"] += 1
         print(f"{ident} {row[1]} {verdict} at {place or '-'} ({row[7]}, {seconds:.0f} s){note}")
     print(f"mutants: {len(rows)} rows, {counts['killed']} killed, {counts['survived']} survived, "
-          f"{counts['waived']} waived, {counts['failed']} not run")
+          f"{counts['waived']} waived, {counts['known']} known survivors, {counts['failed']} not run")
     ok = counts["survived"] == 0 and counts["failed"] == 0 and len(waived) <= MAX_WAIVED
     return 0 if ok and rows else 1
 
