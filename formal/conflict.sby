@@ -17,16 +17,12 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang --ignore-assertions dcb_pkg.sv dcb_conflict_pkg.sv dcb_pick.sv dcb_conflict_wake.sv dcb_conflict.sv dcb_conflict_harness.sv --top dcb_conflict_harness
-read_slang dcb_pkg.sv dcb_conflict_pkg.sv dcb_conflict_props.sv --top dcb_conflict_props
+read_slang --ignore-assertions -f rtl/dcb_top.f dcb_conflict_harness.sv --top dcb_conflict_harness
+read_slang -f rtl/dcb_top.f dcb_conflict_props.sv --top dcb_conflict_props
 hierarchy -top dcb_conflict_props
 prep -top dcb_conflict_props
 
 [files]
-../rtl/dcb_pkg.sv
-../rtl/dcb_conflict_pkg.sv
-../rtl/dcb_pick.sv
-../rtl/dcb_conflict_wake.sv
-../rtl/dcb_conflict.sv
+rtl ../rtl
 dcb_conflict_harness.sv
 dcb_conflict_props.sv

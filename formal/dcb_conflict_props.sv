@@ -139,7 +139,8 @@ module dcb_conflict_props
   assign b_own_st = b_res_valid
       && ((look_kind_e'(b_res_kind) == LOOK_HOME_SNP) || (look_kind_e'(b_res_kind) == LOOK_BACK_INV));
 
-  // entries held by the trackers, and outbound entries whose lookup proceeded
+  // entries held by the trackers, and outbound entries whose lookup proceeded. A result that
+  // meets the free of its entry is dropped, because the tracker no longer holds the entry.
   logic [TRACKER_DEPTH-1:0] out_live_r;
   logic [TRACKER_DEPTH-1:0] out_cross_r;
   logic [TRACKER_DEPTH-1:0] out_moved_r;
@@ -159,7 +160,7 @@ module dcb_conflict_props
     end else begin
       out_live_r  <= out_live_r & ~i_out_free;
       out_cross_r <= out_cross_r & ~i_out_free;
-      if (a_res_valid && a_res_proceed) out_cross_r[a_res_entry] <= 1'b1;
+      if (a_res_valid && a_res_proceed && !i_out_free[a_res_entry]) out_cross_r[a_res_entry] <= 1'b1;
       if (a_take) out_live_r[i_a_entry] <= 1'b1;
       out_moved_r <= out_moved_r & ~i_out_free;
       if (i_ack_alloc_valid) out_moved_r[i_ack_alloc_from] <= 1'b1;
@@ -242,7 +243,7 @@ module dcb_conflict_props
     end else begin
       in_cross_r       <= in_cross_r & ~i_in_free;
       in_before_read_r <= in_before_read_r & ~i_in_free;
-      if (b_own_in && (outcome_e'(b_res_outcome) == OUTCOME_PROCEED))
+      if (b_own_in && (outcome_e'(b_res_outcome) == OUTCOME_PROCEED) && !i_in_free[b_res_entry])
         in_cross_r[b_res_entry] <= 1'b1;
       if (bi_take) in_cross_r[i_bi_entry] <= 1'b0;
       if (i_st_alloc_valid) in_before_read_r[i_st_alloc_for] <= 1'b1;
@@ -303,7 +304,9 @@ module dcb_conflict_props
               live_r[s]  <= 1'b0;
               cross_r[s] <= 1'b0;
             end
-            if (a_res_valid && a_res_proceed && (a_res_entry == idx)) cross_r[s] <= 1'b1;
+            if (a_res_valid && a_res_proceed && (a_res_entry == idx) && !i_out_free[idx]) begin
+              cross_r[s] <= 1'b1;
+            end
             if (a_take && (i_a_entry == idx)) begin
               live_r[s]  <= 1'b1;
               cross_r[s] <= 1'b0;
@@ -331,7 +334,7 @@ module dcb_conflict_props
               live_r[s]  <= 1'b0;
               cross_r[s] <= 1'b0;
             end
-            if (b_own_in && (b_res_entry == idx)
+            if (b_own_in && (b_res_entry == idx) && !i_in_free[idx]
                 && (outcome_e'(b_res_outcome) == OUTCOME_PROCEED)) begin
               cross_r[s] <= 1'b1;
             end
@@ -347,7 +350,7 @@ module dcb_conflict_props
               live_r[s]  <= 1'b0;
               cross_r[s] <= 1'b0;
             end
-            if (b_own_st && (ST_W'(b_res_entry) == ST_W'(idx)) && home_r[s]
+            if (b_own_st && (ST_W'(b_res_entry) == ST_W'(idx)) && home_r[s] && !i_st_free[ST_W'(idx)]
                 && (outcome_e'(b_res_outcome) == OUTCOME_PROCEED)) begin
               cross_r[s] <= 1'b1;
             end

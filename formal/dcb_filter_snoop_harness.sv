@@ -73,6 +73,7 @@ module dcb_filter_snoop_harness
       .i_join_addr    (line_addr_t'(i_join_addr)),
       .o_join_valid   (),
       .o_join_idx     (),
+      .o_inval_waiting(),
       .i_pin_set      (set_idx_t'(i_pin_set)),
       .o_pin_ways     (),
       .o_cfl_req_valid(o_cfl_req_valid),

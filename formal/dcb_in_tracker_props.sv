@@ -120,6 +120,9 @@ module dcb_in_tracker_props
   logic [TRACKER_DEPTH-1:0] look_snoop_r;
   logic                     res_own;
   logic                     res_ok;
+  logic                     look_take;
+
+  assign look_take = look_valid && i_look_ready;
 
   assign res_own = (look_kind_e'(i_look_res_kind) == LOOK_FAR_REQ)
       || (look_kind_e'(i_look_res_kind) == LOOK_FAR_SNP);
@@ -136,7 +139,7 @@ module dcb_in_tracker_props
       if (i_look_res_valid && res_own && (outcome_e'(i_look_res_outcome) == OUTCOME_PROCEED)) begin
         look_pending_r[i_look_res_entry] <= 1'b0;
       end
-      if (look_valid) begin
+      if (look_take) begin
         look_pending_r[look_entry] <= 1'b1;
         look_snoop_r[look_entry]   <= look_snoop;
       end
@@ -177,22 +180,28 @@ module dcb_in_tracker_props
       busy_r <= '0;
     end else begin
       busy_r <= busy_r & ~look_free;
-      if (look_valid) busy_r[look_entry] <= 1'b1;
+      if (look_take) busy_r[look_entry] <= 1'b1;
     end
   end
 
   // an entry is allocated only while free and frees only while allocated, never both in one
   // cycle, and the occupancy count follows, so no entry frees twice or leaks
+  // The count already includes the up to two lookups waiting in the skid buffer ahead of the
+  // port, and already excludes an entry whose free is being announced, so both are allowed for.
   logic alloc_ok;
   logic free_ok;
   logic free_apart;
   logic count_ok;
+  logic [31:0] held;
+  logic [31:0] waiting;
 
   always_comb begin
+    held       = $countones(busy_r & ~look_free);
+    waiting    = 32'(busy) - held;
     alloc_ok   = !look_valid || !busy_r[look_entry];
     free_ok    = (look_free & ~busy_r) == '0;
     free_apart = !(look_valid && look_free[look_entry]);
-    count_ok   = 32'(busy) == $countones(busy_r);
+    count_ok   = (32'(busy) >= held) && (waiting <= 32'd2) && (look_valid == (waiting != '0));
   end
 
 `ifdef VERILATOR
@@ -209,9 +218,7 @@ module dcb_in_tracker_props
   assert property (@(posedge i_clk) disable iff (!checking_r || !i_rst_n)
         look_valid |-> !look_free[look_entry]);
   a_count :
-  assert property (@(posedge i_clk) disable iff (!checking_r || !i_rst_n) 32'(busy) == $countones(
-      busy_r
-  ));
+  assert property (@(posedge i_clk) disable iff (!checking_r || !i_rst_n) count_ok);
 `else
   always_comb assume (res_ok && ports_ok);
 

@@ -158,8 +158,11 @@ module dcb_out_timeout_harness
       .i_wb_taken_idx     (i_wb_taken_idx),
       .o_occ              (),
       .o_occ_ack          (),
+      .i_tick             (i_tick),
+      .i_tick_count       (AGE_W'(TICK_COUNT)),
       .o_err_valid        (),
-      .o_err              ()
+      .o_err              (),
+      .o_err_lost         ()
   );
 
   dcb_contain_timers #(

@@ -18,17 +18,13 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang --ignore-assertions dcb_pkg.sv dcb_filter_pkg.sv dcb_fifo.sv dcb_pick.sv dcb_ram_1r1w_open.sv dcb_filter_snoop.sv dcb_filter_snoop_harness.sv --top dcb_filter_snoop_harness
-read_slang dcb_pkg.sv dcb_filter_pkg.sv dcb_filter_snoop_props.sv --top dcb_filter_snoop_props
+read_slang --ignore-assertions -f rtl/dcb_top.f dcb_filter_snoop_harness.sv --top dcb_filter_snoop_harness
+read_slang -f rtl/dcb_top.f dcb_filter_snoop_props.sv --top dcb_filter_snoop_props
 hierarchy -top dcb_filter_snoop_props
 prep -top dcb_filter_snoop_props
 
 [files]
-../rtl/dcb_pkg.sv
-../rtl/dcb_filter_pkg.sv
-../rtl/dcb_fifo.sv
-../rtl/dcb_pick.sv
-dcb_ram_1r1w_open.sv
-../rtl/dcb_filter_snoop.sv
+rtl ../rtl
+rtl/dcb_ram_1r1w.sv dcb_ram_1r1w_open.sv
 dcb_filter_snoop_harness.sv
 dcb_filter_snoop_props.sv

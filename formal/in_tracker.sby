@@ -17,23 +17,12 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang --ignore-assertions dcb_pkg.sv dcb_conflict_pkg.sv dcb_filter_pkg.sv dcb_fifo.sv dcb_rr_arb.sv dcb_pick.sv dcb_pick_staged.sv dcb_in_tracker_map.sv dcb_in_tracker_queue.sv dcb_in_tracker_alloc.sv dcb_in_tracker_filter.sv dcb_in_tracker.sv dcb_in_tracker_harness.sv --top dcb_in_tracker_harness
-read_slang dcb_pkg.sv dcb_conflict_pkg.sv dcb_filter_pkg.sv dcb_in_tracker_props.sv --top dcb_in_tracker_props
+read_slang --ignore-assertions -f rtl/dcb_top.f dcb_in_tracker_harness.sv --top dcb_in_tracker_harness
+read_slang -f rtl/dcb_top.f dcb_in_tracker_props.sv --top dcb_in_tracker_props
 hierarchy -top dcb_in_tracker_props
 prep -top dcb_in_tracker_props
 
 [files]
-../rtl/dcb_pkg.sv
-../rtl/dcb_conflict_pkg.sv
-../rtl/dcb_filter_pkg.sv
-../rtl/dcb_fifo.sv
-../rtl/dcb_rr_arb.sv
-../rtl/dcb_pick.sv
-../rtl/dcb_pick_staged.sv
-../rtl/dcb_in_tracker_map.sv
-../rtl/dcb_in_tracker_queue.sv
-../rtl/dcb_in_tracker_alloc.sv
-../rtl/dcb_in_tracker_filter.sv
-../rtl/dcb_in_tracker.sv
+rtl ../rtl
 dcb_in_tracker_harness.sv
 dcb_in_tracker_props.sv

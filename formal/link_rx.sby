@@ -22,27 +22,13 @@ long_reset: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang --ignore-assertions dcb_pkg.sv dcb_fifo.sv dcb_rr_arb.sv dcb_ram_1r1w.sv dcb_crc.sv dcb_scrambler.sv dcb_err_lost.sv dcb_link_rx_check.sv dcb_link_rx_classify.sv dcb_link_rx_credit.sv dcb_link_rx_dat_pool.sv dcb_link_rx_err.sv dcb_link_rx_free_list.sv dcb_link_rx_hdr_pool.sv dcb_link_rx.sv dcb_link_rx_harness.sv --top dcb_link_rx_harness
-~long_reset: read_slang dcb_pkg.sv dcb_link_rx_props.sv --top dcb_link_rx_props
-long_reset: read_slang -D LONG_RESET dcb_pkg.sv dcb_link_rx_props.sv --top dcb_link_rx_props
+read_slang --ignore-assertions -f rtl/dcb_top.f dcb_link_rx_harness.sv --top dcb_link_rx_harness
+~long_reset: read_slang -f rtl/dcb_top.f dcb_link_rx_props.sv --top dcb_link_rx_props
+long_reset: read_slang -D LONG_RESET -f rtl/dcb_top.f dcb_link_rx_props.sv --top dcb_link_rx_props
 hierarchy -top dcb_link_rx_props
 prep -top dcb_link_rx_props
 
 [files]
-../rtl/dcb_pkg.sv
-../rtl/dcb_fifo.sv
-../rtl/dcb_rr_arb.sv
-../rtl/dcb_ram_1r1w.sv
-../rtl/dcb_crc.sv
-../rtl/dcb_scrambler.sv
-../rtl/dcb_err_lost.sv
-../rtl/dcb_link_rx_check.sv
-../rtl/dcb_link_rx_classify.sv
-../rtl/dcb_link_rx_credit.sv
-../rtl/dcb_link_rx_dat_pool.sv
-../rtl/dcb_link_rx_err.sv
-../rtl/dcb_link_rx_free_list.sv
-../rtl/dcb_link_rx_hdr_pool.sv
-../rtl/dcb_link_rx.sv
+rtl ../rtl
 dcb_link_rx_harness.sv
 dcb_link_rx_props.sv

@@ -12,14 +12,12 @@ timeout 540
 bmc: abc bmc3
 
 [script]
-read_slang --ignore-assertions dcb_pkg.sv dcb_link_rx_free_list.sv dcb_link_rx_hdr_pool.sv dcb_link_rx_hdr_pool_harness.sv --top dcb_link_rx_hdr_pool_harness
-read_slang dcb_pkg.sv dcb_link_rx_hdr_pool_props.sv --top dcb_link_rx_hdr_pool_props
+read_slang --ignore-assertions -f rtl/dcb_top.f dcb_link_rx_hdr_pool_harness.sv --top dcb_link_rx_hdr_pool_harness
+read_slang -f rtl/dcb_top.f dcb_link_rx_hdr_pool_props.sv --top dcb_link_rx_hdr_pool_props
 hierarchy -top dcb_link_rx_hdr_pool_props
 prep -top dcb_link_rx_hdr_pool_props
 
 [files]
-../rtl/dcb_pkg.sv
-../rtl/dcb_link_rx_free_list.sv
-../rtl/dcb_link_rx_hdr_pool.sv
+rtl ../rtl
 dcb_link_rx_hdr_pool_harness.sv
 dcb_link_rx_hdr_pool_props.sv

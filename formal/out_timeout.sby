@@ -17,21 +17,12 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang --ignore-assertions dcb_pkg.sv dcb_fifo.sv dcb_rr_arb.sv dcb_out_tracker_alloc.sv dcb_out_tracker_answer.sv dcb_out_tracker_check.sv dcb_out_tracker_ack.sv dcb_out_tracker_err.sv dcb_out_tracker.sv dcb_contain_timers.sv dcb_out_timeout_harness.sv --top dcb_out_timeout_harness
-read_slang dcb_pkg.sv dcb_out_timeout_props.sv --top dcb_out_timeout_props
+read_slang --ignore-assertions -f rtl/dcb_top.f dcb_out_timeout_harness.sv --top dcb_out_timeout_harness
+read_slang -f rtl/dcb_top.f dcb_out_timeout_props.sv --top dcb_out_timeout_props
 hierarchy -top dcb_out_timeout_props
 prep -top dcb_out_timeout_props
 
 [files]
-../rtl/dcb_pkg.sv
-../rtl/dcb_fifo.sv
-../rtl/dcb_rr_arb.sv
-../rtl/dcb_out_tracker_alloc.sv
-../rtl/dcb_out_tracker_answer.sv
-../rtl/dcb_out_tracker_check.sv
-../rtl/dcb_out_tracker_ack.sv
-../rtl/dcb_out_tracker_err.sv
-../rtl/dcb_out_tracker.sv
-../rtl/dcb_contain_timers.sv
+rtl ../rtl
 dcb_out_timeout_harness.sv
 dcb_out_timeout_props.sv

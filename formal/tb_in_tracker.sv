@@ -82,7 +82,7 @@ module tb_in_tracker;
   int free_count = 0;
 
   always @(posedge clk) begin
-    if (u_props.look_valid) alloc_count++;
+    if (u_props.look_take) alloc_count++;
     free_count += $countones(u_props.look_free);
   end
 

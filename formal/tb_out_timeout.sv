@@ -145,8 +145,8 @@ module tb_out_timeout;
         for (int step = 0; step < COMPACK_DEPTH; step++) begin
           entry = (first + step) % COMPACK_DEPTH;
           if (!ack_valid && u_props.u_harness.u_dut.ack_live[entry]
-              && !(u_props.u_harness.u_dut.dat_valid_r
-                   && (u_props.u_harness.u_dut.dat_r.idx[4:0] == 5'(entry)))) begin
+              && !(u_props.u_harness.u_dut.u_recv.dat_valid_r
+                   && (u_props.u_harness.u_dut.u_recv.dat_r.idx[4:0] == 5'(entry)))) begin
             ack_valid = 1'b1;
             ack.id = {BID_ACK, 8'(entry)};
           end

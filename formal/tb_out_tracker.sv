@@ -138,15 +138,15 @@ req_valid = $urandom_range(1) == 1;
         for (int step = 0; step < COMPACK_DEPTH; step++) begin
           entry = (first + step) % COMPACK_DEPTH;
           if (!ack_valid && u_props.u_harness.u_dut.ack_live[entry]
-              && !(u_props.u_harness.u_dut.dat_valid_r
-                   && (u_props.u_harness.u_dut.dat_r.idx[4:0] == 5'(entry)))) begin
+              && !(u_props.u_harness.u_dut.u_recv.dat_valid_r
+                   && (u_props.u_harness.u_dut.u_recv.dat_r.idx[4:0] == 5'(entry)))) begin
             ack_valid = 1'b1;
             ack.id = {BID_ACK, 8'(entry)};
           end
         end
       end
       if (!(wdat_valid && !wdat_fired && rst_n)) begin
-wdat_valid = 1'b0;
+        wdat_valid = 1'b0;
         wdat.data = {16{$urandom}};
         wdat.poison = poison_t'($urandom);
         if ($urandom_range(1) == 0) begin
@@ -223,8 +223,7 @@ ldat_valid = $urandom_range(3) == 0;
 
       // a lookup result only for an entry whose lookup is open
       look_res_valid = 1'b0;
-      if (rst_n && ($urandom_range(1) == 1)
-          && !(u_props.u_harness.u_dut.tx_req_valid_r && !ready[2])) begin
+      if (rst_n && ($urandom_range(1) == 1) && !u_props.u_harness.o_look_hold) begin
         look_res_entry = IDX_W'($urandom);
         for (int step = 0; step < DEPTH; step++) begin
           if (!look_res_valid && u_props.look_pending_r[IDX_W'(look_res_entry + IDX_W'(step))]) begin
