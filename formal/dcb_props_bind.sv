@@ -93,31 +93,44 @@ module dcb_in_tracker_once_check #(
 ) (
     input logic               i_clk,
     input logic               i_rst_n,
-    input logic               i_alloc,
+    input logic               i_look_valid,
+    input logic               i_look_ready,
     input logic [  IDX_W-1:0] i_alloc_idx,
     input logic [  DEPTH-1:0] i_free,
     input logic [COUNT_W-1:0] i_busy
 );
 
+  logic             alloc;
   logic [DEPTH-1:0] busy_r;
+  logic [     31:0] held;
+  logic [     31:0] waiting;
+
+  assign alloc = i_look_valid && i_look_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       busy_r <= '0;
     end else begin
       busy_r <= busy_r & ~i_free;
-      if (i_alloc) busy_r[i_alloc_idx] <= 1'b1;
+      if (alloc) busy_r[i_alloc_idx] <= 1'b1;
     end
   end
 
   a_alloc_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> !busy_r[i_alloc_idx]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc |-> !busy_r[i_alloc_idx]);
   a_free_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_free & ~busy_r) == '0);
   a_free_apart :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> !i_free[i_alloc_idx]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc |-> !i_free[i_alloc_idx]);
+
+  // the count includes up to two lookups still in the skid buffer ahead of the port, and
+  // excludes an entry whose free is being announced
+  assign held    = $countones(busy_r & ~i_free);
+  assign waiting = 32'(i_busy) - held;
+
   a_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(i_busy) == $countones(busy_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (32'(i_busy) >= held) && (waiting <= 32'd2) && (i_look_valid == (waiting != '0)));
 
 endmodule
 
@@ -309,9 +322,11 @@ endmodule
 module dcb_rx_pool_check
   import dcb_pkg::*;
 #(
-    localparam int unsigned KIDX_W = 5,
-    localparam int unsigned RING_W = $clog2(DAT_POOL_DEPTH) + 1,
-    localparam int unsigned BAL_W  = 16
+    localparam int unsigned KIDX_W    = 5,
+    localparam int unsigned CNT_W     = $clog2(DAT_POOL_DEPTH + 1),
+    localparam int unsigned QUEUES    = 3,
+    localparam int unsigned OUT_CNT_W = 2,
+    localparam int unsigned BAL_W     = 16
 ) (
     input logic                                            i_clk,
     input logic                                            i_rst_n,
@@ -322,9 +337,9 @@ module dcb_rx_pool_check
     input logic      [NUM_CREDIT_TYPES-1:0][ POOL_CNT_W:0] i_lost,
     input pool_cnt_t [NUM_CREDIT_TYPES-1:0]                i_room,
     input pool_cnt_t [NUM_CREDIT_TYPES-1:0]                i_cap,
-    input logic      [          RING_W-1:0]                i_ring_count,
-    input logic      [                 1:0]                i_out_count,
-    input logic                                            i_inflight
+    input logic      [           CNT_W-1:0]                i_store_free,
+    input logic      [          QUEUES-1:0][OUT_CNT_W-1:0] i_out_count,
+    input logic      [          QUEUES-1:0]                i_inflight
 );
 
   // credits the far side holds in this receiver's view, over one link-up period
@@ -358,10 +373,17 @@ module dcb_rx_pool_check
     assert property (@(posedge i_clk) disable iff (!i_rst_n) checked |-> i_room[t] <= i_cap[t]);
   end
 
+  // data lines in the shared store, in flight to the consumer queues and in those queues
+  logic [31:0] dat_held;
+
+  always_comb begin
+    dat_held = DAT_POOL_DEPTH - 32'(i_store_free);
+    for (int q = 0; q < QUEUES; q++) dat_held = dat_held + 32'(i_out_count[q]) + 32'(i_inflight[q]);
+  end
+
   a_dat_lines_within :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        checked |-> 32'(i_ring_count) + 32'(i_out_count) + 32'(i_inflight) + 32'(i_room[CRD_DAT])
-        <= DAT_POOL_DEPTH);
+        checked |-> dat_held + 32'(i_room[CRD_DAT]) <= DAT_POOL_DEPTH);
 
 endmodule
 
@@ -480,10 +502,11 @@ bind dcb_in_tracker dcb_in_tracker_once_check #(
 ) u_in_once_check (
     .i_clk      (i_clk),
     .i_rst_n    (i_rst_n),
-    .i_alloc    (o_look_valid),
-    .i_alloc_idx(o_look_entry),
-    .i_free     (o_look_free),
-    .i_busy     (o_busy)
+    .i_look_valid(o_look_valid),
+    .i_look_ready(i_look_ready),
+    .i_alloc_idx (o_look_entry),
+    .i_free      (o_look_free),
+    .i_busy      (o_busy)
 );
 
 bind dcb_filter_snoop dcb_snoop_once_check #(
@@ -552,7 +575,7 @@ bind dcb_link_rx dcb_rx_pool_check u_rx_pool_check (
     .i_lost      (u_credit.lost),
     .i_room      (crd_free),
     .i_cap       (cap),
-    .i_ring_count(u_dat_pool.ring_count),
+    .i_store_free(u_dat_pool.free_count),
     .i_out_count (u_dat_pool.out_count_r),
     .i_inflight  (u_dat_pool.inflight_r)
 );
