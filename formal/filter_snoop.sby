@@ -1,7 +1,9 @@
-# Five steps reach two allocations in one cycle (step 2) and a free (step 4), but not a free
-# reported to the conflict unit, which cover c_freed does not reach at this depth. The front end
-# alone takes minutes on this unit, so the proof is not in make formal and is run by hand with
-# make formal FORMAL_PROOFS=filter_snoop:bmc.
+# Five steps reached two allocations in one cycle (step 2) and a free (step 4) before the unit was
+# split and its frees registered, but not a free reported to the conflict unit (cover c_freed).
+# The cover task has not been run on the split unit. Even with the unit read alone and the RAM
+# replaced by a stand-in, the front end took 17 minutes on a loaded machine, most of it writing
+# the AIG of the entry registers. The proof is therefore kept out of make formal and is run by
+# hand with make formal FORMAL_PROOFS=filter_snoop:bmc.
 [tasks]
 bmc
 cover
