@@ -1,5 +1,5 @@
 # The trackers use four entries of each table. A first transaction crosses, frees and hands its
-# line to a waiting second one by step 6 (cover c_handover), so eight steps reach the second
+# line to a waiting second one by step 7 (cover c_handover), so nine steps reach the second
 # crossing and the cycle after it.
 [tasks]
 bmc
@@ -7,7 +7,7 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 8
+bmc: depth 9
 cover: mode cover
 cover: depth 8
 timeout 540

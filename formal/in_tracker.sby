@@ -1,13 +1,15 @@
-# A far request is allocated and freed within five cycles of reset (cover c_free), so seven
-# steps reach two entries freed and a free beside a new allocation. The same entry allocated
-# twice needs more steps than CI affords and is left to the simulation checkers.
+# Lookups leave through a skid buffer and frees are announced from a register, so the first
+# far request is allocated, answered and its free announced at step 7 (cover c_free). Nine steps
+# leave two cycles after that free, for the count to follow it and for a new allocation beside
+# it. The same entry allocated twice needs more steps than CI affords and is left to the
+# simulation checkers.
 [tasks]
 bmc
 cover
 
 [options]
 bmc: mode bmc
-bmc: depth 7
+bmc: depth 9
 cover: mode cover
 cover: depth 10
 timeout 540
