@@ -35,6 +35,7 @@ rtl/dcb_link_tx_data.sv
 rtl/dcb_link_tx_out.sv
 rtl/dcb_link_tx_pack.sv
 rtl/dcb_link_tx_queue.sv
+rtl/dcb_link.sv
 rtl/dcb_out_tracker.sv
 rtl/dcb_out_tracker_ack.sv
 rtl/dcb_out_tracker_alloc.sv
@@ -57,6 +58,7 @@ rtl/dcb_filter_snoop.sv
 rtl/dcb_filter_cfl.sv
 rtl/dcb_filter_contain.sv
 rtl/dcb_filter.sv
+rtl/dcb_remote.sv
 rtl/dcb_conflict_wake.sv
 rtl/dcb_conflict_table.sv
 rtl/dcb_conflict_port_a.sv
