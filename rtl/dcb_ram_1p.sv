@@ -1,4 +1,6 @@
-module dcb_ram_1p #(
+module dcb_ram_1p
+  import dcb_ram_pkg::*;
+#(
     parameter  int unsigned DEPTH  = 256,
     parameter  int unsigned WIDTH  = 256,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
@@ -11,23 +13,12 @@ module dcb_ram_1p #(
     output logic [ WIDTH-1:0] o_rd_data
 );
 
-`ifdef DCB_MACROS
-  localparam int unsigned BITS = DEPTH * WIDTH;
-  localparam int unsigned MACRO_LIMIT = 4096;
-  localparam bit USE_256X256 = (BITS > MACRO_LIMIT) && (DEPTH == 256);
-  localparam bit USE_2048X39 = (BITS > MACRO_LIMIT) && (DEPTH == 2048);
-  localparam bit USE_64X256 = (BITS > MACRO_LIMIT) && (DEPTH == 64);
-`else
-  localparam bit USE_256X256 = 1'b0;
-  localparam bit USE_2048X39 = 1'b0;
-  localparam bit USE_64X256 = 1'b0;
-`endif
-
-  localparam int unsigned MACRO_W = USE_2048X39 ? 39 : 256;
-  localparam int unsigned NUM_MACROS = (WIDTH + MACRO_W - 1) / MACRO_W;
+  localparam ram_macro_e MACRO = ram_macro(1'b0, DEPTH, WIDTH);
+  localparam int unsigned MACRO_W = macro_width(MACRO);
+  localparam int unsigned NUM_MACROS = macro_columns(MACRO, WIDTH);
   localparam int unsigned PAD_W = NUM_MACROS * MACRO_W;
 
-  if (USE_256X256 || USE_2048X39 || USE_64X256) begin : g_macro
+  if (MACRO != RAM_FLOPS) begin : g_macro
     logic [PAD_W-1:0] wr_data_pad;
     logic [PAD_W-1:0] rd_data_pad;
 
@@ -35,7 +26,7 @@ module dcb_ram_1p #(
     assign o_rd_data   = rd_data_pad[WIDTH-1:0];
 
     for (genvar m = 0; m < NUM_MACROS; m++) begin : g_col
-      if (USE_256X256) begin : g_256x256
+      if (MACRO == RAM_256X256) begin : g_256x256
         fakeram7_256x256 u_macro (
             .clk    (i_clk),
             .ce_in  (i_en),
@@ -44,7 +35,7 @@ module dcb_ram_1p #(
             .wd_in  (wr_data_pad[m*MACRO_W+:MACRO_W]),
             .rd_out (rd_data_pad[m*MACRO_W+:MACRO_W])
         );
-      end else if (USE_2048X39) begin : g_2048x39
+      end else if (MACRO == RAM_2048X39) begin : g_2048x39
         fakeram7_2048x39 u_macro (
             .clk    (i_clk),
             .ce_in  (i_en),

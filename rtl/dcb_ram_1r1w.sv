@@ -1,4 +1,6 @@
-module dcb_ram_1r1w #(
+module dcb_ram_1r1w
+  import dcb_ram_pkg::*;
+#(
     parameter  int unsigned DEPTH  = 128,
     parameter  int unsigned WIDTH  = 64,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
@@ -12,23 +14,12 @@ module dcb_ram_1r1w #(
     output logic [ WIDTH-1:0] o_rd_data
 );
 
-`ifdef DCB_MACROS
-  localparam int unsigned BITS = DEPTH * WIDTH;
-  localparam int unsigned MACRO_LIMIT = 4096;
-  localparam bit USE_128X64 = (BITS > MACRO_LIMIT) && (DEPTH == 128);
-  localparam bit USE_64X64 = (BITS > MACRO_LIMIT) && (DEPTH == 64);
-  localparam bit USE_32X46 = (BITS > MACRO_LIMIT) && (DEPTH == 32);
-`else
-  localparam bit USE_128X64 = 1'b0;
-  localparam bit USE_64X64 = 1'b0;
-  localparam bit USE_32X46 = 1'b0;
-`endif
-
-  localparam int unsigned MACRO_W = USE_32X46 ? 46 : 64;
-  localparam int unsigned NUM_MACROS = (WIDTH + MACRO_W - 1) / MACRO_W;
+  localparam ram_macro_e MACRO = ram_macro(1'b1, DEPTH, WIDTH);
+  localparam int unsigned MACRO_W = macro_width(MACRO);
+  localparam int unsigned NUM_MACROS = macro_columns(MACRO, WIDTH);
   localparam int unsigned PAD_W = NUM_MACROS * MACRO_W;
 
-  if (USE_128X64 || USE_64X64 || USE_32X46) begin : g_macro
+  if (MACRO != RAM_FLOPS) begin : g_macro
     logic [PAD_W-1:0] wr_data_pad;
     logic [PAD_W-1:0] rd_data_pad;
 
@@ -36,7 +27,7 @@ module dcb_ram_1r1w #(
     assign o_rd_data   = rd_data_pad[WIDTH-1:0];
 
     for (genvar m = 0; m < NUM_MACROS; m++) begin : g_col
-      if (USE_128X64) begin : g_128x64
+      if (MACRO == RAM_128X64) begin : g_128x64
         fakeregfile_128x64 u_macro (
             .rclk     (i_clk),
             .wclk     (i_clk),
@@ -48,7 +39,7 @@ module dcb_ram_1r1w #(
             .wdata_in (wr_data_pad[m*MACRO_W+:MACRO_W]),
             .wmask_in ({MACRO_W{1'b1}})
         );
-      end else if (USE_64X64) begin : g_64x64
+      end else if (MACRO == RAM_64X64) begin : g_64x64
         fakeregfile_64x64 u_macro (
             .rclk     (i_clk),
             .wclk     (i_clk),

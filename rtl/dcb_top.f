@@ -6,6 +6,7 @@ rtl/dcb_out_tracker_pkg.sv
 rtl/dcb_skid.sv
 rtl/dcb_fifo.sv
 rtl/dcb_rr_arb.sv
+rtl/dcb_ram_pkg.sv
 rtl/dcb_ram_1p.sv
 rtl/dcb_ram_1r1w.sv
 rtl/dcb_pick.sv
