@@ -64,64 +64,18 @@ module dcb_fab_out
   localparam int unsigned NUM_RSP_SRC = 3;
   localparam int unsigned NUM_DAT_SRC = 3;
 
-  // Every source enters through a hold register, so its ready is a register
-  // and no path runs from one unit through the arbiter into another.
-
   // request channel
-  logic [NUM_REQ_SRC-1:0] req_src_valid;
-  logic [NUM_REQ_SRC-1:0] req_grant;
-  logic req_arb_valid;
-  logic req_arb_ready;
-  fab_req_t req_arb;
   fab_req_t req_reg;
-  fab_req_t [NUM_REQ_SRC-1:0] req_src;
-  logic [$clog2(NUM_REQ_SRC)-1:0] req_grant_idx;
 
-  logic [NUM_REQ_SRC-1:0] req_in_valid;
-  logic [NUM_REQ_SRC-1:0] req_in_ready;
-  fab_req_t [NUM_REQ_SRC-1:0] req_in;
-
-  assign req_in_valid = {i_snp_req_valid, i_in_req_valid};
-  assign req_in = {i_snp_req, i_in_req};
-  assign {o_snp_req_ready, o_in_req_ready} = req_in_ready;
-
-  for (genvar s = 0; s < NUM_REQ_SRC; s++) begin : g_req_hold
-    dcb_fab_out_hold #(
-        .WIDTH($bits(fab_req_t))
-    ) u_hold (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_valid(req_in_valid[s]),
-        .o_ready(req_in_ready[s]),
-        .i_data (req_in[s]),
-        .o_valid(req_src_valid[s]),
-        .i_ready(req_grant[s] && req_arb_ready),
-        .o_data (req_src[s])
-    );
-  end
-
-  dcb_rr_arb #(
-      .N(NUM_REQ_SRC)
-  ) u_req_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (req_src_valid),
-      .i_advance  (req_arb_valid && req_arb_ready),
-      .o_grant    (req_grant),
-      .o_grant_idx(req_grant_idx)
-  );
-
-  assign req_arb_valid = |req_src_valid;
-  assign req_arb = req_src[req_grant_idx];
-
-  dcb_skid #(
-      .WIDTH($bits(fab_req_t))
-  ) u_req_reg (
+  dcb_fab_out_merge #(
+      .SOURCES(NUM_REQ_SRC),
+      .WIDTH  ($bits(fab_req_t))
+  ) u_req_merge (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(req_arb_valid),
-      .o_ready(req_arb_ready),
-      .i_data (req_arb),
+      .i_valid({i_snp_req_valid, i_in_req_valid}),
+      .o_ready({o_snp_req_ready, o_in_req_ready}),
+      .i_data ({i_snp_req, i_in_req}),
       .o_valid(o_req_valid),
       .i_ready(i_req_ready),
       .o_data (req_reg)
@@ -152,61 +106,17 @@ module dcb_fab_out
   assign o_snp_addr = snp_reg.addr[LINE_W-1:0];
 
   // response channel
-  logic [NUM_RSP_SRC-1:0] rsp_src_valid;
-  logic [NUM_RSP_SRC-1:0] rsp_grant;
-  logic rsp_arb_valid;
-  logic rsp_arb_ready;
-  fab_rsp_t rsp_arb;
   fab_rsp_t rsp_reg;
-  fab_rsp_t [NUM_RSP_SRC-1:0] rsp_src;
-  logic [$clog2(NUM_RSP_SRC)-1:0] rsp_grant_idx;
 
-  logic [NUM_RSP_SRC-1:0] rsp_in_valid;
-  logic [NUM_RSP_SRC-1:0] rsp_in_ready;
-  fab_rsp_t [NUM_RSP_SRC-1:0] rsp_in;
-
-  assign rsp_in_valid = {i_snp_rsp_valid, i_in_rsp_valid, i_out_rsp_valid};
-  assign rsp_in = {i_snp_rsp, i_in_rsp, i_out_rsp};
-  assign {o_snp_rsp_ready, o_in_rsp_ready, o_out_rsp_ready} = rsp_in_ready;
-
-  for (genvar s = 0; s < NUM_RSP_SRC; s++) begin : g_rsp_hold
-    dcb_fab_out_hold #(
-        .WIDTH($bits(fab_rsp_t))
-    ) u_hold (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_valid(rsp_in_valid[s]),
-        .o_ready(rsp_in_ready[s]),
-        .i_data (rsp_in[s]),
-        .o_valid(rsp_src_valid[s]),
-        .i_ready(rsp_grant[s] && rsp_arb_ready),
-        .o_data (rsp_src[s])
-    );
-  end
-
-  dcb_rr_arb #(
-      .N(NUM_RSP_SRC)
-  ) u_rsp_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (rsp_src_valid),
-      .i_advance  (rsp_arb_valid && rsp_arb_ready),
-      .o_grant    (rsp_grant),
-      .o_grant_idx(rsp_grant_idx)
-  );
-
-  assign rsp_arb = rsp_src[rsp_grant_idx];
-
-  assign rsp_arb_valid = |rsp_src_valid;
-
-  dcb_skid #(
-      .WIDTH($bits(fab_rsp_t))
-  ) u_rsp_reg (
+  dcb_fab_out_merge #(
+      .SOURCES(NUM_RSP_SRC),
+      .WIDTH  ($bits(fab_rsp_t))
+  ) u_rsp_merge (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(rsp_arb_valid),
-      .o_ready(rsp_arb_ready),
-      .i_data (rsp_arb),
+      .i_valid({i_snp_rsp_valid, i_in_rsp_valid, i_out_rsp_valid}),
+      .o_ready({o_snp_rsp_ready, o_in_rsp_ready, o_out_rsp_ready}),
+      .i_data ({i_snp_rsp, i_in_rsp, i_out_rsp}),
       .o_valid(o_rsp_valid),
       .i_ready(i_rsp_ready),
       .o_data (rsp_reg)
@@ -217,61 +127,17 @@ module dcb_fab_out
   assign o_rsp_idx = rsp_reg.idx;
 
   // data channel
-  logic [NUM_DAT_SRC-1:0] dat_src_valid;
-  logic [NUM_DAT_SRC-1:0] dat_grant;
-  logic dat_arb_valid;
-  logic dat_arb_ready;
-  fab_dat_t dat_arb;
   fab_dat_t dat_reg;
-  fab_dat_t [NUM_DAT_SRC-1:0] dat_src;
-  logic [$clog2(NUM_DAT_SRC)-1:0] dat_grant_idx;
 
-  logic [NUM_DAT_SRC-1:0] dat_in_valid;
-  logic [NUM_DAT_SRC-1:0] dat_in_ready;
-  fab_dat_t [NUM_DAT_SRC-1:0] dat_in;
-
-  assign dat_in_valid = {i_snp_dat_valid, i_in_dat_valid, i_out_dat_valid};
-  assign dat_in = {i_snp_dat, i_in_dat, i_out_dat};
-  assign {o_snp_dat_ready, o_in_dat_ready, o_out_dat_ready} = dat_in_ready;
-
-  for (genvar s = 0; s < NUM_DAT_SRC; s++) begin : g_dat_hold
-    dcb_fab_out_hold #(
-        .WIDTH($bits(fab_dat_t))
-    ) u_hold (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_valid(dat_in_valid[s]),
-        .o_ready(dat_in_ready[s]),
-        .i_data (dat_in[s]),
-        .o_valid(dat_src_valid[s]),
-        .i_ready(dat_grant[s] && dat_arb_ready),
-        .o_data (dat_src[s])
-    );
-  end
-
-  dcb_rr_arb #(
-      .N(NUM_DAT_SRC)
-  ) u_dat_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (dat_src_valid),
-      .i_advance  (dat_arb_valid && dat_arb_ready),
-      .o_grant    (dat_grant),
-      .o_grant_idx(dat_grant_idx)
-  );
-
-  assign dat_arb = dat_src[dat_grant_idx];
-
-  assign dat_arb_valid = |dat_src_valid;
-
-  dcb_skid #(
-      .WIDTH($bits(fab_dat_t))
-  ) u_dat_reg (
+  dcb_fab_out_merge #(
+      .SOURCES(NUM_DAT_SRC),
+      .WIDTH  ($bits(fab_dat_t))
+  ) u_dat_merge (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(dat_arb_valid),
-      .o_ready(dat_arb_ready),
-      .i_data (dat_arb),
+      .i_valid({i_snp_dat_valid, i_in_dat_valid, i_out_dat_valid}),
+      .o_ready({o_snp_dat_ready, o_in_dat_ready, o_out_dat_ready}),
+      .i_data ({i_snp_dat, i_in_dat, i_out_dat}),
       .o_valid(o_dat_valid),
       .i_ready(i_dat_ready),
       .o_data (dat_reg)

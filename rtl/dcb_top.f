@@ -67,6 +67,7 @@ rtl/dcb_conflict_port_b.sv
 rtl/dcb_conflict.sv
 rtl/dcb_fab_in.sv
 rtl/dcb_fab_out_hold.sv
+rtl/dcb_fab_out_merge.sv
 rtl/dcb_fab_out.sv
 rtl/dcb_regs.sv
 rtl/dcb_top.sv
