@@ -6,6 +6,7 @@ rtl/dcb_out_tracker_pkg.sv
 rtl/dcb_skid.sv
 rtl/dcb_fifo.sv
 rtl/dcb_rr_arb.sv
+rtl/dcb_ram_pkg.sv
 rtl/dcb_ram_1p.sv
 rtl/dcb_ram_1r1w.sv
 rtl/dcb_pick.sv
@@ -35,6 +36,7 @@ rtl/dcb_link_tx_data.sv
 rtl/dcb_link_tx_out.sv
 rtl/dcb_link_tx_pack.sv
 rtl/dcb_link_tx_queue.sv
+rtl/dcb_link.sv
 rtl/dcb_out_tracker.sv
 rtl/dcb_out_tracker_ack.sv
 rtl/dcb_out_tracker_alloc.sv
@@ -57,6 +59,7 @@ rtl/dcb_filter_snoop.sv
 rtl/dcb_filter_cfl.sv
 rtl/dcb_filter_contain.sv
 rtl/dcb_filter.sv
+rtl/dcb_remote.sv
 rtl/dcb_conflict_wake.sv
 rtl/dcb_conflict_table.sv
 rtl/dcb_conflict_port_a.sv
@@ -64,6 +67,7 @@ rtl/dcb_conflict_port_b.sv
 rtl/dcb_conflict.sv
 rtl/dcb_fab_in.sv
 rtl/dcb_fab_out_hold.sv
+rtl/dcb_fab_out_merge.sv
 rtl/dcb_fab_out.sv
 rtl/dcb_regs.sv
 rtl/dcb_top.sv
