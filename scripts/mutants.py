@@ -223,7 +223,7 @@ def build_and_run(test, work, log):
 def copy_tree(work):
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
-    for item in ["rtl", "dv", "sw", "scripts", "formal", "Makefile"]:
+    for item in ["rtl", "dv", "sw", "scripts", "formal", "syn", "Makefile"]:
         if os.path.isdir(item):
             shutil.copytree(item, os.path.join(work, item))
         elif os.path.exists(item):
