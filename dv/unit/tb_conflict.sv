@@ -23,7 +23,7 @@ module tb_conflict;
   logic a_valid, a_ready, a_hold, a_res_valid, a_res_proceed;
   logic [EW-1:0] a_entry, a_res_entry;
   addr_t a_addr, a_res_addr;
-  logic [DEPTH-1:0] out_free, out_arrived, in_free, in_answered;
+  logic [DEPTH-1:0] out_free, out_arrived, in_free, in_answered, in_write;
   logic ack_alloc_valid, ack_free_valid;
   logic [AW-1:0] ack_alloc_entry, ack_free_entry;
   logic [EW-1:0] ack_alloc_from;
@@ -89,6 +89,7 @@ module tb_conflict;
       .o_b_res_addr     (b_res_addr),
       .i_in_free        (in_free),
       .i_in_answered    (in_answered),
+      .i_in_write       (in_write),
       .i_in_rd_entry    ('0),
       .o_in_rd_addr     (),
       .i_st_alloc_valid (st_alloc_valid),
@@ -111,6 +112,7 @@ module tb_conflict;
   addr_t ack_ad[ACKS];
   ent_e  in_st[DEPTH];
   bit    in_snp[DEPTH];
+  bit    in_wb[DEPTH];
   addr_t in_ad[DEPTH];
   ent_e  st_st[STS];
   bit    st_bi[STS];
@@ -200,8 +202,9 @@ module tb_conflict;
         if (!in_snp[i] && in_st[i] == E_MARK && in_ad[i] == a) blocked = 1;
       end
       default: begin
+        // a back-invalidation waits only for far WriteBacks of its line
         for (int i = 0; i < n_depth; i++)
-        if (!in_snp[i] && in_st[i] != E_FREE && in_ad[i] == a) blocked = 1;
+        if (!in_snp[i] && in_wb[i] && in_st[i] != E_FREE && in_ad[i] == a) blocked = 1;
       end
     endcase
     if (join_idx >= 0) return OUTCOME_JOIN;
@@ -290,6 +293,7 @@ module tb_conflict;
     for (int k = 0; k < n_depth; k++) begin
       out_arrived[k] = out_st[k] == E_MARK;
       in_answered[k] = !in_snp[k] && in_st[k] == E_MARK;
+      in_write[k]    = in_wb[k];
     end
     ack_alloc_valid = act_ack_alloc >= 0;
     ack_alloc_entry = AW'(act_ack_alloc);
@@ -502,6 +506,7 @@ module tb_conflict;
     if (bi_taken) begin
       in_st[act_bi_entry]  = E_PEND;
       in_snp[act_bi_entry] = act_bi_snoop;
+      in_wb[act_bi_entry]  = !act_bi_snoop && ($urandom_range(2) == 0);
       in_ad[act_bi_entry]  = act_bi_addr;
       in_due[act_bi_entry] = cycle + (bf_taken ? 1 : 0);
     end
@@ -526,6 +531,7 @@ module tb_conflict;
       out_st[k] = E_FREE;
       in_st[k] = E_FREE;
       in_snp[k] = 0;
+      in_wb[k] = 0;
       out_due[k] = -10;
       in_due[k] = -10;
       out_q[k] = 0;
