@@ -110,6 +110,7 @@ module dcb_filter
   snoop_res_t                   snp_res;
   logic                         snp_join_valid;
   logic                         inval_waiting;
+  logic                         inval_queued;
   logic                         inval_live;
   snoop_idx_t                   snp_join_idx;
   way_mask_t                    snp_pins;
@@ -295,12 +296,23 @@ module dcb_filter
   // A drain snoop that misses while the sweep still holds lines without an entry looks
   // again later, because its line may be among them and must be answered with poison.
   assign sweep_wait = i_drain && !hit && !snp_join_valid && !sweep_empty;
+
+  // A missing snoop never joins a back-invalidation still at its lookup, because that one
+  // may wait on a WriteBack the home holds behind this snoop. A victim held E is snooped at
+  // the far socket instead, and a victim held S is looked up again.
+  logic inval_send;
+  logic inval_retry;
+
+  assign inval_send = !hit && !snp_join_valid && inval_waiting;
+  assign inval_retry = !hit && !snp_join_valid && inval_queued && !inval_waiting;
+
   assign snp_res_valid = s2_valid_r && snoop_op;
   assign snp_res = '{
           entry: snoop_idx_t'(s2_r.entry),
           hit: hit,
-          held_e: held_e,
-          retry: sweep_wait,
+          held_e: hit ? held_e : inval_send,
+          inval_held_e: inval_send,
+          retry: sweep_wait || inval_retry,
           join_found: snp_join_valid,
           join_idx: snp_join_idx,
           set: set_idx_t'(s2_r.addr[SET_W-1:0]),
@@ -444,6 +456,7 @@ module dcb_filter
       .o_join_valid   (snp_join_valid),
       .o_join_idx     (snp_join_idx),
       .o_inval_waiting(inval_waiting),
+      .o_inval_queued (inval_queued),
       .o_inval_live   (inval_live),
       .i_pin_set      (o_pin_set),
       .o_pin_ways     (snp_pins),

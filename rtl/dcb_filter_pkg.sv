@@ -103,6 +103,7 @@ package dcb_filter_pkg;
     snoop_idx_t entry;
     logic hit;
     logic held_e;
+    logic inval_held_e;
     logic retry;
     logic join_found;
     snoop_idx_t join_idx;

@@ -30,6 +30,7 @@ module dcb_filter_snoop
     output logic       o_join_valid,
     output snoop_idx_t o_join_idx,
     output logic       o_inval_waiting,
+    output logic       o_inval_queued,
     output logic       o_inval_live,
     input  set_idx_t   i_pin_set,
     output way_mask_t  o_pin_ways,
@@ -131,8 +132,7 @@ module dcb_filter_snoop
                    || (ent_r[e].state == ST_WD_DUE);
       joinable[e] = !ent_r[e].has_joiner
                     && (((ent_r[e].kind == KIND_BACK_INVAL)
-                         && ((ent_r[e].state == ST_CFL_Q) || (ent_r[e].state == ST_CFL_WAIT)
-                             || (ent_r[e].state == ST_SEND) || (ent_r[e].state == ST_SENT)
+                         && ((ent_r[e].state == ST_SEND) || (ent_r[e].state == ST_SENT)
                              || writing[e]))
                         || ((ent_r[e].kind == KIND_SWEEP) && writing[e]));
     end
@@ -508,6 +508,8 @@ module dcb_filter_snoop
           end else begin
             ent_nxt[i_res.entry].state = ST_JOINED;
           end
+        end else if (i_res.inval_held_e) begin
+          ent_nxt[i_res.entry].state = ST_SEND;
         end else if (i_res.retry) begin
           ent_nxt[i_res.entry].state = ST_FLT_Q;
         end else begin
@@ -738,16 +740,19 @@ module dcb_filter_snoop
 
   // a local-home snoop that misses finds a back-invalidation or drain write of its line
   logic [DEPTH-1:0] line_match;
+  logic [DEPTH-1:0] inval_queued;
   logic [DEPTH-1:0] inval_waiting;
 
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
       line_match[e] = line_r[e] == i_join_addr;
-      inval_waiting[e] = (ent_r[e].kind == KIND_BACK_INVAL)
-                         && ((ent_r[e].state == ST_CFL_Q) || (ent_r[e].state == ST_CFL_WAIT));
+      inval_queued[e] = (ent_r[e].kind == KIND_BACK_INVAL)
+                        && ((ent_r[e].state == ST_CFL_Q) || (ent_r[e].state == ST_CFL_WAIT));
+      inval_waiting[e] = inval_queued[e] && ent_r[e].held_e;
     end
   end
 
+  assign o_inval_queued  = (line_match & inval_queued) != '0;
   assign o_inval_waiting = (line_match & inval_waiting) != '0;
 
   // back-invalidations of the line in any state

@@ -739,6 +739,82 @@ module tb_filter;
           "far data written once by the back-invalidation");
     fdat_q.delete();
 
+    // a local-home snoop meets a held-E victim whose back-invalidation waits on a far WriteBack
+    base = 130;
+    for (int i = 0; i < 16; i++) far_read(1, 76, base + longint'(i + 1) * FILTER_SETS, "fill E");
+    tick(5);
+    auto_proceed = 0;
+    far_read(1, 77, base + longint'(93) * FILTER_SETS, "evict a line held E");
+    tick(4);
+    check(cfl_q.size() == 1 && cfl_q[0].kind == CK_BACK_INVAL, "held-E back-invalidation waits");
+    victim = longint'(cfl_q[0].addr);
+    far_op(FOP_WRITE_CHECK, 78, victim);
+    wait_res(r);
+    check(r.outcome == FRES_HELD_E, "far WriteBack of the held-E victim taken");
+    n = n_freq;
+    fdat_q.delete();
+    local_snoop(FSNP_UNIQUE, 109, victim);
+    tick(4);
+    check(cfl_q.size() == 2, "local-home snoop takes its lookup behind the back-invalidation");
+    if (cfl_q.size() == 2) begin
+      cfl_manual_res = '{entry: cfl_q[1].entry, outcome: CRES_PROCEED, join_entry: '0,
+                         keep_grant: 1'b0};
+      cfl_manual = 1;
+      cfl_q.delete(1);
+    end
+    wait_q_snp(m, ok);
+    check(ok && m.opcode == LOP_SNP_UNIQUE && longint'(m.addr) == victim,
+          "snoop of the held-E victim sent to the far socket");
+    if (ok) send_dat(DAT_SNP_DATA_I, m, {16{32'hfeed_0003}});
+    tick(15);
+    check(fdat_q.size() == 1 && fdat_q[0].opcode == DAT_SNP_DATA_I && fdat_q[0].id == 109
+          && fdat_q[0].data == {16{32'hfeed_0003}}, "snoop answered with the WriteBack data");
+    fdat_q.delete();
+    auto_proceed = 1;
+    wait_q_snp(m, ok);
+    check(ok && m.opcode == LOP_SNP_UNIQUE && longint'(m.addr) == victim,
+          "back-invalidation sent after the snoop");
+    if (ok) send_rsp(LOP_SNP_RESP_I, m);
+    tick(15);
+    check(n_freq == n && snp_q.size() == 0, "back-invalidation answered I writes nothing");
+
+    // far WriteBack of a victim held S while its back-invalidation waits is not taken
+    base = 131;
+    for (int i = 0; i < 16; i++) far_read(0, 79, base + longint'(i + 1) * FILTER_SETS, "fill S");
+    tick(5);
+    auto_proceed = 0;
+    far_read(0, 80, base + longint'(94) * FILTER_SETS, "evict a line held S");
+    tick(4);
+    check(cfl_q.size() == 1 && cfl_q[0].kind == CK_BACK_INVAL, "held-S back-invalidation waits");
+    victim = longint'(cfl_q[0].addr);
+    n = n_freq;
+    far_op(FOP_WRITE_CHECK, 81, victim);
+    wait_res(r);
+    check(r.outcome == FRES_NOT_E, "far WriteBack of a victim held S answered Comp");
+
+    // a local-home snoop of that victim waits until the back-invalidation can be joined
+    frsp_q.delete();
+    local_snoop(FSNP_UNIQUE, 110, victim);
+    tick(4);
+    if (cfl_q.size() == 2) begin
+      cfl_manual_res = '{entry: cfl_q[1].entry, outcome: CRES_PROCEED, join_entry: '0,
+                         keep_grant: 1'b0};
+      cfl_manual = 1;
+      cfl_q.delete(1);
+    end
+    tick(20);
+    check(snp_q.size() == 0 && frsp_q.size() == 0, "snoop of a held-S victim waits");
+    auto_proceed = 1;
+    wait_q_snp(m, ok);
+    check(ok && m.opcode == LOP_SNP_UNIQUE && longint'(m.addr) == victim,
+          "back-invalidation of the held-S victim sent");
+    if (ok) send_rsp(LOP_SNP_RESP_I, m);
+    tick(15);
+    check(snp_q.size() == 0 && frsp_q.size() == 1 && frsp_q[0].opcode == FRSP_SNP_RESP_I
+          && frsp_q[0].id == 110, "snoop answered from the back-invalidation");
+    check(n_freq == n, "nothing written for a victim held S");
+    frsp_q.delete();
+
     // a response and data for one snoop in the same cycle: the response is judged first
     line = longint'(FILTER_SETS) * 6 + 201;
     far_read(1, 75, line, "read unique for a double answer");
