@@ -407,9 +407,13 @@ name the cases worked where no fault was found.
        the WriteBack's data. Instead nothing is sent or answered, the timers
        only mark both snoop-tracker entries expired, and X hangs at the home.
      - high
-     - open
-     - No test yet. The filter unit testbench's eviction race, extended with
-       this snoop, leaves it unanswered and unsent for 400 cycles.
+     - A local-home snoop that misses joins a back-invalidation only after it
+       has sent its snoop. While a back-invalidation of a victim held E
+       waits on its lookup, a missing snoop is sent to the far socket as for
+       a line held E, which answers it with the WriteBack's data. For a
+       victim held S the snoop looks up the filter again.
+     - Filter unit testbench, snoop of a held-E victim whose
+       back-invalidation waits on a far WriteBack
    * - R3-2
      - Every way of a set holds a line in S. A far ReadShared of a new line
        of the set evicts X, held S, and the back-invalidation of X waits on
@@ -421,9 +425,9 @@ name the cases worked where no fault was found.
        the WriteBack to the local home. Only a home that answers Comp to a
        sharer then keeps the erratum's data out of memory.
      - medium
-     - open
-     - No test yet. The filter unit testbench's eviction race, run with the
-       set filled by ReadShared, gives the held-E outcome.
+     - A waiting back-invalidation makes a far WriteBack held E only when
+       its victim was held E. Otherwise the WriteBack is answered Comp.
+     - Filter unit testbench, far WriteBack of a victim held S
    * - R3-3
      - Receive queues per consumer. Worked: the snoop tracker and the inbound
        tracker each stalled while the others take messages, an enqueue and a

@@ -1297,10 +1297,12 @@ far socket may write a line back while this bridge evicts it. The outcome
 depends on whether the back-invalidation has passed its conflict lookup when
 the WriteBack reaches the filter.
 
-- When it has not, the WriteBack is accepted as for a line held E. It gets
-  CompDBID and its data goes to the local home. The back-invalidation then
-  finds the far-request entry, waits for it to free, and sends SnpUnique
-  only after the write, which the far socket answers SnpResp_I.
+- When it has not, and the victim was held E, the WriteBack is accepted as
+  for a line held E. It gets CompDBID and its data goes to the local home.
+  The back-invalidation then finds the far-request entry, waits for it to
+  free, and sends SnpUnique only after the write, which the far socket
+  answers SnpResp_I. A victim held S never has its WriteBack accepted, so
+  that WriteBack is answered Comp.
 - When it has, the WriteBack found the back-invalidation in its own lookup and
   waited for it to free. The far socket answers the SnpUnique with the data of
   its outstanding WriteBack, the back-invalidation writes that data to the
@@ -1308,6 +1310,15 @@ the WriteBack reaches the filter.
   Comp, so the far requester drops its write.
 
 In both orders the line is written to the local home once, with the far data.
+
+A local-home snoop that misses the filter while the back-invalidation of its
+line still waits on its conflict lookup does not join it, because that
+back-invalidation may be waiting on a WriteBack that the home has ordered
+behind the snoop. When the victim was held E, the snoop is sent to the far
+socket as for a line held E. The far socket answers it with the data of its
+outstanding WriteBack, and the home answers that WriteBack Comp. When the
+victim was held S, the snoop looks up the filter again and joins the
+back-invalidation once its SnpUnique has been sent.
 
 A far ReadShared or ReadUnique can reach the filter after its line was chosen
 as a victim, while the far socket may still hold the line. Such a request
