@@ -382,7 +382,10 @@ among the waiters of one line in the conflict unit (reviewed before its
 merge), poisoned answers to local-home snoops that meet a write of the
 link-down drain, and the race between an eviction and a far WriteBack of the
 same line. Rows R3-1 and R3-2 are faults of the last change. The other rows
-name the cases worked where no fault was found.
+name the cases worked where no fault was found. A fifth change, in which a far
+read that misses the filter waits for a live back-invalidation of its line and
+a back-invalidation waits only for a far WriteBack, has the faults R3-6 and
+R3-7.
 
 .. list-table::
    :header-rows: 1
@@ -458,3 +461,33 @@ name the cases worked where no fault was found.
      - None needed. The home never takes the old value as good, and each
        line is written at most once.
      - Reviewed from the specification and the RTL, no run
+   * - R3-6
+     - The conflict unit testbench creates a far-request entry of line Z and
+       then a back-invalidation of Z. It still expects the back-invalidation
+       to wait for every far-request entry of its line, and it leaves the new
+       WriteBack input of the unit unconnected, so every far request looks
+       like a read. The unit answers proceed, which the changed table allows
+       for a read. The case home_snoops and the three random cases now fail,
+       and the wait of a back-invalidation for a far WriteBack is never
+       checked in the unit.
+     - medium
+     - open
+     - unit-conflict.default, 8 of 12 cases pass on the change (1,138
+       errors)
+   * - R3-7
+     - The far socket holds line X in E and dirty, and the set of X is full.
+       A local-home snoop of X passes its conflict lookup, a far ReadShared
+       of another line of the set then takes the way of X, and the
+       back-invalidation of X is created. The snoop misses the filter and
+       joins it. The far socket writes X back, and the WriteBack's lookup
+       finds the snoop and waits for it. The back-invalidation's lookup then
+       finds the WriteBack entry and waits for it, because the unit holds a
+       back-invalidation behind any far WriteBack entry of its line, not only
+       one taken as held E. The back-invalidation should send SnpUnique,
+       which the far socket answers with the WriteBack's data. Instead the
+       three entries wait on each other, the timers only mark the two
+       snoop-tracker entries expired, and X hangs at the home. The wait was
+       the same before the change.
+     - high
+     - open
+     - No test yet. Worked from the RTL, no run
