@@ -472,8 +472,8 @@ R3-7.
        checked in the unit.
      - medium
      - open
-     - unit-conflict.default, 8 of 12 cases pass on the change (1,138
-       errors)
+     - unit-conflict.default passes 8 of 12 cases on the change (1,138
+       errors) and all 12 on its parent
    * - R3-7
      - The far socket holds line X in E and dirty, and the set of X is full.
        A local-home snoop of X passes its conflict lookup, a far ReadShared
