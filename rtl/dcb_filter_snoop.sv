@@ -134,7 +134,11 @@ module dcb_filter_snoop
                     && (((ent_r[e].kind == KIND_BACK_INVAL)
                          && ((ent_r[e].state == ST_SEND) || (ent_r[e].state == ST_SENT)
                              || writing[e]))
-                        || ((ent_r[e].kind == KIND_SWEEP) && writing[e]));
+                        || ((ent_r[e].kind == KIND_SWEEP) && writing[e])
+                        || ((ent_r[e].kind == KIND_BEFORE_READ)
+                            && ((ent_r[e].state == ST_CFL_Q) || (ent_r[e].state == ST_CFL_WAIT)
+                                || (ent_r[e].state == ST_SEND) || (ent_r[e].state == ST_SENT)
+                                || writing[e])));
     end
   end
 
@@ -491,7 +495,8 @@ module dcb_filter_snoop
           ent_nxt[i_res.entry].res_data   = i_res.held_e;
           ent_nxt[i_res.entry].zero       = i_res.held_e;
           ent_nxt[i_res.entry].state      = i_res.held_e ? ST_DAT_DUE : ST_RSP_DUE;
-        end else if (i_res.hit) begin
+        end else if (i_res.hit
+                     && !(i_res.join_found && (ent_r[i_res.join_idx].kind == KIND_BEFORE_READ))) begin
           ent_nxt[i_res.entry].pin   = 1'b1;
           ent_nxt[i_res.entry].state = ST_SEND;
         end else if (i_res.join_found && !ent_r[i_res.join_idx].has_joiner) begin
@@ -855,7 +860,8 @@ module dcb_filter_snoop
   property p_joiner_waits;
     @(posedge i_clk) disable iff (!i_rst_n)
       i_res_valid && i_res.join_found |-> (ent_r[i_res.join_idx].kind == KIND_BACK_INVAL)
-                                          || (ent_r[i_res.join_idx].kind == KIND_SWEEP);
+                                          || (ent_r[i_res.join_idx].kind == KIND_SWEEP)
+                                          || (ent_r[i_res.join_idx].kind == KIND_BEFORE_READ);
   endproperty
 
   // Every allocation is freed exactly once. The shadow bit is set at allocation and cleared
