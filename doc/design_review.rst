@@ -475,9 +475,10 @@ R3-7.
        and the wait of a back-invalidation for a far WriteBack is never
        checked in the unit.
      - medium
-     - open
-     - unit-conflict.default passes 8 of 12 cases on the change (1,138
-       errors) and all 12 on its parent
+     - The testbench now marks about a third of its far requests as
+       WriteBacks, drives the unit's WriteBack input from them, and expects a
+       back-invalidation to wait only for a far WriteBack of its line.
+     - unit-conflict.default (passes, 12 of 12)
    * - R3-7
      - The far socket holds line X in E and dirty, and the set of X is full.
        A local-home snoop of X passes its conflict lookup, a far ReadShared
@@ -493,5 +494,87 @@ R3-7.
        snoop-tracker entries expired, and X hangs at the home. The wait was
        the same before the change.
      - high
-     - open
+     - Open. The fix of R3-1 removes the join of step 4, since a snoop no
+       longer joins a back-invalidation that is still at its lookup. The
+       snoop is sent to the far socket instead, which answers it with the
+       WriteBack's data, so the cycle should not form. The unit still holds a
+       back-invalidation behind any far WriteBack of its line rather than one
+       taken as held E.
      - No test yet. Worked from the RTL, no run
+
+Faults found by the contention tests
+------------------------------------
+
+The random contention tests let operations of both sockets meet on a small set
+of hot lines. The faults below were found by them, or by the directed tests
+written for the same races, and each fix is part of the interface
+specification. A fault marked open is in the known-issues list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 35 8 30 20
+
+   * - id
+     - failing case
+     - severity
+     - fix or reason for none
+     - covering test or run
+   * - C-1
+     - A woken waiter of a line loses its place to a newer request of the
+       same line that arrives during its wake-up, again and again, until its
+       timer ends it.
+     - high
+     - Waiters of one line are served in arrival order within each kind, and
+       a new entry that finds a waiter of its own kind waits behind the most
+       recent one.
+     - unit-conflict.default (arrival order cases), ``waiters`` (passes)
+   * - C-2
+     - The data pool keeps one ordered queue for its three consumers and the
+       RSP class one queue for two, so one stalled consumer holds back the
+       messages of the others until a timeout ends the wait.
+     - high
+     - Every consumer has its own linked queue in the shared store, with
+       floors and credits unchanged.
+     - unit-link_rx.default, the seven stalled-consumer cases (pass)
+   * - C-3
+     - A record dropped at a unit's full error queue is not counted anywhere
+       that software can read.
+     - medium
+     - The link units and the outbound tracker count their dropped records
+       into the error log's overflow count. The snoop tracker guards its queue
+       with a room assertion, which still stops the flood at TRACKER_DEPTH 32.
+     - ``lost_records`` and ``lost_records_outbound`` (pass),
+       ``small.lost_records`` (known failure, corner run outside CI)
+   * - C-4
+     - A local-home snoop that meets a snoop before read whose far data has
+       arrived and whose WriteBack was issued is sent to the far socket a
+       second time and answered SnpResp_I, so the home grants stale memory.
+     - high
+     - The snoop joins the snoop before read in every phase and is answered
+       with its far data.
+     - ``race_home_snoop_after_sbr_write`` (passes)
+   * - C-5
+     - A local-home snoop that joins a snoop before read in the cycle its
+       data-less result arrives is never answered, and the line hangs.
+     - high
+     - Link results are applied before conflict results and read the
+       updated joiner.
+     - ``race_home_snoop_after_sbr_result`` (passes)
+   * - C-6
+     - A far read reaches the filter just after its own line was chosen as a
+       victim, misses, and is granted without a snoop while another far core
+       still holds the line.
+     - high
+     - A far read that misses while a back-invalidation of its line is live
+       retries, and a back-invalidation waits only for a far WriteBack.
+     - ``race_upgrade_beside_backinv`` (passes)
+   * - C-7
+     - A local-home snoop that hits the filter while a snoop before read of
+       its line is live is sent to the far socket on its own with the line
+       marked S. The far core's dirty data in its answer is refused as an
+       illegal snoop result, and the home later grants the old value.
+     - high
+     - The snoop joins the snoop before read instead.
+     - ``race_d1_s1``, ``race_d20_s2``, ``race_linkdown_s8``,
+       ``race_d20_s4_wide`` (pass)
+

@@ -1174,7 +1174,10 @@ of its own domain, including those still entering the lookup. A transaction
 whose own lookup has proceeded blocks another as the table below states. A
 waiting entry records the entry it waits for and repeats the lookup when that
 entry frees. At most one transaction per line crosses the bridge in each
-direction.
+direction. The first stage of a lookup compares the low four bits of the line
+address (physical address bits 9 to 6) and the second stage the whole line
+address, so lines that share those four bits cost a second-stage compare but
+never change an outcome.
 
 Entries of one line that wait are served in arrival order within each kind.
 The kinds are local requests, far requests, far snoops and local-home snoops.
@@ -1262,8 +1265,12 @@ A local request takes no notice of far-snoop entries, and a far request no
 notice of local-home snoops it does not find in the snoop tracker. Their order
 is the order the home gives them. Local-home snoops take the lookup before a
 filter miss is answered, and a local-home snoop that misses the filter joins a
-back-invalidation of its line, so a line on its way out of the filter is still
-found.
+back-invalidation of its line once that back-invalidation has sent its snoop,
+so a line on its way out of the filter is still found. The eviction race in the
+remote filter section gives the outcome while the back-invalidation is still at
+its lookup. A local-home snoop that hits the filter while a snoop before read of
+its line is live joins that entry, because the filter already holds the state
+the far read will be granted.
 
 A far request and a local-home snoop of one line that reach the lookup in the
 same cycle may be taken in either order. Each then finds the other as the

@@ -24,10 +24,10 @@ Units
      - skid buffers on the four fabric inputs, routing of responses and data
        by the unit field of their bridge id
    * - ``dcb_fab_out``
-     - a hold register per source (``dcb_fab_out_hold``), which gives each
-       source a registered ready without adding a cycle, round-robin
-       arbitration between the sources of each fabric output, and the output
-       registers
+     - one merge block (``dcb_fab_out_merge``) per fabric output with a hold
+       register per source (``dcb_fab_out_hold``), which gives each source a
+       registered ready without adding a cycle, round-robin arbitration and
+       the output skid buffer, and a skid buffer on the snoop output
    * - ``dcb_link_rx``
      - descrambling, flit classification, header CRC checks, decode and
        format checks, header pool and data pool, credit return and running-count
@@ -54,10 +54,20 @@ Units
    * - ``dcb_regs``
      - APB slave, configuration, status, error log access, counters, interrupt
 
-Shared primitives are ``dcb_skid``, ``dcb_pick`` (lowest set bit), ``dcb_fifo`` (flop based, first-word
-fall-through), ``dcb_rr_arb`` (combinational grant, pointer advance on
-request), and the RAM wrappers ``dcb_ram_1p`` and ``dcb_ram_1r1w``. Both RAM
-wrappers register their read data, which is valid in the cycle after the read.
+Link receive and link transmit sit together in the block ``dcb_link``, and
+the filter with its conflict and containment adapters (``dcb_filter_cfl``,
+``dcb_filter_contain``) in the block ``dcb_remote``. The blocks only wire
+their units, and the top level keeps the ports, the fabric units, the trackers,
+the conflict unit, containment and the registers.
+
+Shared primitives are ``dcb_skid``, ``dcb_pick`` (lowest set bit),
+``dcb_pick_staged`` (the same pick split over two cycles by groups of 16),
+``dcb_fifo`` (flop based, first-word fall-through), ``dcb_rr_arb``
+(combinational grant, pointer advance on request), ``dcb_crc`` and
+``dcb_scrambler`` (shared by both link units), and the RAM wrappers
+``dcb_ram_1p`` and ``dcb_ram_1r1w``, whose macro choice is made in one place
+(``dcb_ram_pkg``). Both RAM wrappers register their read data, which is valid
+in the cycle after the read.
 
 Internal interfaces
 -------------------
