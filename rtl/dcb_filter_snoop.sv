@@ -745,31 +745,23 @@ module dcb_filter_snoop
 
   // a local-home snoop that misses finds a back-invalidation or drain write of its line
   logic [DEPTH-1:0] line_match;
+  logic [DEPTH-1:0] inval_live;
   logic [DEPTH-1:0] inval_queued;
   logic [DEPTH-1:0] inval_waiting;
 
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
       line_match[e] = line_r[e] == i_join_addr;
-      inval_queued[e] = (ent_r[e].kind == KIND_BACK_INVAL)
+      inval_live[e] = (ent_r[e].kind == KIND_BACK_INVAL) && (ent_r[e].state != ST_FREE);
+      inval_queued[e] = inval_live[e]
                         && ((ent_r[e].state == ST_CFL_Q) || (ent_r[e].state == ST_CFL_WAIT));
       inval_waiting[e] = inval_queued[e] && ent_r[e].held_e;
     end
   end
 
+  assign o_inval_live    = (line_match & inval_live) != '0;
   assign o_inval_queued  = (line_match & inval_queued) != '0;
   assign o_inval_waiting = (line_match & inval_waiting) != '0;
-
-  // back-invalidations of the line in any state
-  logic [DEPTH-1:0] inval_live;
-
-  always_comb begin
-    for (int e = 0; e < DEPTH; e++) begin
-      inval_live[e] = (ent_r[e].kind == KIND_BACK_INVAL) && (ent_r[e].state != ST_FREE);
-    end
-  end
-
-  assign o_inval_live = (line_match & inval_live) != '0;
 
   always_comb begin
     o_join_valid = 1'b0;
