@@ -58,6 +58,7 @@ package tb_cover_pkg;
     bit answered;
     bit responded;
     bit has_data;
+    bit dbid;
     longint t;
   endclass
 
@@ -68,7 +69,7 @@ package tb_cover_pkg;
     cv_entry far_snp[$];
     cv_entry snoop[$];
     cv_entry home_snp[$];
-    longint far_end[tb_line_t];
+    bit wb_taken[tb_line_t];
   endclass
 
   class tb_cover;
@@ -81,6 +82,7 @@ package tb_cover_pkg;
     longint n_ops;
     bit trace_on;
     tb_line_t trace_line;
+    bit show_rows;
 
     function new(int set_bits);
       this.set_bits = set_bits;
@@ -95,6 +97,7 @@ package tb_cover_pkg;
       for (int r = 0; r < NUM_ROWS; r++) rows[r] = 0;
       n_ops = 0;
       trace_on = 0;
+      show_rows = 0;
     endfunction
 
     // line of a link message, by address or by the tag of a tracked entry
@@ -123,9 +126,19 @@ package tb_cover_pkg;
       for (int b = 0; b < 2; b++) br[b] = new();
     endfunction
 
-    function void hit(int b, int r);
+    // a far WriteBack that went to the local home was taken as held E, and its line left the
+    // filter when it ended
+    function void far_req_end(int b, int k);
+      cv_bridge x = br[b];
+      x.wb_taken[x.far_req[k].line] = (x.far_req[k].fop == 3'(F_WB)) && (x.far_req[k].bid != 0);
+      x.far_req.delete(k);
+    endfunction
+
+    function void hit(int b, int r, tb_line_t line);
       rows[r]++;
       rows_bridge[b][r]++;
+      if (show_rows && rows[r] <= 20)
+        $display("[%0d] cover row %0d at bridge %0d, line %0h", now, r + 1, b, line);
     endfunction
 
     function longint races();
@@ -157,10 +170,7 @@ package tb_cover_pkg;
         case (m.op[2:0])
           D_COMPDATA_S, D_COMPDATA_E: begin
             k = find_tag(x.far_req, m.tag, m.gen);
-            if (k >= 0) begin
-              x.far_end[x.far_req[k].line] = now;
-              x.far_req.delete(k);
-            end
+            if (k >= 0) far_req_end(b, k);
           end
           D_WRITEDATA: begin
             k = find_tag(x.outbound, m.tag, m.gen);
@@ -194,12 +204,21 @@ package tb_cover_pkg;
           e.gen = m.gen;
           e.issued = 1;
           e.t = now;
-          if (find(x.home_snp, m.addr) >= 0 && find(x.snoop, m.addr) < 0) e.kind = SK_HOME;
+          k = -1;
+          foreach (x.snoop[i])
+            if (x.snoop[i].line == m.addr && x.snoop[i].tag == m.tag && !x.snoop[i].responded)
+              k = i;
+          // a snoop sent again under a new generation keeps the kind of its entry
+          if (k >= 0) e.kind = x.snoop[k].kind;
+          else if (find(x.home_snp, m.addr) >= 0 && find(x.snoop, m.addr) < 0) e.kind = SK_HOME;
           else if (find(x.far_req, m.addr) >= 0) e.kind = SK_BEFORE_READ;
           else begin
+            // no far request of the line arrived since the taken WriteBack, so this
+            // back-invalidation was chosen while that WriteBack was live and waited for it
             e.kind = SK_BACKINV;
-            if (x.far_end.exists(m.addr) && now - x.far_end[m.addr] <= 4)
-              hit(b, ROW_BACKINV_WAITS);
+            if (x.wb_taken.exists(m.addr) && x.wb_taken[m.addr])
+              hit(b, ROW_BACKINV_WAITS, m.addr);
+            x.wb_taken.delete(m.addr);
           end
           x.snoop.push_back(e);
         end
@@ -209,10 +228,7 @@ package tb_cover_pkg;
         end
         L_COMP, L_ERR: begin
           k = find_tag(x.far_req, m.tag, m.gen);
-          if (k >= 0) begin
-            x.far_end[x.far_req[k].line] = now;
-            x.far_req.delete(k);
-          end
+          if (k >= 0) far_req_end(b, k);
         end
         default: ;
       endcase
@@ -229,13 +245,8 @@ package tb_cover_pkg;
             k = find_tag(x.outbound, m.tag, m.gen);
             if (k >= 0 && x.outbound[k].state == OS_SENT) x.outbound[k].state = OS_ARRIVED;
           end
-          D_WRITEDATA: begin
-            k = find_tag(x.far_req, m.tag, m.gen);
-            if (k >= 0) begin
-              x.far_end[x.far_req[k].line] = now;
-              x.far_req.delete(k);
-            end
-          end
+          // far WriteData: its entry lives until the local home takes the data
+          D_WRITEDATA: ;
           default: begin
             k = find_tag(x.snoop, m.tag, m.gen);
             if (k >= 0) begin
@@ -253,17 +264,19 @@ package tb_cover_pkg;
           bit [TB_LINE_W-1:0] set = set_of(m.addr);
           bit pinned[tb_line_t];
           if (find(x.far_req, m.addr) >= 0 || find(x.snoop, m.addr) >= 0)
-            hit(b, ROW_FAR_REQ_WAITS);
+            hit(b, ROW_FAR_REQ_WAITS, m.addr);
           foreach (x.far_req[i])
-            if (x.far_req[i].tag == m.tag && x.far_req[i].gen != m.gen) hit(b, ROW_TAG_OTHER_GEN);
-            else if (x.far_req[i].tag == m.tag) hit(b, ROW_TAG_SAME_GEN);
+            if (x.far_req[i].tag == m.tag && x.far_req[i].gen != m.gen)
+              hit(b, ROW_TAG_OTHER_GEN, m.addr);
+            else if (x.far_req[i].tag == m.tag) hit(b, ROW_TAG_SAME_GEN, m.addr);
           foreach (x.far_req[i])
             if (x.far_req[i].line != m.addr && set_of(x.far_req[i].line) == set)
               pinned[x.far_req[i].line] = 1;
           foreach (x.snoop[i])
             if (x.snoop[i].line != m.addr && set_of(x.snoop[i].line) == set)
               pinned[x.snoop[i].line] = 1;
-          if (pinned.size() >= FILTER_WAYS_TB) hit(b, ROW_WAYS_PINNED);
+          if (pinned.size() >= FILTER_WAYS_TB) hit(b, ROW_WAYS_PINNED, m.addr);
+          x.wb_taken.delete(m.addr);
           e.line = m.addr;
           e.fop = (m.op == L_RS) ? 3'(F_RS) : (m.op == L_RU) ? 3'(F_RU) : 3'(F_WB);
           e.tag = m.tag;
@@ -276,17 +289,18 @@ package tb_cover_pkg;
           cv_entry e = new();
           bit deferred = 0;
           bit proceeds = 0;
-          if (find(x.far_snp, m.addr) >= 0) hit(b, ROW_FAR_SNP_WAITS);
+          if (find(x.far_snp, m.addr) >= 0) hit(b, ROW_FAR_SNP_WAITS, m.addr);
           foreach (x.far_snp[i])
-            if (x.far_snp[i].tag == m.tag && x.far_snp[i].gen != m.gen) hit(b, ROW_TAG_OTHER_GEN);
-            else if (x.far_snp[i].tag == m.tag) hit(b, ROW_TAG_SAME_GEN);
+            if (x.far_snp[i].tag == m.tag && x.far_snp[i].gen != m.gen)
+              hit(b, ROW_TAG_OTHER_GEN, m.addr);
+            else if (x.far_snp[i].tag == m.tag) hit(b, ROW_TAG_SAME_GEN, m.addr);
           foreach (x.outbound[i]) begin
             if (x.outbound[i].line != m.addr) continue;
             if (x.outbound[i].state == OS_ACCEPTED || x.outbound[i].state == OS_SENT) proceeds = 1;
             else deferred = 1;
           end
-          if (deferred) hit(b, ROW_FAR_SNP_DEFERRED);
-          else if (proceeds) hit(b, ROW_FAR_SNP_PROCEEDS);
+          if (deferred) hit(b, ROW_FAR_SNP_DEFERRED, m.addr);
+          else if (proceeds) hit(b, ROW_FAR_SNP_PROCEEDS, m.addr);
           e.line = m.addr;
           e.tag = m.tag;
           e.gen = m.gen;
@@ -311,12 +325,13 @@ package tb_cover_pkg;
       cv_bridge x = br[b];
       n_ops++;
       if (op == F_EV) begin
-        if (find(x.outbound, line) >= 0 || find(x.far_snp, line) >= 0) hit(b, ROW_LOCAL_EVICT);
+        if (find(x.outbound, line) >= 0 || find(x.far_snp, line) >= 0)
+          hit(b, ROW_LOCAL_EVICT, line);
         return;
       end
       begin
         cv_entry e = new();
-        if (find(x.outbound, line) >= 0) hit(b, ROW_LOCAL_WAITS);
+        if (find(x.outbound, line) >= 0) hit(b, ROW_LOCAL_WAITS, line);
         e.line = line;
         e.fop = 3'(op);
         e.id = id;
@@ -330,12 +345,12 @@ package tb_cover_pkg;
       cv_bridge x = br[b];
       cv_entry e = new();
       int k = find(x.snoop, line);
-      if (k >= 0 && x.snoop[k].kind != SK_HOME) hit(b, ROW_HOME_SNP_JOINS);
-      else if (k >= 0) hit(b, ROW_HOME_SNP_WAITS);
+      if (k >= 0 && x.snoop[k].kind != SK_HOME) hit(b, ROW_HOME_SNP_JOINS, line);
+      else if (k >= 0) hit(b, ROW_HOME_SNP_WAITS, line);
       else begin
         int f = find(x.far_req, line);
-        if (f >= 0 && x.far_req[f].answered) hit(b, ROW_HOME_SNP_DEFERRED);
-        else if (f >= 0) hit(b, ROW_HOME_SNP_PROCEEDS);
+        if (f >= 0 && x.far_req[f].answered) hit(b, ROW_HOME_SNP_DEFERRED, line);
+        else if (f >= 0) hit(b, ROW_HOME_SNP_PROCEEDS, line);
       end
       e.line = line;
       e.id = id;
@@ -361,7 +376,12 @@ package tb_cover_pkg;
     function void home_answer(int b, bit [9:0] id, bit [9:0] idx, bit dbid);
       cv_bridge x = br[b];
       if (id[9:8] == 2'd2) begin
-        foreach (x.far_req[i]) if (x.far_req[i].bid == id) x.far_req[i].answered = 1;
+        foreach (x.far_req[i])
+          if (x.far_req[i].bid == id) begin
+            x.far_req[i].answered = 1;
+            x.far_req[i].dbid = dbid;
+            x.far_req[i].ack_id = idx;
+          end
       end else if (id[9:8] == 2'd3) begin
         foreach (x.snoop[i])
           if (x.snoop[i].bid == id && x.snoop[i].responded) begin
@@ -435,6 +455,11 @@ package tb_cover_pkg;
             end
         end
         D_WRITEDATA: begin
+          foreach (x.far_req[i])
+            if (x.far_req[i].dbid && x.far_req[i].ack_id == id) begin
+              far_req_end(b, i);
+              return;
+            end
           foreach (x.snoop[i])
             if (x.snoop[i].answered && x.snoop[i].ack_id == id) begin
               x.snoop.delete(i);

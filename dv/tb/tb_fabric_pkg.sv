@@ -568,6 +568,7 @@ package tb_fabric_pkg;
     int lat_bridge;
     int lat_local;
     int grant_e_pct;
+    int snoop_all_pct;
     int n_bridge_reqs;
 
     function new(int s, tb_ref rf);
@@ -577,6 +578,7 @@ package tb_fabric_pkg;
       lat_bridge = 4;
       lat_local = 3;
       grant_e_pct = 50;
+      snoop_all_pct = 0;
       n_bridge_reqs = 0;
     endfunction
 
@@ -709,6 +711,8 @@ package tb_fabric_pkg;
           if (t.src != SRC_BRIDGE) begin
             if (t.op == F_RU && (o == SRC_BRIDGE || sh[SRC_BRIDGE])) snp_bridge = 1;
             if (t.op == F_RS && o == SRC_BRIDGE) snp_bridge = 1;
+            // an imprecise home also snoops the bridge for lines it does not record there
+            if (snoop_all_pct > 0 && chance(snoop_all_pct)) snp_bridge = 1;
           end
           if (snp_bridge) begin
             t.state = TX_WAIT_SNP;

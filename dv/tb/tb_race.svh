@@ -8,16 +8,42 @@ bit race_poll;
 int race_bp;
 bit race_stall;
 bit race_quiesce;
+bit race_one_set;
+int race_pair_wb;
+int race_hold;
+bit race_quiet[2];
 
 // hot lines of one home, in three groups: sharing all low 20 bits, sharing only the filter
-// set, and in distinct sets
+// set, and in distinct sets (with race_one_set, only the first two)
 function automatic tb_line_t race_line(int h, int k);
   tb_line_t base = gen_base[h] | tb_line_t'(46'h0_0000_0155);
+  if (race_one_set)
+    return base | ((k % 2 == 0) ? tb_line_t'(k / 2 + 1) << 20 : tb_line_t'(k / 2 + 1) << 11);
   case (k % 3)
     0: return base | (tb_line_t'(k / 3 + 1) << 20);
     1: return base | (tb_line_t'(k / 3 + 1) << 11);
     default: return gen_base[h] | tb_line_t'(46'h0_0008_0000) | tb_line_t'(k * 33 + 7);
   endcase
+endfunction
+
+// a read that also writes back another line of its filter set held E, as a cache replacing a
+// victim would
+function automatic void race_pair_writeback(tb_core core, tb_line_t line);
+  int h = home_of(line);
+  tb_line_t held[$];
+  tb_op op;
+  for (int k = 0; k < race_lines; k++) begin
+    tb_line_t other = race_line(h, k);
+    if (other != line && core.state(other) == ST_E && cov.set_of(other) == cov.set_of(line))
+      held.push_back(other);
+  end
+  if (held.size() == 0) return;
+  op = new();
+  op.kind = OP_WB;
+  op.line = held[rnd_range(held.size())];
+  op.value = 0;
+  core.queue_op(op);
+  race_ops++;
 endfunction
 
 function automatic void race_ops_of(int s);
@@ -27,6 +53,7 @@ function automatic void race_ops_of(int s);
     int r;
     int kind;
     tb_op op;
+    if (race_quiet[s]) continue;
     if (!chance(race_pct)) continue;
     if (core.pend_q.size() + core.out_ops.size() >= race_queue) continue;
     line = race_line(rnd_range(2), rnd_range(race_lines));
@@ -43,6 +70,9 @@ function automatic void race_ops_of(int s);
     op.value = {32'(s * 2 + c), 32'(rnd())};
     core.queue_op(op);
     race_ops++;
+    if (race_pair_wb > 0 && home_of(line) != s && (kind == OP_RS || kind == OP_RU) &&
+        chance(race_pair_wb))
+      race_pair_writeback(core, line);
   end
 endfunction
 
@@ -53,10 +83,14 @@ function automatic void cover_step();
     if (!rst_n[b]) continue;
     if (req_in_valid[b] && req_in_ready[b])
       cov.req_in(b, req_in_opcode[b], req_in_id[b], req_in_addr[b]);
-    if (snp_in_valid[b] && snp_in_ready[b]) cov.snp_in(b, snp_in_id[b], snp_in_addr[b]);
+
+    // a home answer and a snoop of its line in one cycle: the home answered first, because it
+    // serializes the line
     if (rsp_in_valid[b] && rsp_in_ready[b])
       cov.rsp_in(b, rsp_in_opcode[b], rsp_in_id[b], rsp_in_idx[b]);
     if (dat_in_valid[b] && dat_in_ready[b]) cov.dat_in(b, dat_in_opcode[b], dat_in_id[b]);
+    if (snp_in_valid[b] && snp_in_ready[b]) cov.snp_in(b, snp_in_id[b], snp_in_addr[b]);
+
     if (req_out_valid[b] && req_out_ready[b])
       cov.req_out(b, req_out_opcode[b], req_out_id[b], req_out_addr[b]);
     if (rsp_out_valid[b] && rsp_out_ready[b]) cov.rsp_out(b, rsp_out_opcode[b], rsp_out_id[b]);
@@ -91,12 +125,13 @@ function automatic void start_cover();
   cov_on = 1;
   cov.trace_on = rf.trace_on;
   cov.trace_line = rf.trace_line;
+  cov.show_rows = $test$plusargs("cover_show");
   link.dir[0].keep_events = 1;
   link.dir[1].keep_events = 1;
 endfunction
 
-// error counters and occupancy read over APB
-task automatic print_err_counts(bit want_none);
+// error counters and occupancy read over APB; causes set in allowed may count
+task automatic print_err_counts(bit want_none, bit [16:0] allowed = '0);
   for (int s = 0; s < 2; s++) begin
     string line = "";
     for (int c = 1; c <= 16; c++) begin
@@ -104,7 +139,7 @@ task automatic print_err_counts(bit want_none);
       bit err;
       apb_read(s, 12'(12'h080 + 4 * c), v, err);
       line = {line, $sformatf(" %0d", v[15:0])};
-      if (want_none)
+      if (want_none && !allowed[c])
         check(v[15:0] == 0, $sformatf("bridge %0d logged %0d faults of cause %0d in fault-free traffic",
                                       s, v[15:0], c));
     end
@@ -146,14 +181,28 @@ task automatic race_wait_ops(int ncycles);
         join_none
       end
     end
+    if (race_hold > 0) begin
+      int period = race_hold + 2000;
+      int phase = int'((cycle - t0) % period);
+      int victim = int'(((cycle - t0) / period) % 2);
+      race_quiet[victim] = phase < 600 + race_hold;
+      race_quiet[1-victim] = 0;
+      sock[victim].hold_snp_out = phase >= 600 && phase < 600 + race_hold;
+      sock[1-victim].hold_snp_out = 0;
+    end
     race_ops_of(0);
     race_ops_of(1);
   end
   sock[0].bp_out = race_bp;
   sock[1].bp_out = race_bp;
+  for (int s = 0; s < 2; s++) begin
+    sock[s].hold_snp_out = 0;
+    race_quiet[s] = 0;
+  end
 endtask
 
 task automatic race_setup(int lines, int queue, int pct, int bp);
+  int snoop_all;
   race_lines = lines;
   race_queue = queue;
   race_pct = pct;
@@ -161,7 +210,13 @@ task automatic race_setup(int lines, int queue, int pct, int bp);
   race_bp = bp;
   race_stall = $test$plusargs("race_stall");
   race_quiesce = $test$plusargs("race_quiesce");
+  race_one_set = $test$plusargs("race_one_set");
+  if (!$value$plusargs("race_hold=%d", race_hold)) race_hold = 0;
+  if (!$value$plusargs("race_pair_wb=%d", race_pair_wb)) race_pair_wb = 0;
+  if (!$value$plusargs("race_snoop_all=%d", snoop_all)) snoop_all = 0;
   for (int s = 0; s < 2; s++) begin
+    race_quiet[s] = 0;
+    sock[s].home.snoop_all_pct = snoop_all;
     race_max_out[s] = 0;
     race_max_in[s] = 0;
     sock[s].bp_in = bp;
@@ -176,6 +231,12 @@ task automatic race_setup(int lines, int queue, int pct, int bp);
   rf.strict_outcomes = 1;
   rf.grant_order_on = 1;
   rf.answer_bound = timeout_cycles() + 128 + 15 + 64;
+
+  // held snoops expire, so far reads can end in ErrResp and their grants never arrive
+  if (race_hold > 0) begin
+    rf.strict_outcomes = 0;
+    rf.grant_order_on = 0;
+  end
   start_cover();
 endtask
 
@@ -188,7 +249,9 @@ task automatic race_report();
   $display("race: highest occupancy read from OCC_TRACKER: outbound %0d, %0d; inbound %0d, %0d",
            race_max_out[0], race_max_out[1], race_max_in[0], race_max_in[1]);
   cov.print();
-  print_err_counts(1);
+  // a held snoop expires once and its old answer arrives late
+  if (race_hold > 0) print_err_counts(1, 17'(1 << 6 | 1 << 13));
+  else print_err_counts(1);
 endtask
 
 // random operations of both sockets on a small hot set, with every collision allowed
@@ -204,7 +267,7 @@ task automatic test_race(int lines, int queue, int pct, int bp, int ncycles);
   join_none
   race_wait_ops(ncycles);
   race_poll = 0;
-  wait_idle_bounded(3 * timeout_cycles(), "race");
+  wait_idle_bounded((race_hold > 0) ? 16 * 1024 : 3 * timeout_cycles(), "race");
   race_report();
 endtask
 

@@ -722,6 +722,7 @@ module tb_top #(
       software_link(1);
     join_none
     pre_config();
+    void'($value$plusargs("timeout_cfg=%h", cfg_timeout));
     if (test_name != "first_cycle" && test_name != "codec" && test_name != "regs") begin
       cycles(10);
       if (cfg_timeout != 0) begin
