@@ -577,4 +577,43 @@ specification. A fault marked open is in the known-issues list.
      - The snoop joins the snoop before read instead.
      - ``race_d1_s1``, ``race_d20_s2``, ``race_linkdown_s8``,
        ``race_d20_s4_wide`` (pass)
+   * - C-8
+     - A far ReadShared finds its line held E and sends a snoop before read,
+       which the far socket answers SnpResp_I. A local-home snoop of the line
+       arrives within a few cycles of that result. The bridge issues the far
+       read to the local home before the snoop is answered. In
+       ``race_d20_s22_wide`` the snoop is answered 74 cycles later with
+       SnpRespData_I and data the far socket never sent, and the home grants
+       that value. In the heavy-load seed 12 the snoop is never answered, the
+       home waits on it with the far read queued behind, and the line hangs.
+     - high
+     - Open. The snoop should join the snoop before read and be answered
+       SnpResp_I before the far read goes to the home.
+     - ``race_d20_s22_wide`` (known failure)
+   * - C-9
+     - A far core's WriteBack waits in the request channel, here at the
+       port of a quiesced bridge, while a far snoop of its line takes its
+       data. The other far core then reads the line unique. The old
+       WriteBack reaches the far home while the home records the socket as
+       owner, so it gets CompDBID, its stale data is written, and the home
+       grants the line again while the second core holds it E. No rule of
+       the interface specification covers a WriteBack that reaches the
+       bridge after a snoop took its data.
+     - high
+     - Open. The heavy-load contention seeds 9 and 10 break single writer
+       in the same way.
+     - ``race_d1_s25_wide`` (known failure)
+   * - C-10
+     - A local-home SnpShared of a line held E by a far core is held at the
+       far socket past the timeout, so the snoop is sent again under a new
+       generation. The far core then answers the first snoop with dirty data
+       (SnpRespData_S), which reaches the bridge while the entry waits on the
+       resent snoop. The bridge drops that data and passes on the SnpResp_S
+       of the resent snoop, so the home loses the far core's store and
+       grants the old value.
+     - high
+     - Open. The late SnpRespData should be taken as the entry's result and
+       answer the local home, as the generations section of the interface
+       specification states.
+     - ``race_d100_s35_hold`` (known failure)
 

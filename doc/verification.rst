@@ -80,6 +80,68 @@ type and the inbound tracker's state type in the order they are declared. When
 a tracker's states change, ``dv/coverage/dcb_cover_out_drain.sv`` or
 ``dv/coverage/dcb_cover_in_drain.sv`` and the table change with them.
 
+Contention tests
+----------------
+
+The contention tests ``race`` and ``race_heavy`` let the cores of both sockets
+issue random operations on a small set of hot lines of both homes, and then
+wait for the traffic to drain. Every state change is checked for single
+writer, every delivery against the reference model's value, and every line
+that crosses the link against the grant order of its home. An error response,
+a poisoned line or a logged fault fails the test unless the table below
+allows it. The options below change the stimulus, and a seed run without
+them gives the same traffic as before they were added.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - plusarg
+     - stimulus
+   * - ``race_lines=N``
+     - N hot lines per home (12 for ``race``, 150 for ``race_heavy``). A third
+       share all low 20 address bits, a third share only the filter set, and
+       a third lie in distinct sets.
+   * - ``race_cycles=N``
+     - N cycles of traffic (20,000)
+   * - ``race_stall``
+     - every 3,000 cycles the fabric outputs of one socket are held back for
+       600 cycles
+   * - ``race_quiesce``
+     - with ``race_stall``, the stalled bridge is then quiesced for 800 cycles
+   * - ``race_one_set``
+     - every hot line of a home lies in one filter set, so that more than 16
+       of them keep the set evicting
+   * - ``race_pair_wb=P``
+     - P% of the reads of a remote line also write back another line of the
+       same filter set that the core holds E, as a cache replacing a victim
+       would
+   * - ``race_snoop_all=P``
+     - the local homes snoop the bridge for P% of the core reads even when
+       they do not record the line there, as a home with an imprecise
+       directory may
+   * - ``race_hold=N``
+     - every N + 2,000 cycles one socket stops issuing operations, and 600
+       cycles later its snoop output is held for N cycles. Far snoops held
+       past the timeout are sent again under a new generation. Error
+       responses, timeouts (cause 13) and late responses (cause 6) are then
+       allowed, and the grant order is not checked.
+   * - ``timeout_cfg=H``
+     - ``TIMEOUT`` written to both bridges before link up, in hex
+
+A far request finds its tag live under another generation when the requester
+side has reused the tag while the far WriteData of its last WriteBack is still
+on its way to the local home, or when a snoop is sent again after its timeout.
+A home that snoops only the agents it records never snoops the bridge while
+a far request that it has answered is still live. It serializes each line,
+so it starts no other transaction of the line before the CompAck of a far
+read or the WriteData of a far WriteBack, and it answers Comp to a far
+WriteBack only when it no longer records the bridge. The conflict row of a
+local-home snoop deferred behind an answered far request is therefore reached
+only with ``race_snoop_all``. A local-home snoop meets another snoop-tracker
+entry of its line only after that entry has answered the home early from a
+late SnpRespData, which needs ``race_hold``.
+
 Mutants
 -------
 
