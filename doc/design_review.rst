@@ -616,4 +616,17 @@ specification. A fault marked open is in the known-issues list.
        answer the local home, as the generations section of the interface
        specification states.
      - ``race_d100_s35_hold`` (known failure)
+   * - C-11
+     - A far core holds line X in E and dirty. A local-home SnpShared of X
+       looks up while the back-invalidation of X is still at its lookup, so
+       it is sent to the far socket on its own, as the fix of R3-1 states.
+       No far WriteBack of X is outstanding. The back-invalidation's
+       SnpUnique reaches the far socket first and takes the dirty data, and
+       the home's snoop is answered SnpResp_I. The home grants the old value
+       and then answers the back-invalidation's WriteBack Comp, because it
+       ordered its own snoop first, so the far core's store is lost.
+     - high
+     - Open. This is the case of the two snoops of one line in the
+       known-issues list, and it breaks the data value.
+     - ``race_d1_s27_wide`` (known failure)
 
