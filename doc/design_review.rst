@@ -601,7 +601,10 @@ specification. A fault marked open is in the known-issues list.
        bridge after a snoop took its data.
      - high
      - Open. The heavy-load contention seeds 9 and 10 break single writer
-       in the same way.
+       in the same way. In a 200,000-cycle run of seed 11 at a link delay of
+       1 the quiesced bridge had already accepted the WriteBack at its port
+       before the snoop, which the Comp rule for a WriteBack still unsent in
+       the outbound tracker does not cover either.
      - ``race_d1_s25_wide`` (known failure)
    * - C-10
      - A local-home SnpShared of a line held E by a far core is held at the
