@@ -138,7 +138,8 @@ so it starts no other transaction of the line before the CompAck of a far
 read or the WriteData of a far WriteBack, and it answers Comp to a far
 WriteBack only when it no longer records the bridge. The conflict row of a
 local-home snoop deferred behind an answered far request is therefore reached
-only with ``race_snoop_all``. A local-home snoop meets another snoop-tracker
+only with ``race_snoop_all``, or after a fault has left the home's record of
+the bridge wrong. A local-home snoop meets another snoop-tracker
 entry of its line only after that entry has answered the home early from a
 late SnpRespData, which needs ``race_hold``.
 
