@@ -56,9 +56,12 @@ Units
 
 Link receive and link transmit sit together in the block ``dcb_link``, and
 the filter with its conflict and containment adapters (``dcb_filter_cfl``,
-``dcb_filter_contain``) in the block ``dcb_remote``. The blocks only wire
-their units, and the top level keeps the ports, the fabric units, the trackers,
-the conflict unit, containment and the registers.
+``dcb_filter_contain``) in the block ``dcb_remote``. The two trackers, the
+conflict unit and ``dcb_remote`` form ``dcb_trackers``, which the local side
+``dcb_local`` places between the fabric input and output stages. Containment
+and the registers form ``dcb_control``. The top level keeps the ports and
+joins ``dcb_link``, ``dcb_local`` and ``dcb_control``. The blocks only wire
+their units.
 
 Shared primitives are ``dcb_skid``, ``dcb_pick`` (lowest set bit),
 ``dcb_pick_staged`` (the same pick split over two cycles by groups of 16),

@@ -585,20 +585,22 @@ bind dcb_top dcb_answer_time_check #(
 ) u_answer_time_check (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
-    .i_start      (u_out_tracker.o_start_valid),
-    .i_start_idx  (u_out_tracker.o_start_idx),
-    .i_start_gen  (u_out_tracker.o_start_gen),
-    .i_req_id     (u_out_tracker.i_req.id),
-    .i_rsp_valid  (u_out_tracker.o_rsp_valid),
-    .i_rsp_ready  (u_out_tracker.i_rsp_ready),
-    .i_rsp        (u_out_tracker.o_rsp),
-    .i_dat_valid  (u_out_tracker.o_dat_valid),
-    .i_dat_ready  (u_out_tracker.i_dat_ready),
-    .i_dat_id     (u_out_tracker.o_dat.id),
-    .i_lrsp_take  (u_out_tracker.i_lrsp_valid && u_out_tracker.o_lrsp_ready),
-    .i_lrsp       (u_out_tracker.i_lrsp.hdr),
-    .i_ldat_take  (u_out_tracker.i_ldat_valid && u_out_tracker.o_ldat_ready),
-    .i_ldat       (u_out_tracker.i_ldat.hdr),
-    .i_tick_period(u_contain.i_cfg_tick_period),
-    .i_tick_count (u_contain.i_cfg_tick_count)
+    .i_start      (u_local.u_trackers.u_out_tracker.o_start_valid),
+    .i_start_idx  (u_local.u_trackers.u_out_tracker.o_start_idx),
+    .i_start_gen  (u_local.u_trackers.u_out_tracker.o_start_gen),
+    .i_req_id     (u_local.u_trackers.u_out_tracker.i_req.id),
+    .i_rsp_valid  (u_local.u_trackers.u_out_tracker.o_rsp_valid),
+    .i_rsp_ready  (u_local.u_trackers.u_out_tracker.i_rsp_ready),
+    .i_rsp        (u_local.u_trackers.u_out_tracker.o_rsp),
+    .i_dat_valid  (u_local.u_trackers.u_out_tracker.o_dat_valid),
+    .i_dat_ready  (u_local.u_trackers.u_out_tracker.i_dat_ready),
+    .i_dat_id     (u_local.u_trackers.u_out_tracker.o_dat.id),
+    .i_lrsp_take  (u_local.u_trackers.u_out_tracker.i_lrsp_valid
+                   && u_local.u_trackers.u_out_tracker.o_lrsp_ready),
+    .i_lrsp       (u_local.u_trackers.u_out_tracker.i_lrsp.hdr),
+    .i_ldat_take  (u_local.u_trackers.u_out_tracker.i_ldat_valid
+                   && u_local.u_trackers.u_out_tracker.o_ldat_ready),
+    .i_ldat       (u_local.u_trackers.u_out_tracker.i_ldat.hdr),
+    .i_tick_period(u_control.u_contain.i_cfg_tick_period),
+    .i_tick_count (u_control.u_contain.i_cfg_tick_count)
 );

@@ -65,9 +65,12 @@ rtl/dcb_conflict_table.sv
 rtl/dcb_conflict_port_a.sv
 rtl/dcb_conflict_port_b.sv
 rtl/dcb_conflict.sv
+rtl/dcb_trackers.sv
 rtl/dcb_fab_in.sv
 rtl/dcb_fab_out_hold.sv
 rtl/dcb_fab_out_merge.sv
 rtl/dcb_fab_out.sv
+rtl/dcb_local.sv
 rtl/dcb_regs.sv
+rtl/dcb_control.sv
 rtl/dcb_top.sv
