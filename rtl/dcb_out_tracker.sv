@@ -141,14 +141,8 @@ module dcb_out_tracker
 
   // entry table
   entry_state_t [TRACKER_DEPTH-1:0] state_r;
-  entry_state_t [TRACKER_DEPTH-1:0] state_nxt;
-  entry_state_t [TRACKER_DEPTH-1:0] state_done;
   gen_t         [TRACKER_DEPTH-1:0] gen_r;
-  gen_t         [TRACKER_DEPTH-1:0] gen_nxt;
   stale_mask_t  [TRACKER_DEPTH-1:0] stale_r;
-  stale_mask_t  [TRACKER_DEPTH-1:0] stale_nxt;
-  logic         [TRACKER_DEPTH-1:0] arrived_r;
-  logic         [TRACKER_DEPTH-1:0] arrived_nxt;
   fab_id_t      [TRACKER_DEPTH-1:0] requester_r;
   fab_req_op_e  [TRACKER_DEPTH-1:0] op_r;
   logic         [TRACKER_DEPTH-1:0] live;
@@ -156,21 +150,12 @@ module dcb_out_tracker
   logic         [TRACKER_DEPTH-1:0] avail;
   logic         [TRACKER_DEPTH-1:0] wdat_due;
 
-  always_comb begin
-    for (int e = 0; e < TRACKER_DEPTH; e++) begin
-      live[e]     = (state_r[e] != ENT_IDLE) && (state_r[e] != ENT_FREE);
-      used[e]     = state_r[e] != ENT_IDLE;
-      avail[e]    = !live[e] && (stale_r[e] != '1);
-      wdat_due[e] = state_r[e] == ENT_WRITE_DATA;
-    end
-  end
-
   // free entry offer
-  logic alloc_fire;
-  logic next_valid;
-  idx_t next_idx;
-  logic bypass_valid;
-  idx_t bypass_idx;
+  logic                             alloc_fire;
+  logic                             next_valid;
+  idx_t                             next_idx;
+  logic                             bypass_valid;
+  idx_t                             bypass_idx;
 
   dcb_out_tracker_alloc #(
       .DEPTH(TRACKER_DEPTH)
@@ -360,30 +345,6 @@ module dcb_out_tracker
     end
   end
 
-  // response-arrived marks, registered off the decoder
-  logic  [NUM_MARKS-1:0] mark_valid_r;
-  mark_t [NUM_MARKS-1:0] mark_r;
-  logic  [NUM_MARKS-1:0] mark_hit;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) mark_valid_r <= '0;
-    else mark_valid_r <= i_mark_valid;
-  end
-
-  always_ff @(posedge i_clk) begin
-    mark_r <= i_mark;
-  end
-
-  always_comb begin
-    for (int m = 0; m < NUM_MARKS; m++) begin
-      mark_hit[m] = mark_valid_r[m] && (32'(mark_r[m].tag) < TRACKER_DEPTH)
-                    && live[IDX_W'(mark_r[m].tag)]
-                    && (state_r[IDX_W'(mark_r[m].tag)] != ENT_WAIT)
-                    && (state_r[IDX_W'(mark_r[m].tag)] != ENT_WAIT_ANSWERED)
-                    && (gen_r[IDX_W'(mark_r[m].tag)] == mark_r[m].gen);
-    end
-  end
-
   // local answers: owed answers, link responses and at-once answers
   logic [TRACKER_DEPTH-1:0] answer_set;
   logic [TRACKER_DEPTH-1:0] answer_comp;
@@ -418,236 +379,103 @@ module dcb_out_tracker
 
   assign answer_done = answer_taken && (state_r[answer_idx] == ENT_ANSWER);
 
-  // timer expiry; a link response taken for the entry in the same cycle wins
   logic expire_hit;
-  logic expire_sent;
-  logic wb_taken_hit;
   logic stale_set;
-  logic write_lost;
 
-  assign expire_hit = i_expire_valid && live[i_expire_idx] && (gen_r[i_expire_idx] == i_expire_gen)
-                      && ((state_r[i_expire_idx] == ENT_WAIT)
-                          || (state_r[i_expire_idx] == ENT_READ)
-                          || (state_r[i_expire_idx] == ENT_WRITE))
-                      && !(lrsp_take && !lrsp_cancel_ack && (lrsp_idx == i_expire_idx))
-                      && !(ldat_take && (ldat_idx == i_expire_idx));
-  assign expire_sent = (state_r[i_expire_idx] != ENT_WAIT)
-                       || (look_send && (look_idx == i_expire_idx));
-
-  // the far snoop took the data, so the WriteBack is complete without sending
-  assign wb_taken_hit = i_wb_taken_valid && (state_r[i_wb_taken_idx] == ENT_WAIT)
-                        && (op_r[i_wb_taken_idx] == FREQ_WRITE_BACK)
-                        && !(look_send && (look_idx == i_wb_taken_idx))
-                        && !(expire_hit && (i_expire_idx == i_wb_taken_idx));
-
-  assign stale_set = expire_hit && expire_sent;
-
-  // a WriteBack that left and timed out may have lost its line, so the link goes down
-  assign write_lost = stale_set && (op_r[i_expire_idx] == FREQ_WRITE_BACK);
-
-  // Events for containment are registered here. A stale mark set in the cycle
-  // of the drain's clear is dropped, as it is in the table.
-  logic stale_set_valid_r;
-  idx_t stale_set_idx_r;
-  gen_t stale_set_gen_r;
-  logic write_lost_r;
-  logic stale_clear_valid_r;
-  idx_t stale_clear_idx_r;
-  gen_t stale_clear_gen_r;
-  logic start_valid_r;
-  idx_t start_idx_r;
-  gen_t start_gen_r;
-  logic [STOPS-1:0] stop_valid_r;
-  idx_t [STOPS-1:0] stop_idx_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      stale_set_valid_r   <= 1'b0;
-      write_lost_r        <= 1'b0;
-      stale_clear_valid_r <= 1'b0;
-      start_valid_r       <= 1'b0;
-      stop_valid_r        <= '0;
-    end else begin
-      stale_set_valid_r   <= stale_set && !i_clear_stale;
-      write_lost_r        <= write_lost;
-      stale_clear_valid_r <= lrsp_fire && lrsp_clear_stale && !i_clear_stale;
-      start_valid_r       <= alloc_fire;
-      stop_valid_r        <= {ldat_take, lrsp_take && !lrsp_cancel_ack};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    stale_set_idx_r   <= i_expire_idx;
-    stale_set_gen_r   <= i_expire_gen;
-    stale_clear_idx_r <= lrsp_idx;
-    stale_clear_gen_r <= lrsp_gen;
-    start_idx_r       <= next_idx;
-    start_gen_r       <= alloc_gen;
-    stop_idx_r        <= {ldat_idx, lrsp_idx};
-  end
-
-  assign o_stale_set_valid = stale_set_valid_r;
-  assign o_stale_set_idx = stale_set_idx_r;
-  assign o_stale_set_gen = stale_set_gen_r;
-  assign o_write_lost = write_lost_r;
-  assign o_stale_clear_valid = stale_clear_valid_r;
-  assign o_stale_clear_idx = stale_clear_idx_r;
-  assign o_stale_clear_gen = stale_clear_gen_r;
-
-  // timers start at allocation and stop when the far response is taken
-  assign o_start_valid = start_valid_r;
-  assign o_start_idx = start_idx_r;
-  assign o_start_gen = start_gen_r;
-  assign o_stop_valid = stop_valid_r;
-  assign o_stop_idx = stop_idx_r;
-
-  // response-side updates, which never meet an entry that waits for its lookup
-  always_comb begin
-    state_done = state_r;
-    if (lrsp_take) begin
-      case (lrsp_opcode)
-        LOP_COMP_DBID:  state_done[lrsp_idx] = ENT_WRITE_DATA;
-        LOP_CANCEL_ACK: ;
-        default:        state_done[lrsp_idx] = ENT_FREE;
-      endcase
-    end
-    if (ldat_take) state_done[ldat_idx] = ENT_DELIVER;
-    if (dat_taken) state_done[dat_idx] = ENT_FREE;
-    if (wdat_forward) state_done[wdat_idx] = ENT_WRITE_SEND;
-    if (wdat_drop) state_done[wdat_idx] = ENT_FREE;
-    if (sent_free) state_done[sent_idx] = ENT_FREE;
-    if (answer_done) state_done[answer_idx] = ENT_FREE;
-    for (int e = 0; e < TRACKER_DEPTH; e++) begin
-      if (state_r[e] == ENT_DROP) state_done[e] = ENT_FREE;
-    end
-  end
-
-  // entry updates
-  always_comb begin
-    state_nxt   = state_done;
-    gen_nxt     = gen_r;
-    stale_nxt   = stale_r;
-    arrived_nxt = arrived_r;
-    answer_set  = '0;
-    answer_comp = '0;
-
-    for (int m = 0; m < NUM_MARKS; m++) begin
-      if (mark_hit[m]) arrived_nxt[IDX_W'(mark_r[m].tag)] = 1'b1;
-    end
-
-    if (alloc_fire) begin
-      state_nxt[next_idx]   = ENT_WAIT;
-      gen_nxt[next_idx]     = alloc_gen;
-      arrived_nxt[next_idx] = 1'b0;
-    end
-    if (look_send) state_nxt[look_idx] = (op_r[look_idx] == FREQ_WRITE_BACK) ? ENT_WRITE : ENT_READ;
-    if (look_proceed && (state_r[look_idx] == ENT_WAIT_ANSWERED)) begin
-      state_nxt[look_idx] = (answer_pending[look_idx]
-                             && !(answer_taken && (answer_idx == look_idx)))
-                            ? ENT_ANSWER : ENT_DROP;
-    end
-
-    if (expire_hit) begin
-      answer_set[i_expire_idx] = 1'b1;
-      state_nxt[i_expire_idx]  = expire_sent ? ENT_ANSWER : ENT_WAIT_ANSWERED;
-      if (expire_sent) stale_nxt[i_expire_idx][i_expire_gen] = 1'b1;
-    end
-    if (wb_taken_hit) begin
-      answer_set[i_wb_taken_idx]  = 1'b1;
-      answer_comp[i_wb_taken_idx] = 1'b1;
-      state_nxt[i_wb_taken_idx]   = ENT_WAIT_ANSWERED;
-    end
-
-    // drain: reads answer ErrResp, WriteBacks without CompDBID answer Comp
-    if (i_drain) begin
-      for (int e = 0; e < TRACKER_DEPTH; e++) begin
-        if ((state_nxt[e] == ENT_WAIT) || (state_nxt[e] == ENT_READ)
-            || (state_nxt[e] == ENT_WRITE)) begin
-          answer_set[e]  = 1'b1;
-          answer_comp[e] = op_r[e] == FREQ_WRITE_BACK;
-          state_nxt[e]   = (state_nxt[e] == ENT_WAIT) ? ENT_WAIT_ANSWERED : ENT_ANSWER;
-        end
-      end
-    end
-
-    if (lrsp_fire && lrsp_clear_stale) stale_nxt[lrsp_idx][lrsp_gen] = 1'b0;
-    if (ldat_fire && ldat_clear_stale) stale_nxt[ldat_idx][ldat_gen] = 1'b0;
-    if (i_clear_stale) stale_nxt = '0;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      state_r   <= '0;
-      gen_r     <= '0;
-      stale_r   <= '0;
-      arrived_r <= '0;
-    end else begin
-      state_r   <= state_nxt;
-      gen_r     <= gen_nxt;
-      stale_r   <= stale_nxt;
-      arrived_r <= arrived_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (alloc_fire) begin
-      requester_r[next_idx] <= i_req.id;
-      op_r[next_idx]        <= i_req.opcode;
-    end
-  end
-
-  // entry state seen by the conflict unit
-  always_comb begin
-    for (int e = 0; e < TRACKER_DEPTH; e++) begin
-      o_look_free[e] = live[e] && ((state_done[e] == ENT_IDLE) || (state_done[e] == ENT_FREE));
-    end
-  end
-
-  assign o_look_arrived = arrived_r;
-
-  // unsent writebacks
-  always_comb begin
-    for (int e = 0; e < TRACKER_DEPTH; e++) begin
-      o_look_write[e] = (state_r[e] == ENT_WAIT) && (op_r[e] == FREQ_WRITE_BACK);
-    end
-  end
-
-  // occupancy, idle and drained
-  logic [OCC_W-1:0] occ_r;
-  logic [ACK_OCC_W-1:0] occ_ack_r;
-  logic idle_r;
-  logic drained_r;
-  logic pipe_empty;
-  logic [OCC_W-1:0] occ_sum;
-  logic [ACK_OCC_W-1:0] occ_ack_sum;
-
-  always_comb begin
-    occ_sum     = '0;
-    occ_ack_sum = '0;
-    for (int e = 0; e < TRACKER_DEPTH; e++) occ_sum = occ_sum + OCC_W'(live[e]);
-    for (int e = 0; e < COMPACK_DEPTH; e++) occ_ack_sum = occ_ack_sum + ACK_OCC_W'(ack_live[e]);
-  end
-
-  assign pipe_empty = !send_busy && !recv_busy && !answer_busy;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      occ_r     <= '0;
-      occ_ack_r <= '0;
-      idle_r    <= 1'b1;
-      drained_r <= 1'b0;
-    end else begin
-      occ_r     <= occ_sum;
-      occ_ack_r <= occ_ack_sum;
-      idle_r    <= (live == '0) && (ack_live == '0);
-      drained_r <= i_drain && (live == '0) && (ack_live == '0) && pipe_empty;
-    end
-  end
-
-  assign o_occ     = occ_r;
-  assign o_occ_ack = occ_ack_r;
-  assign o_idle    = idle_r;
-  assign o_drained = drained_r;
+  // entry table, its updates and the containment events
+  dcb_out_tracker_table #(
+      .TRACKER_DEPTH(TRACKER_DEPTH)
+  ) u_table (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_alloc_fire(alloc_fire),
+      .i_next_idx(next_idx),
+      .i_alloc_gen(alloc_gen),
+      .i_req(i_req),
+      .i_look_send(look_send),
+      .i_look_proceed(look_proceed),
+      .i_look_idx(look_idx),
+      .i_lrsp_fire(lrsp_fire),
+      .i_lrsp_take(lrsp_take),
+      .i_lrsp_cancel_ack(lrsp_cancel_ack),
+      .i_lrsp_clear_stale(lrsp_clear_stale),
+      .i_lrsp_idx(lrsp_idx),
+      .i_lrsp_opcode(lrsp_opcode),
+      .i_lrsp_gen(lrsp_gen),
+      .i_ldat_fire(ldat_fire),
+      .i_ldat_take(ldat_take),
+      .i_ldat_clear_stale(ldat_clear_stale),
+      .i_ldat_idx(ldat_idx),
+      .i_ldat_gen(ldat_gen),
+      .i_link_rsp_taken(link_rsp_taken),
+      .i_link_rsp(link_rsp),
+      .i_mark_valid(i_mark_valid),
+      .i_mark(i_mark),
+      .i_dat_taken(dat_taken),
+      .i_dat_idx(dat_idx),
+      .i_answer_pending(answer_pending),
+      .i_answer_taken(answer_taken),
+      .i_answer_idx(answer_idx),
+      .i_answer_done(answer_done),
+      .i_wdat_forward(wdat_forward),
+      .i_wdat_drop(wdat_drop),
+      .i_wdat_idx(wdat_idx),
+      .i_sent_free(sent_free),
+      .i_sent_idx(sent_idx),
+      .i_rsp_valid(o_rsp_valid),
+      .i_rsp_ready(i_rsp_ready),
+      .i_dat_valid(o_dat_valid),
+      .i_dat_ready(i_dat_ready),
+      .i_ack_alloc_valid(o_ack_alloc_valid),
+      .i_ack_alloc_entry(o_ack_alloc_entry),
+      .i_ack_free_valid(o_ack_free_valid),
+      .i_ack_free_entry(o_ack_free_entry),
+      .i_ack_live(ack_live),
+      .o_answer_set(answer_set),
+      .o_answer_comp(answer_comp),
+      .o_state(state_r),
+      .o_gen(gen_r),
+      .o_stale(stale_r),
+      .o_op(op_r),
+      .o_requester(requester_r),
+      .o_live(live),
+      .o_used(used),
+      .o_avail(avail),
+      .o_wdat_due(wdat_due),
+      .o_look_free(o_look_free),
+      .o_look_arrived(o_look_arrived),
+      .o_look_write(o_look_write),
+      .i_drain(i_drain),
+      .i_clear_stale(i_clear_stale),
+      .i_send_busy(send_busy),
+      .i_recv_busy(recv_busy),
+      .i_answer_busy(answer_busy),
+      .o_drained(o_drained),
+      .o_idle(o_idle),
+      .o_start_valid(o_start_valid),
+      .o_start_idx(o_start_idx),
+      .o_start_gen(o_start_gen),
+      .o_stop_valid(o_stop_valid),
+      .o_stop_idx(o_stop_idx),
+      .i_expire_valid(i_expire_valid),
+      .i_expire_idx(i_expire_idx),
+      .i_expire_gen(i_expire_gen),
+      .i_wb_taken_valid(i_wb_taken_valid),
+      .i_wb_taken_idx(i_wb_taken_idx),
+      .o_expire_hit(expire_hit),
+      .o_stale_set(stale_set),
+      .o_stale_set_valid(o_stale_set_valid),
+      .o_stale_set_idx(o_stale_set_idx),
+      .o_stale_set_gen(o_stale_set_gen),
+      .o_write_lost(o_write_lost),
+      .o_stale_clear_valid(o_stale_clear_valid),
+      .o_stale_clear_idx(o_stale_clear_idx),
+      .o_stale_clear_gen(o_stale_clear_gen),
+      .o_occ(o_occ),
+      .o_occ_ack(o_occ_ack),
+      .i_tick(i_tick),
+      .i_tick_count(i_tick_count)
+  );
 
   // error records
   dcb_out_tracker_err #(
@@ -781,116 +609,5 @@ module dcb_out_tracker
   assert property (p_stale_set_fresh);
   a_drained_idle :
   assert property (p_drained_idle);
-
-  // Every entry is freed exactly once per allocation. The owed bits follow
-  // the allocation and free events alone, apart from the state table.
-  logic [TRACKER_DEPTH-1:0] owed_r;
-  logic [TRACKER_DEPTH-1:0][2:0] free_count;
-  logic [COMPACK_DEPTH-1:0] ack_owed_r;
-
-  always_comb begin
-    free_count = '0;
-    if (lrsp_take && (lrsp_opcode != LOP_COMP_DBID) && (lrsp_opcode != LOP_CANCEL_ACK)) begin
-      free_count[lrsp_idx] = free_count[lrsp_idx] + 1'b1;
-    end
-    if (dat_taken) free_count[dat_idx] = free_count[dat_idx] + 1'b1;
-    if (wdat_drop) free_count[wdat_idx] = free_count[wdat_idx] + 1'b1;
-    if (sent_free) free_count[sent_idx] = free_count[sent_idx] + 1'b1;
-    if (answer_done) free_count[answer_idx] = free_count[answer_idx] + 1'b1;
-    for (int e = 0; e < TRACKER_DEPTH; e++) begin
-      if (state_r[e] == ENT_DROP) free_count[e] = free_count[e] + 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      owed_r     <= '0;
-      ack_owed_r <= '0;
-    end else begin
-      for (int e = 0; e < TRACKER_DEPTH; e++) begin
-        if (free_count[e] != '0) owed_r[e] <= 1'b0;
-      end
-      if (alloc_fire) owed_r[next_idx] <= 1'b1;
-      if (o_ack_free_valid) ack_owed_r[o_ack_free_entry] <= 1'b0;
-      if (o_ack_alloc_valid) ack_owed_r[o_ack_alloc_entry] <= 1'b1;
-    end
-  end
-
-  property p_free_once(int e);
-    @(posedge i_clk) disable iff (!i_rst_n) (free_count[e] <= 3'd1) && ((free_count[e] == '0) || owed_r[e])
-        && !(alloc_fire && (next_idx == IDX_W'(e)) && owed_r[e]) && (owed_r[e] == live[e]);
-  endproperty
-
-  property p_ack_free_once;
-    @(posedge i_clk) disable iff (!i_rst_n) (!o_ack_free_valid || ack_owed_r[o_ack_free_entry])
-        && (!o_ack_alloc_valid || !ack_owed_r[o_ack_alloc_entry])
-        && !(o_ack_alloc_valid && o_ack_free_valid && (o_ack_alloc_entry == o_ack_free_entry))
-        && (ack_owed_r == ack_live);
-  endproperty
-
-  // Every accepted request is answered within TICK_COUNT ticks of the timer
-  // start plus ANSWER_LATENCY cycles. Cycles in which the response or data
-  // output is stalled by the fabric are not counted.
-  localparam int unsigned ANSWER_LATENCY = TRACKER_DEPTH + 16;
-  localparam int unsigned LATE_W = 16;
-
-  logic [TRACKER_DEPTH-1:0] accepted_r;
-  logic [TRACKER_DEPTH-1:0] timing_r;
-  logic [TRACKER_DEPTH-1:0][AGE_W-1:0] ticks_r;
-  logic [TRACKER_DEPTH-1:0][LATE_W-1:0] late_r;
-  logic [TRACKER_DEPTH-1:0] answered;
-  logic output_stall;
-
-  always_comb begin
-    answered = '0;
-    if (link_rsp_taken) answered[IDX_W'(link_rsp.idx[BID_ENTRY_W-1:0])] = 1'b1;
-    if (dat_taken) answered[dat_idx] = 1'b1;
-    if (answer_taken) answered[answer_idx] = 1'b1;
-  end
-
-  assign output_stall = (o_rsp_valid && !i_rsp_ready) || (o_dat_valid && !i_dat_ready);
-
-  // the timer starts a cycle after acceptance, so ticks count from the cycle after that
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      accepted_r <= '0;
-      timing_r   <= '0;
-      ticks_r    <= '0;
-      late_r     <= '0;
-    end else begin
-      for (int e = 0; e < TRACKER_DEPTH; e++) begin
-        timing_r[e] <= accepted_r[e] && !answered[e];
-        if (answered[e]) begin
-          accepted_r[e] <= 1'b0;
-        end
-        if (timing_r[e] && i_tick && (ticks_r[e] < i_tick_count)) begin
-          ticks_r[e] <= ticks_r[e] + 1'b1;
-        end
-        if (timing_r[e] && (ticks_r[e] >= i_tick_count) && !output_stall && (late_r[e] != '1)) begin
-          late_r[e] <= late_r[e] + 1'b1;
-        end
-      end
-      if (alloc_fire) begin
-        accepted_r[next_idx] <= 1'b1;
-        timing_r[next_idx]   <= 1'b0;
-        ticks_r[next_idx]    <= '0;
-        late_r[next_idx]     <= '0;
-      end
-    end
-  end
-
-  property p_answer_bound(int e);
-    @(posedge i_clk) disable iff (!i_rst_n) accepted_r[e] |-> 32'(late_r[e]) <= ANSWER_LATENCY;
-  endproperty
-
-  for (genvar e = 0; e < TRACKER_DEPTH; e++) begin : g_entry_assert
-    a_free_once :
-    assert property (p_free_once(e));
-    a_answer_bound :
-    assert property (p_answer_bound(e));
-  end
-
-  a_ack_free_once :
-  assert property (p_ack_free_once);
 
 endmodule

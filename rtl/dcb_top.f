@@ -37,6 +37,7 @@ rtl/dcb_link_tx_out.sv
 rtl/dcb_link_tx_pack.sv
 rtl/dcb_link_tx_queue.sv
 rtl/dcb_link.sv
+rtl/dcb_out_tracker_table.sv
 rtl/dcb_out_tracker.sv
 rtl/dcb_out_tracker_ack.sv
 rtl/dcb_out_tracker_alloc.sv
