@@ -15,6 +15,7 @@ rtl/dcb_err_lost.sv
 rtl/dcb_crc.sv
 rtl/dcb_scrambler.sv
 rtl/dcb_in_tracker_pkg.sv
+rtl/dcb_in_tracker_table.sv
 rtl/dcb_in_tracker.sv
 rtl/dcb_in_tracker_alloc.sv
 rtl/dcb_in_tracker_map.sv
