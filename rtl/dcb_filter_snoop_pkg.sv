@@ -50,18 +50,6 @@ package dcb_filter_snoop_pkg;
     logic cfl;
   } snoop_entry_t;
 
-  // next generation after gen that is not stale, with a found bit on top
-  function automatic logic [GEN_W:0] gen_after(input gen_t gen, input logic [NUM_GEN-1:0] stale);
-    gen_t candidate;
-    logic [GEN_W:0] result;
-    result = {1'b0, gen};
-    for (int step = NUM_GEN; step >= 1; step--) begin
-      candidate = gen + GEN_W'(step);
-      if (!stale[candidate]) result = {1'b1, candidate};
-    end
-    return result;
-  endfunction
-
   // an entry gives up on the far socket and answers for the line itself
   function automatic snoop_entry_t lost_self(input snoop_entry_t x, input snoop_idx_t e);
     snoop_entry_t y;

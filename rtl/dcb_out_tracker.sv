@@ -127,18 +127,6 @@ module dcb_out_tracker
   typedef logic [IDX_W-1:0] idx_t;
   typedef logic [NUM_GEN-1:0] stale_mask_t;
 
-  // advance past the generation in use, skipping stale ones
-  function automatic gen_t gen_advance(input gen_t gen, input stale_mask_t stale);
-    gen_t result;
-    gen_t candidate;
-    result = gen;
-    for (int step = NUM_GEN; step >= 1; step--) begin
-      candidate = gen + GEN_W'(step);
-      if (!stale[candidate]) result = candidate;
-    end
-    return result;
-  endfunction
-
   // entry table
   entry_state_t [TRACKER_DEPTH-1:0] state_r;
   gen_t         [TRACKER_DEPTH-1:0] gen_r;
@@ -184,7 +172,7 @@ module dcb_out_tracker
                                         : (next_valid && i_look_ready && !i_hold_new));
   assign alloc_fire = i_req_valid && o_req_ready && !req_at_once;
   assign at_once_fire = i_req_valid && o_req_ready && req_at_once;
-  assign alloc_gen = gen_advance(gen_r[next_idx], stale_r[next_idx]);
+  assign alloc_gen = gen_t'(gen_after(gen_r[next_idx], stale_r[next_idx]));
 
   assign at_once_rsp = '{
           opcode: (i_req.opcode == FREQ_EVICT) ? FRSP_COMP : FRSP_ERR_RESP,

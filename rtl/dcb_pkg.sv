@@ -35,6 +35,18 @@ package dcb_pkg;
   typedef logic [LTAG_W-1:0] ltag_t;
   typedef logic [GEN_W-1:0] gen_t;
 
+  // next generation after gen that is not stale, with a found bit on top
+  function automatic logic [GEN_W:0] gen_after(input gen_t gen, input logic [NUM_GEN-1:0] stale);
+    gen_t candidate;
+    logic [GEN_W:0] result;
+    result = {1'b0, gen};
+    for (int step = NUM_GEN; step >= 1; step--) begin
+      candidate = gen + GEN_W'(step);
+      if (!stale[candidate]) result = {1'b1, candidate};
+    end
+    return result;
+  endfunction
+
   // fabric ids
   localparam int unsigned FAB_ID_W = 10;
   localparam int unsigned BID_ENTRY_W = 8;
