@@ -6,8 +6,10 @@ module dcb_local
     parameter  int unsigned LINE_W        = LINE_MAX_W,
     localparam int unsigned ENTRY_W       = $clog2(TRACKER_DEPTH)
 ) (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // fabric in
     input  logic                    i_req_in_valid,
     output logic                    o_req_in_ready,
     input  logic [FAB_REQ_OP_W-1:0] i_req_in_opcode,
@@ -30,6 +32,8 @@ module dcb_local
     input  logic [    FAB_ID_W-1:0] i_dat_in_idx,
     input  logic [    POISON_W-1:0] i_dat_in_poison,
     input  logic [      DATA_W-1:0] i_dat_in_data,
+
+    // fabric out
     output logic                    o_req_out_valid,
     input  logic                    i_req_out_ready,
     output logic [FAB_REQ_OP_W-1:0] o_req_out_opcode,
