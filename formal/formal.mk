@@ -3,8 +3,10 @@ FORMAL_BUILD := $(abspath $(BUILD)/formal)
 FORMAL_PROOFS := link_rx_hdr_pool:bmc link_rx:bmc link_rx:long_reset link_rx:cover \
   link_tx_credit:kind link_tx_credit:cover out_tracker:bmc out_tracker:cover \
   in_tracker:bmc in_tracker:cover conflict:bmc conflict:cover \
-  out_timeout:bmc out_timeout:cover
-FORMAL_SIMS := link_rx_hdr_pool link_rx link_tx out_tracker in_tracker conflict out_timeout
+  out_tracker:timeout_bmc out_tracker:timeout_cover
+# unit, or unit:DEFINE for a second run of the unit's sources with that define set
+FORMAL_SIMS := link_rx_hdr_pool link_rx link_tx out_tracker in_tracker conflict \
+  out_tracker:OUT_TIMEOUT
 
 .PHONY: formal formal-sim
 
@@ -31,11 +33,12 @@ formal:
 
 # the same properties as concurrent assertions, in Verilator under random stimulus
 formal-sim:
-	@set -e; for u in $(FORMAL_SIMS); do \
-	  mkdir -p $(FORMAL_BUILD)/sim_$$u; \
-	  $(VERILATOR) --binary --timing --assert -Wno-fatal -Irtl -Iformal -j $(JOBS) \
-	    --top-module tb_$$u -Mdir $(FORMAL_BUILD)/sim_$$u -f rtl/dcb_top.f \
+	@set -e; for s in $(FORMAL_SIMS); do \
+	  u=$${s%%:*}; d=$${s#$$u}; d=$${d#:}; dir=$(FORMAL_BUILD)/sim_$$u$${d:+_$$d}; \
+	  mkdir -p $$dir; \
+	  $(VERILATOR) --binary --timing --assert -Wno-fatal -Irtl -Iformal -j $(JOBS) $${d:+-D$$d} \
+	    --top-module tb_$$u -Mdir $$dir -f rtl/dcb_top.f \
 	    formal/dcb_$${u}_harness.sv formal/dcb_$${u}_props.sv formal/tb_$$u.sv \
-	    > $(FORMAL_BUILD)/sim_$$u/build.log 2>&1 || { cat $(FORMAL_BUILD)/sim_$$u/build.log; exit 1; }; \
-	  $(FORMAL_BUILD)/sim_$$u/Vtb_$$u; \
+	    > $$dir/build.log 2>&1 || { cat $$dir/build.log; exit 1; }; \
+	  $$dir/Vtb_$$u; \
 	done

@@ -1,23 +1,34 @@
-# An entry is allocated, looked up, sent, answered and freed in five cycles, so ten steps
-# reach the same entry allocated and freed twice, and the CompAck table entry it moved into.
+# Free expiries: an entry is allocated, looked up, sent, answered and freed in five cycles, so
+# ten steps reach the same entry allocated and freed twice, and the CompAck table entry it moved
+# into.
+# Timed (OUT_TIMEOUT): with ticks at most 2 cycles apart, a count of 2 and at most 3 requests
+# accepted in all, the bound is 22 cycles. After reset in step 0 the three requests can be
+# accepted in steps 1 to 3, the watched one last in step 3. Its answer is due by step 25, so 27
+# steps show a late one.
 [tasks]
-bmc
-cover
+bmc free prove
+cover free reach
+timeout_bmc timed prove
+timeout_cover timed reach
 
 [options]
-cover: mode cover
-cover: depth 12
-bmc: mode bmc
+prove: mode bmc
+reach: mode cover
 bmc: depth 10
+cover: depth 12
+timeout_bmc: depth 27
+timeout_cover: depth 30
 timeout 540
 
 [engines]
-cover: smtbmc yices
-bmc: abc bmc3
+prove: abc bmc3
+reach: smtbmc yices
 
 [script]
-read_slang --ignore-assertions -f rtl/dcb_top.f dcb_out_tracker_harness.sv --top dcb_out_tracker_harness
-read_slang -f rtl/dcb_top.f dcb_out_tracker_props.sv --top dcb_out_tracker_props
+free: read_slang --ignore-assertions -f rtl/dcb_top.f dcb_out_tracker_harness.sv --top dcb_out_tracker_harness
+free: read_slang -f rtl/dcb_top.f dcb_out_tracker_props.sv --top dcb_out_tracker_props
+timed: read_slang --ignore-assertions -D OUT_TIMEOUT -f rtl/dcb_top.f dcb_out_tracker_harness.sv --top dcb_out_tracker_harness
+timed: read_slang -D OUT_TIMEOUT -f rtl/dcb_top.f dcb_out_tracker_props.sv --top dcb_out_tracker_props
 hierarchy -top dcb_out_tracker_props
 prep -top dcb_out_tracker_props
 

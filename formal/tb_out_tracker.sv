@@ -7,6 +7,8 @@ module tb_out_tracker;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic tick = 1'b0;
+  logic watch = 1'b0;
   logic req_valid;
   fab_req_t req;
   logic ack_valid;
@@ -26,22 +28,37 @@ module tb_out_tracker;
   logic look_res_valid;
   logic [IDX_W-1:0] look_res_entry;
   logic look_res_proceed;
+  logic link_en = 1'b1;
   logic drain = 1'b0;
   logic expire_valid = 1'b0;
   logic [IDX_W-1:0] expire_idx = '0;
   gen_t expire_gen = '0;
 
+  // the answer bound needs every answer taken at once
+`ifdef OUT_TIMEOUT
+  logic rsp_ready = 1'b1;
+  logic dat_ready = 1'b1;
+`else
+  logic rsp_ready;
+  logic dat_ready;
+
+  assign rsp_ready = ready[0];
+  assign dat_ready = ready[1];
+`endif
+
   dcb_out_tracker_props u_props (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
+      .i_tick            (tick),
+      .i_watch           (watch),
       .i_req_valid       (req_valid),
       .i_req             (req),
       .i_ack_valid       (ack_valid),
       .i_ack             (ack),
       .i_wdat_valid      (wdat_valid),
       .i_wdat            (wdat),
-      .i_rsp_ready       (ready[0]),
-      .i_dat_ready       (ready[1]),
+      .i_rsp_ready       (rsp_ready),
+      .i_dat_ready       (dat_ready),
       .i_tx_req_ready    (ready[2]),
       .i_tx_dat_ready    (ready[3]),
       .i_sent_valid      (sent_valid),
@@ -57,7 +74,7 @@ module tb_out_tracker;
       .i_look_res_entry  (look_res_entry),
       .i_look_res_proceed(look_res_proceed),
       .i_look_res_addr   (8'h5a),
-      .i_link_en         (1'b1),
+      .i_link_en         (link_en),
       .i_hold_new        (1'b0),
       .i_drain           (drain),
       .i_clear_stale     (1'b0),
@@ -73,6 +90,18 @@ module tb_out_tracker;
 
   always #5 clk = !clk;
 
+`ifdef OUT_TIMEOUT
+  // the far side answers only some requests, late or never
+  int watched = 0;
+  int answered = 0;
+  int undecoded = 0;
+
+  always @(posedge clk) begin
+    if (u_props.watch_start) watched++;
+    if (u_props.watching_r && u_props.answer) answered++;
+    if (u_props.watching_r && u_props.answer && !u_props.decoded_r) undecoded++;
+  end
+`else
   int alloc_count = 0;
   int free_count = 0;
 
@@ -80,9 +109,7 @@ module tb_out_tracker;
     if (u_props.alloc) alloc_count++;
     free_count += $countones(u_props.free);
   end
-
-  int first;
-  int entry;
+`endif
 
   // valid and data hold until the transfer
   logic req_fired;
@@ -96,6 +123,10 @@ module tb_out_tracker;
     ldat_fired <= ldat_valid && u_props.u_harness.u_dut.o_ldat_ready;
     wdat_fired <= wdat_valid && u_props.u_harness.u_dut.o_wdat_ready;
   end
+
+  int first;
+  int entry;
+  logic [9:0] next_id = '0;
 
   initial begin
     req_valid = 1'b0;
@@ -123,13 +154,27 @@ module tb_out_tracker;
       @(negedge clk);
       if (cycle == CYCLES / 2) rst_n = 1'b0;
       if (cycle == CYCLES / 2 + 2) rst_n = 1'b1;
+`ifdef OUT_TIMEOUT
+      if ($urandom_range(2999) == 0) drain = !drain;
+      if ($urandom_range(2999) == 0) link_en = !link_en;
+      tick  = !tick || ($urandom_range(3) == 0);
+      watch = $urandom_range(15) == 0;
+      ready = {2'($urandom), 2'b11};
+`endif
 
+      // requests, with ids that no outstanding request uses for the answer bound
       if (!(req_valid && !req_fired && rst_n)) begin
-req_valid = $urandom_range(1) == 1;
-      req.opcode = fab_req_op_e'($urandom);
-      req.id = fab_id_t'($urandom);
-      req.addr = line_addr_t'($urandom);
+        req_valid  = $urandom_range(1) == 1;
+        req.opcode = fab_req_op_e'($urandom);
+`ifdef OUT_TIMEOUT
+        req.id = fab_id_t'(next_id);
+        next_id++;
+`else
+        req.id = fab_id_t'($urandom);
+`endif
+        req.addr = line_addr_t'($urandom);
       end
+
       ack_valid = 1'b0;
       ack.opcode = FRSP_COMP_ACK;
       ack.idx = fab_id_t'($urandom);
@@ -146,69 +191,113 @@ req_valid = $urandom_range(1) == 1;
         end
       end
       if (!(wdat_valid && !wdat_fired && rst_n)) begin
-        wdat_valid = 1'b0;
-        wdat.data = {16{$urandom}};
+        wdat_valid  = 1'b0;
+        wdat.data   = {16{$urandom}};
         wdat.poison = poison_t'($urandom);
         if ($urandom_range(1) == 0) begin
           first = $urandom_range(DEPTH - 1);
           for (int step = 0; step < DEPTH; step++) begin
             entry = (first + step) % DEPTH;
-            if (!wdat_valid && (u_props.u_harness.u_dut.state_r[entry] == 3'd5)) begin
+            if (!wdat_valid && (u_props.u_harness.u_dut.state_r[entry] == 4'd5)) begin
               wdat_valid = 1'b1;
               wdat.id = {BID_OUT, 8'(entry)};
             end
           end
         end
       end
+`ifndef OUT_TIMEOUT
       ready = 4'($urandom);
+`endif
       sent_valid = 1'b0;
-      sent.src = SRC_OUT;
+      sent.src   = SRC_OUT;
       if ($urandom_range(1) == 0) begin
         first = $urandom_range(DEPTH - 1);
         for (int step = 0; step < DEPTH; step++) begin
           entry = (first + step) % DEPTH;
-          if (!sent_valid && (u_props.u_harness.u_dut.state_r[entry] == 3'd6)) begin
-            sent_valid = 1'b1;
+          if (!sent_valid && (u_props.u_harness.u_dut.state_r[entry] == 4'd6)) begin
+            sent_valid  = 1'b1;
             sent.handle = handle_t'(entry);
           end
         end
       end
+
+`ifdef OUT_TIMEOUT
+      // link responses, mostly for no entry, so that many requests time out
       if (!(lrsp_valid && !lrsp_fired && rst_n)) begin
-lrsp_valid = $urandom_range(3) == 0;
-      lrsp = rx_msg_t'({$urandom, $urandom, $urandom});
-      case ($urandom_range(3))
-        0: lrsp.hdr.opcode = LOP_COMP;
-        1: lrsp.hdr.opcode = LOP_COMP_DBID;
-        2: lrsp.hdr.opcode = LOP_ERR_RESP;
-        default: lrsp.hdr.opcode = LOP_CANCEL_ACK;
-      endcase
-      lrsp.hdr.tag = ltag_t'($urandom_range(DEPTH - 1));
-      if ($urandom_range(7) != 0) begin
-        first = $urandom_range(DEPTH - 1);
-        for (int step = 0; step < DEPTH; step++) begin
-          entry = (first + step) % DEPTH;
-          if (u_props.u_harness.u_dut.state_r[entry] inside {3'd2, 3'd4}) begin
-            lrsp.hdr.tag = ltag_t'(entry);
-            lrsp.hdr.gen = u_props.u_harness.u_dut.gen_r[entry];
-          end
-        end
-      end
+        lrsp_valid = $urandom_range(7) == 0;
+        lrsp = rx_msg_t'({$urandom, $urandom, $urandom});
+        case ($urandom_range(
+            2
+        ))
+          0: lrsp.hdr.opcode = LOP_COMP;
+          1: lrsp.hdr.opcode = LOP_COMP_DBID;
+          default: lrsp.hdr.opcode = LOP_ERR_RESP;
+        endcase
+        lrsp.hdr.tag = ltag_t'($urandom_range(DEPTH - 1));
+        lrsp.hdr.gen = u_props.u_harness.u_dut.gen_r[IDX_W'(lrsp.hdr.tag)];
       end
       if (!(ldat_valid && !ldat_fired && rst_n)) begin
-ldat_valid = $urandom_range(3) == 0;
-      ldat.hdr.opcode = ($urandom_range(1) == 0) ? DAT_COMP_DATA_S : DAT_COMP_DATA_E;
-      ldat.hdr.tag = ltag_t'($urandom_range(DEPTH - 1));
-      ldat.hdr.gen = gen_t'($urandom);
-      if ($urandom_range(7) != 0) begin
+        ldat_valid = $urandom_range(7) == 0;
+        ldat.hdr.opcode = ($urandom_range(1) == 0) ? DAT_COMP_DATA_S : DAT_COMP_DATA_E;
+        ldat.hdr.tag = ltag_t'($urandom_range(DEPTH - 1));
+        ldat.hdr.gen = u_props.u_harness.u_dut.gen_r[IDX_W'(ldat.hdr.tag)];
+        ldat.data = {16{$urandom}};
+      end
+      look_ready = $urandom_range(3) != 0;
+
+      // a lookup result only for an open lookup, and none while held
+      look_res_valid = 1'b0;
+      look_res_proceed = $urandom_range(3) != 0;
+      #1;
+      if (rst_n && ($urandom_range(1) == 1) && !u_props.look_hold) begin
         first = $urandom_range(DEPTH - 1);
         for (int step = 0; step < DEPTH; step++) begin
-          entry = (first + step) % DEPTH;
-          if (u_props.u_harness.u_dut.state_r[entry] == 3'd2) begin
-            ldat.hdr.tag = ltag_t'(entry);
-            ldat.hdr.gen = u_props.u_harness.u_dut.gen_r[entry];
+          if (!look_res_valid && u_props.look_pending_r[IDX_W'(first+step)]) begin
+            look_res_valid = 1'b1;
+            look_res_entry = IDX_W'(first + step);
           end
         end
       end
+`else
+      // link responses, mostly for entries that wait for one
+      if (!(lrsp_valid && !lrsp_fired && rst_n)) begin
+        lrsp_valid = $urandom_range(3) == 0;
+        lrsp = rx_msg_t'({$urandom, $urandom, $urandom});
+        case ($urandom_range(
+            3
+        ))
+          0: lrsp.hdr.opcode = LOP_COMP;
+          1: lrsp.hdr.opcode = LOP_COMP_DBID;
+          2: lrsp.hdr.opcode = LOP_ERR_RESP;
+          default: lrsp.hdr.opcode = LOP_CANCEL_ACK;
+        endcase
+        lrsp.hdr.tag = ltag_t'($urandom_range(DEPTH - 1));
+        if ($urandom_range(7) != 0) begin
+          first = $urandom_range(DEPTH - 1);
+          for (int step = 0; step < DEPTH; step++) begin
+            entry = (first + step) % DEPTH;
+            if (u_props.u_harness.u_dut.state_r[entry] inside {4'd2, 4'd4}) begin
+              lrsp.hdr.tag = ltag_t'(entry);
+              lrsp.hdr.gen = u_props.u_harness.u_dut.gen_r[entry];
+            end
+          end
+        end
+      end
+      if (!(ldat_valid && !ldat_fired && rst_n)) begin
+        ldat_valid = $urandom_range(3) == 0;
+        ldat.hdr.opcode = ($urandom_range(1) == 0) ? DAT_COMP_DATA_S : DAT_COMP_DATA_E;
+        ldat.hdr.tag = ltag_t'($urandom_range(DEPTH - 1));
+        ldat.hdr.gen = gen_t'($urandom);
+        if ($urandom_range(7) != 0) begin
+          first = $urandom_range(DEPTH - 1);
+          for (int step = 0; step < DEPTH; step++) begin
+            entry = (first + step) % DEPTH;
+            if (u_props.u_harness.u_dut.state_r[entry] == 4'd2) begin
+              ldat.hdr.tag = ltag_t'(entry);
+              ldat.hdr.gen = u_props.u_harness.u_dut.gen_r[entry];
+            end
+          end
+        end
       end
       mark_valid = NUM_MARKS'($urandom);
       for (int m = 0; m < NUM_MARKS; m++) begin
@@ -223,18 +312,26 @@ ldat_valid = $urandom_range(3) == 0;
 
       // a lookup result only for an entry whose lookup is open
       look_res_valid = 1'b0;
-      if (rst_n && ($urandom_range(1) == 1) && !u_props.u_harness.o_look_hold) begin
+      if (rst_n && ($urandom_range(1) == 1) && !u_props.look_hold) begin
         look_res_entry = IDX_W'($urandom);
         for (int step = 0; step < DEPTH; step++) begin
-          if (!look_res_valid && u_props.look_pending_r[IDX_W'(look_res_entry + IDX_W'(step))]) begin
+          if (!look_res_valid && u_props.look_pending_r[IDX_W'(look_res_entry+IDX_W'(step))]) begin
             look_res_valid = 1'b1;
             look_res_entry = IDX_W'(look_res_entry + IDX_W'(step));
           end
         end
       end
       look_res_proceed = $urandom_range(3) != 0;
+`endif
     end
-    $display("tb_out_tracker: %0d cycles, %0d allocations, %0d frees, no assertion failed", CYCLES, alloc_count, free_count);
+`ifdef OUT_TIMEOUT
+    $display(
+        "tb_out_timeout: %0d cycles, %0d requests watched, %0d answered (%0d before any far response), no assertion failed",
+        CYCLES, watched, answered, undecoded);
+`else
+    $display("tb_out_tracker: %0d cycles, %0d allocations, %0d frees, no assertion failed", CYCLES,
+             alloc_count, free_count);
+`endif
     $finish;
   end
 
