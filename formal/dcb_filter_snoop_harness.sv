@@ -2,7 +2,7 @@ module dcb_filter_snoop_harness
   import dcb_pkg::*;
   import dcb_filter_pkg::*;
 #(
-    localparam int unsigned DEPTH   = SNOOP_TRACKER_DEPTH,
+    parameter  int unsigned DEPTH   = SNOOP_TRACKER_DEPTH,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
     input logic i_clk,

@@ -2,7 +2,7 @@ module dcb_filter_snoop_props
   import dcb_pkg::*;
   import dcb_filter_pkg::*;
 #(
-    localparam int unsigned DEPTH   = SNOOP_TRACKER_DEPTH,
+    parameter  int unsigned DEPTH   = SNOOP_TRACKER_DEPTH,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
     input logic i_clk,
@@ -154,8 +154,14 @@ module dcb_filter_snoop_props
 
   logic env_ok;
 
+  // at a reduced DEPTH, every entry index stays below it
   always_comb begin
     env_ok = 1'b1;
+    if (i_res_valid && ((32'(res.entry) >= DEPTH) || (32'(res.join_idx) >= DEPTH))) env_ok = 1'b0;
+    if (i_cfl_res_valid && ((32'(cfl_res.entry) >= DEPTH) || (32'(cfl_res.join_entry) >= DEPTH))) begin
+      env_ok = 1'b0;
+    end
+    if (i_expire_valid && (32'(i_expire_idx) >= DEPTH)) env_ok = 1'b0;
     if (i_new_valid && !free) env_ok = 1'b0;
     if (i_new_valid && (new_msg.kind == NEW_BEFORE_READ) && !spare) env_ok = 1'b0;
     if (i_res_valid && !op_pending_r[res.entry]) env_ok = 1'b0;
@@ -177,6 +183,18 @@ module dcb_filter_snoop_props
       if (i_new_valid) busy_r[alloc_new_idx] <= 1'b1;
     end
   end
+
+  // entries freed before, to see one allocated again
+  logic [DEPTH-1:0] freed_before_r;
+  logic             realloc;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) freed_before_r <= '0;
+    else freed_before_r <= freed_before_r | freeing;
+  end
+
+  assign realloc = (alloc_fabric && freed_before_r[alloc_fabric_idx])
+      || (i_new_valid && freed_before_r[alloc_new_idx]);
 
   // allocations take free entries, two in one cycle take two, frees take held ones, the
   // count follows, and the conflict unit hears a free only for an entry it holds
@@ -218,6 +236,7 @@ module dcb_filter_snoop_props
       c_free : cover (freeing != '0);
       c_freed : cover (freed != '0);
       c_two_allocations : cover (alloc_fabric && i_new_valid);
+      c_realloc : cover (realloc);
     end
   end
 `endif

@@ -1,27 +1,28 @@
-# Five steps reached two allocations in one cycle (step 2) and a free (step 4) before the unit was
-# split and its frees registered, but not a free reported to the conflict unit (cover c_freed).
-# The cover task has not been run on the split unit. Even with the unit read alone and the RAM
-# replaced by a stand-in, the front end took 17 minutes on a loaded machine, most of it writing
-# the AIG of the entry registers. The proof is therefore kept out of make formal and is run by
-# hand with make formal FORMAL_PROOFS=filter_snoop:bmc.
+# The tracker is checked at 12 entries instead of 32. Fabric snoops still need ten free entries
+# and the pipeline keeps eight for back-invalidations, so both kinds are taken at this size.
+# Cover reaches two allocations in one cycle in step 2, a free in step 4, and a free reported to
+# the conflict unit and a freed entry allocated again in step 5, so depth 8 checks every free
+# up to two steps past the first reuse of an entry.
+# At 32 entries the abc engine spent most of its time in writing the AIG of the entry registers,
+# so both tasks run smtbmc on the word-level model.
 [tasks]
 bmc
 cover
 
 [options]
 bmc: mode bmc
-bmc: depth 5
+bmc: depth 8
 cover: mode cover
-cover: depth 5
-timeout 1800
+cover: depth 8
+timeout 1200
 
 [engines]
-bmc: abc bmc3
+bmc: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang --ignore-assertions -f rtl/dcb_top.f dcb_filter_snoop_harness.sv --top dcb_filter_snoop_harness
-read_slang -f rtl/dcb_top.f dcb_filter_snoop_props.sv --top dcb_filter_snoop_props
+read_slang --ignore-assertions -f rtl/dcb_top.f dcb_filter_snoop_harness.sv -G DEPTH=12 --top dcb_filter_snoop_harness
+read_slang -f rtl/dcb_top.f dcb_filter_snoop_props.sv -G DEPTH=12 --top dcb_filter_snoop_props
 hierarchy -top dcb_filter_snoop_props
 prep -top dcb_filter_snoop_props
 

@@ -3,7 +3,7 @@ FORMAL_BUILD := $(abspath $(BUILD)/formal)
 FORMAL_PROOFS := link_rx_hdr_pool:bmc link_rx:bmc link_rx:long_reset link_rx:cover \
   link_tx_credit:kind link_tx_credit:cover out_tracker:bmc out_tracker:cover \
   in_tracker:bmc in_tracker:cover conflict:bmc conflict:cover \
-  out_tracker:timeout_bmc out_tracker:timeout_cover
+  out_tracker:timeout_bmc out_tracker:timeout_cover filter_snoop:bmc filter_snoop:cover
 # unit, or unit:DEFINE for a second run of the unit's sources with that define set
 FORMAL_SIMS := link_rx_hdr_pool link_rx link_tx out_tracker in_tracker conflict \
   out_tracker:OUT_TIMEOUT
