@@ -15,6 +15,7 @@ rtl/dcb_err_lost.sv
 rtl/dcb_crc.sv
 rtl/dcb_scrambler.sv
 rtl/dcb_in_tracker_pkg.sv
+rtl/dcb_in_tracker_table.sv
 rtl/dcb_in_tracker.sv
 rtl/dcb_in_tracker_alloc.sv
 rtl/dcb_in_tracker_map.sv
@@ -37,6 +38,7 @@ rtl/dcb_link_tx_out.sv
 rtl/dcb_link_tx_pack.sv
 rtl/dcb_link_tx_queue.sv
 rtl/dcb_link.sv
+rtl/dcb_out_tracker_table.sv
 rtl/dcb_out_tracker.sv
 rtl/dcb_out_tracker_ack.sv
 rtl/dcb_out_tracker_alloc.sv
@@ -65,9 +67,12 @@ rtl/dcb_conflict_table.sv
 rtl/dcb_conflict_port_a.sv
 rtl/dcb_conflict_port_b.sv
 rtl/dcb_conflict.sv
+rtl/dcb_trackers.sv
 rtl/dcb_fab_in.sv
 rtl/dcb_fab_out_hold.sv
 rtl/dcb_fab_out_merge.sv
 rtl/dcb_fab_out.sv
+rtl/dcb_local.sv
 rtl/dcb_regs.sv
+rtl/dcb_control.sv
 rtl/dcb_top.sv
