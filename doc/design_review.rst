@@ -577,4 +577,20 @@ specification. A fault marked open is in the known-issues list.
      - The snoop joins the snoop before read instead.
      - ``race_d1_s1``, ``race_d20_s2``, ``race_linkdown_s8``,
        ``race_d20_s4_wide`` (pass)
-
+   * - C-8
+     - A far WriteBack is taken as held E and waits at the home, and a
+       local-home SnpShared of its line proceeds past it. The far socket
+       answers SnpResp_S, because the WriteBack comes from a far core whose
+       data an earlier snoop had taken and another far core now holds the
+       line. The home then answers the WriteBack Comp, the bridge removes the
+       line from the filter, and a later far ReadUnique is granted without a
+       snoop while that core still holds the line S.
+     - high
+     - A Comp to a far WriteBack leaves the filter entry to the result of
+       the snoop that the home ordered first. A local-home snoop that
+       proceeds past a far WriteBack sets the filter from its own result, as
+       it does when no far read of the line is live.
+     - ``race_heavy_s7`` (line 0x81276 at cycle 5,420 before the fix). The
+       test still fails from C-10. The stale WriteBack needs a request held
+       in the fabric while the tracker is full, which the directed cases
+       cannot drive.

@@ -634,7 +634,10 @@ B. The local home answers CompDBID (id = the bridge id, idx = the home's
 index), and the bridge sends CompDBID on the link. The far WriteData goes to
 the home with its poison bits, and the entry frees and the filter entry is
 removed when the home accepts the data. When the home answers Comp instead,
-the bridge sends Comp on the link and removes the filter entry.
+the bridge sends Comp on the link and leaves the filter entry as it is. The
+home answers Comp only when it no longer records the bridge as owner, which
+follows a snoop of the bridge that it ordered ahead of the WriteBack, and the
+result of that snoop has already set the entry.
 
 A local home snoops the far socket through the bridge.
 

@@ -461,7 +461,7 @@ module dcb_conflict_port_b
     end
     in_hit      = in_line & q_in;
     in_tail_hit = in_line & q_in_tail;
-    keep_hit    = in_line & i_in_valid & ~i_in_snoop & ~i_in_answered;
+    keep_hit    = in_line & i_in_valid & ~i_in_snoop & ~i_in_write & ~i_in_answered;
     st_hit      = st_line & q_st;
     st_tail_hit = st_line & q_st_tail;
     join_hit    = st_line & q_join;

@@ -128,8 +128,11 @@ module dcb_in_tracker_home
         default: hrsp_take = 1'b0;
       endcase
     end
-    // a WriteBack that held the line E removes it from the filter before it frees
-    if ((hrsp_next == ST_FREE) && i_held[o_hrsp_idx]) hrsp_next = ST_REMOVE;
+    // A WriteBack that held the line E removes it from the filter before it frees. A Comp
+    // leaves the entry alone, because the snoop the home ordered first has already set it.
+    if ((hrsp_next == ST_FREE) && i_held[o_hrsp_idx] && (i_hrsp.opcode != FRSP_COMP)) begin
+      hrsp_next = ST_REMOVE;
+    end
   end
 
   assign o_hrsp_upd = hrsp_fire && hrsp_take;
