@@ -594,3 +594,16 @@ specification. A fault marked open is in the known-issues list.
        test still fails from C-10. The stale WriteBack needs a request held
        in the fabric while the tracker is full, which the directed cases
        cannot drive.
+   * - C-9
+     - A local WriteBack is accepted at the request port while the outbound
+       tracker is full, and a far snoop takes its data from the local caches
+       while it still waits in the request registers. The taken-WriteBack
+       compare sees only tracker entries, so the WriteBack is sent later, the
+       far home takes it as held E and writes it, and its filter drops the
+       line that another local core now holds E.
+     - high
+     - The compare also covers WriteBacks held in the request registers,
+       and a marked WriteBack is answered Comp from its allocation.
+     - ``race_heavy_s7`` (line 0x200000080d6f at cycle 5,650 before the
+       fix). The test still fails from C-10. A full outbound tracker is
+       beyond the directed cases.

@@ -544,9 +544,11 @@ answers a ReadShared therefore reaches the requester as CompData_E.
 
 A WriteBack is answered Comp when the far home no longer records this socket
 as owner. It is also answered Comp, and its entry frees without sending it,
-when a far snoop of the line is answered with data by the local caches while
-the WriteBack still waits unsent in the outbound tracker. After Comp or
-ErrResp to a WriteBack the requester drops its write.
+when a far snoop of the line is answered with data by the local caches after
+the WriteBack was accepted at the request port and while it still waits for a
+tracker entry or on its conflict lookup. A WriteBack waits for a tracker entry
+while the tracker is full or quiesced. After Comp or ErrResp to a WriteBack
+the requester drops its write.
 
 A far home snoops the lines of this socket's caches through the bridge.
 

@@ -447,9 +447,13 @@ unit registers the entry, reads its line, and compares the line with every
 outbound WriteBack that waits on its lookup and has not been sent. The first
 match goes to the outbound tracker, which answers that WriteBack Comp and frees
 the entry without sending it. The compare runs at data time rather than at the
-snoop's lookup, so a WriteBack that arrives between the two is also caught. A
-cancelled snoop names no entry, because its data is discarded and the WriteBack
-then holds the only copy of the line.
+snoop's lookup, so a WriteBack that arrives between the two is also caught.
+The same line is compared in the same cycle with the WriteBacks held in the
+request registers of ``dcb_fab_in``, which wait there while the tracker is full
+or quiesced. A match marks the request, and the tracker answers a marked
+WriteBack Comp from its allocation on. A cancelled snoop names no entry,
+because its data is discarded and the WriteBack then holds the only copy of
+the line.
 
 The inbound tracker holds far requests and far snoops. A count of free entries
 keeps eight of them for far snoops. A reverse map of 256 entries, indexed by

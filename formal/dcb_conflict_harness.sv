@@ -110,7 +110,9 @@ module dcb_conflict_harness
       .i_snp_data_valid (i_snp_data_valid),
       .i_snp_data_entry (i_snp_data_entry),
       .o_wb_taken_valid (),
-      .o_wb_taken_idx   ()
+      .o_wb_taken_idx   (),
+      .o_taken_valid    (),
+      .o_taken_addr     ()
   );
 
 endmodule

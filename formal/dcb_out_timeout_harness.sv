@@ -20,6 +20,7 @@ module dcb_out_timeout_harness
 
     input  logic                 i_req_valid,
     input  logic [    REQ_W-1:0] i_req,
+    input  logic                 i_req_taken,
     output logic                 o_req_ready,
     input  logic                 i_ack_valid,
     input  logic [    RSP_W-1:0] i_ack,
@@ -84,6 +85,7 @@ module dcb_out_timeout_harness
       .i_req_valid        (i_req_valid),
       .o_req_ready        (o_req_ready),
       .i_req              (fab_req_t'(i_req)),
+      .i_req_taken        (i_req_taken),
       .i_ack_valid        (i_ack_valid),
       .o_ack_ready        (),
       .i_ack              (fab_rsp_t'(i_ack)),

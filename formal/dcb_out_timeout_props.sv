@@ -29,6 +29,7 @@ module dcb_out_timeout_props
 
     input logic                 i_req_valid,
     input logic [    REQ_W-1:0] i_req,
+    input logic                 i_req_taken,
     input logic                 i_ack_valid,
     input logic [    RSP_W-1:0] i_ack,
     input logic                 i_wdat_valid,
@@ -82,6 +83,7 @@ module dcb_out_timeout_props
       .i_tick            (i_tick),
       .i_req_valid       (i_req_valid),
       .i_req             (i_req),
+      .i_req_taken       (i_req_taken),
       .o_req_ready       (req_ready),
       .i_ack_valid       (i_ack_valid),
       .i_ack             (i_ack),

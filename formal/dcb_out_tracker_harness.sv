@@ -18,6 +18,7 @@ module dcb_out_tracker_harness
 
     input logic               i_req_valid,
     input logic [REQ_W-1:0]   i_req,
+    input logic               i_req_taken,
     input logic               i_ack_valid,
     input logic [RSP_W-1:0]   i_ack,
     input logic               i_wdat_valid,
@@ -75,6 +76,7 @@ module dcb_out_tracker_harness
       .i_req_valid       (i_req_valid),
       .o_req_ready       (),
       .i_req             (fab_req_t'(i_req)),
+      .i_req_taken       (i_req_taken),
       .i_ack_valid       (i_ack_valid),
       .o_ack_ready       (),
       .i_ack             (fab_rsp_t'(i_ack)),

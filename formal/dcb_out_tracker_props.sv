@@ -18,6 +18,7 @@ module dcb_out_tracker_props
 
     input logic               i_req_valid,
     input logic [REQ_W-1:0]   i_req,
+    input logic               i_req_taken,
     input logic               i_ack_valid,
     input logic [RSP_W-1:0]   i_ack,
     input logic               i_wdat_valid,
@@ -71,6 +72,7 @@ module dcb_out_tracker_props
       .i_rst_n           (i_rst_n),
       .i_req_valid       (i_req_valid),
       .i_req             (i_req),
+      .i_req_taken       (i_req_taken),
       .i_ack_valid       (i_ack_valid),
       .i_ack             (i_ack),
       .i_wdat_valid      (i_wdat_valid),

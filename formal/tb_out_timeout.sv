@@ -36,6 +36,7 @@ module tb_out_timeout;
       .i_watch           (watch),
       .i_req_valid       (req_valid),
       .i_req             (req),
+      .i_req_taken       (1'b0),
       .i_ack_valid       (ack_valid),
       .i_ack             (ack),
       .i_wdat_valid      (wdat_valid),

@@ -77,7 +77,9 @@ module dcb_conflict
     input  logic                     i_snp_data_valid,
     input  logic [      ENTRY_W-1:0] i_snp_data_entry,
     output logic                     o_wb_taken_valid,
-    output logic [      ENTRY_W-1:0] o_wb_taken_idx
+    output logic [      ENTRY_W-1:0] o_wb_taken_idx,
+    output logic                     o_taken_valid,
+    output logic [       LINE_W-1:0] o_taken_addr
 );
 
   localparam int unsigned DEPTH = TRACKER_DEPTH;
@@ -537,6 +539,10 @@ module dcb_conflict
 
   assign o_wb_taken_valid = take3_valid_r;
   assign o_wb_taken_idx   = take3_idx_r;
+
+  // the same line for WriteBacks still in the fabric request registers
+  assign o_taken_valid    = take2_valid_r;
+  assign o_taken_addr     = take2_addr_r;
 
   // assertions
   if ((TRACKER_DEPTH < 32) || (TRACKER_DEPTH > 256)) begin : g_depth_check

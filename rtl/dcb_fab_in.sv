@@ -30,10 +30,15 @@ module dcb_fab_in
     input  logic [    POISON_W-1:0] i_dat_poison,
     input  logic [      DATA_W-1:0] i_dat_data,
 
+    // line whose data a far snoop has just taken from the local caches
+    input logic              i_taken_valid,
+    input logic [LINE_W-1:0] i_taken_addr,
+
     // unit side
     output logic     o_req_valid,
     input  logic     i_req_ready,
     output fab_req_t o_req,
+    output logic     o_req_taken,
     output logic     o_snp_valid,
     input  logic     i_snp_ready,
     output fab_snp_t o_snp,
@@ -112,6 +117,47 @@ module dcb_fab_in
       .i_ready(i_snp_ready),
       .o_data (o_snp)
   );
+
+  // WriteBacks waiting in the request registers whose data a far snoop took
+  logic              req_in_fire;
+  logic              req_main_free;
+  logic              req_spare_valid;
+  logic              req_spare_write_r;
+  logic [LINE_W-1:0] req_spare_addr_r;
+  logic              req_main_taken_r;
+  logic              req_spare_taken_r;
+  logic              req_main_hit;
+  logic              req_spare_hit;
+
+  assign req_in_fire = i_req_valid && o_req_ready;
+  assign req_main_free = !o_req_valid || i_req_ready;
+  assign req_spare_valid = i_rst_n && !o_req_ready;
+  assign req_main_hit    = i_taken_valid && o_req_valid && (o_req.opcode == FREQ_WRITE_BACK)
+                           && (o_req.addr[LINE_W-1:0] == i_taken_addr);
+  assign req_spare_hit   = i_taken_valid && req_spare_valid && req_spare_write_r
+                           && (req_spare_addr_r == i_taken_addr);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_main_taken_r  <= 1'b0;
+      req_spare_taken_r <= 1'b0;
+    end else if (req_main_free) begin
+      req_main_taken_r  <= req_spare_valid && (req_spare_taken_r || req_spare_hit);
+      req_spare_taken_r <= 1'b0;
+    end else begin
+      req_main_taken_r  <= req_main_taken_r || req_main_hit;
+      req_spare_taken_r <= req_in_fire ? 1'b0 : (req_spare_taken_r || req_spare_hit);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!req_main_free && req_in_fire) begin
+      req_spare_write_r <= req_in.opcode == FREQ_WRITE_BACK;
+      req_spare_addr_r  <= i_req_addr;
+    end
+  end
+
+  assign o_req_taken = req_main_taken_r || req_main_hit;
 
   // route by the bridge id unit ahead of the registers, so one stalled unit
   // never holds responses or data meant for another

@@ -20,6 +20,7 @@ module dcb_out_tracker
     input  logic     i_req_valid,
     output logic     o_req_ready,
     input  fab_req_t i_req,
+    input  logic     i_req_taken,
 
     // local CompAck
     input  logic     i_ack_valid,
@@ -539,6 +540,11 @@ module dcb_out_tracker
       state_nxt[next_idx]   = ENT_WAIT;
       gen_nxt[next_idx]     = alloc_gen;
       arrived_nxt[next_idx] = 1'b0;
+    end
+    if (alloc_fire && i_req_taken && (i_req.opcode == FREQ_WRITE_BACK)) begin
+      answer_set[next_idx]  = 1'b1;
+      answer_comp[next_idx] = 1'b1;
+      state_nxt[next_idx]   = ENT_WAIT_ANSWERED;
     end
     if (look_send) state_nxt[look_idx] = (op_r[look_idx] == FREQ_WRITE_BACK) ? ENT_WRITE : ENT_READ;
     if (look_proceed && (state_r[look_idx] == ENT_WAIT_ANSWERED)) begin

@@ -105,6 +105,9 @@ module dcb_top
   logic fin_req_valid;
   logic fin_req_ready;
   fab_req_t fin_req;
+  logic fin_req_taken;
+  logic look_taken_valid;
+  logic [LINE_W-1:0] look_taken_addr;
   logic fin_snp_valid;
   logic fin_snp_ready;
   fab_snp_t fin_snp;
@@ -154,9 +157,12 @@ module dcb_top
       .i_dat_idx      (i_dat_in_idx),
       .i_dat_poison   (i_dat_in_poison),
       .i_dat_data     (i_dat_in_data),
+      .i_taken_valid  (look_taken_valid),
+      .i_taken_addr   (look_taken_addr),
       .o_req_valid    (fin_req_valid),
       .i_req_ready    (fin_req_ready),
       .o_req          (fin_req),
+      .o_req_taken    (fin_req_taken),
       .o_snp_valid    (fin_snp_valid),
       .i_snp_ready    (fin_snp_ready),
       .o_snp          (fin_snp),
@@ -416,7 +422,9 @@ module dcb_top
       .i_snp_data_valid (look_snp_data_valid),
       .i_snp_data_entry (look_snp_data_entry),
       .o_wb_taken_valid (look_wb_taken_valid),
-      .o_wb_taken_idx   (look_wb_taken_idx)
+      .o_wb_taken_idx   (look_wb_taken_idx),
+      .o_taken_valid    (look_taken_valid),
+      .o_taken_addr     (look_taken_addr)
   );
 
   // outbound tracker
@@ -469,6 +477,7 @@ module dcb_top
       .i_req_valid        (fin_req_valid),
       .o_req_ready        (fin_req_ready),
       .i_req              (fin_req),
+      .i_req_taken        (fin_req_taken),
       .i_ack_valid        (fin_rsp_out_valid),
       .o_ack_ready        (fin_rsp_out_ready),
       .i_ack              (fin_rsp_out),
