@@ -607,3 +607,18 @@ specification. A fault marked open is in the known-issues list.
      - ``race_heavy_s7`` (line 0x200000080d6f at cycle 5,650 before the
        fix). The test still fails from C-10. A full outbound tracker is
        beyond the directed cases.
+   * - C-10
+     - A local core issues a WriteBack, and a far snoop takes the line's data
+       from it before the bridge accepts the WriteBack, which waits in the
+       fabric while the outbound tracker is full or quiesced. Another local
+       core then reads the line and holds it E. When the old WriteBack
+       arrives, the far home still records this socket as owner and answers
+       CompDBID, so the old data is written and the far filter drops the line
+       that the new owner holds.
+     - high
+     - Open. The bridge cannot tell this WriteBack from one of the new owner,
+       because neither the fabric ids nor the snoop answers name a core. The
+       fabric rules allow the sequence, so closing it needs a change of the
+       fabric contract or of the WriteBack protocol.
+     - ``race_heavy_s7`` (known failure, lines 0x81276, 0x808cb, 0x80049
+       and 0x80238 from cycle 4,991)
