@@ -246,7 +246,14 @@ module dcb_fab_in
   assume property (p_in_stable(i_rsp_valid, o_rsp_ready, (DATA_W + 64)'(rsp_in)));
   a_dat_in_stable :
   assume property (p_in_stable(i_dat_valid, o_dat_ready, (DATA_W + 64)'(dat_in)));
+  property p_taken_only_writeback;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      o_req_taken |-> o_req_valid && (o_req.opcode == FREQ_WRITE_BACK);
+  endproperty
+
   a_ready_low_in_reset :
   assert property (p_ready_low_in_reset);
+  a_taken_only_writeback :
+  assert property (p_taken_only_writeback);
 
 endmodule
