@@ -632,4 +632,48 @@ specification. A fault marked open is in the known-issues list.
      - Open. This is the case of the two snoops of one line in the
        known-issues list, and it breaks the data value.
      - ``race_d1_s27_wide`` (known failure)
-
+   * - C-12
+     - A far WriteBack is taken as held E and waits at the home, and a
+       local-home SnpShared of its line proceeds past it. The far socket
+       answers SnpResp_S, because the WriteBack comes from a far core whose
+       data an earlier snoop had taken and another far core now holds the
+       line. The home then answers the WriteBack Comp, the bridge removes the
+       line from the filter, and a later far ReadUnique is granted without a
+       snoop while that core still holds the line S.
+     - high
+     - A Comp to a far WriteBack leaves the filter entry to the result of
+       the snoop that the home ordered first. A local-home snoop that
+       proceeds past a far WriteBack sets the filter from its own result, as
+       it does when no far read of the line is live.
+     - ``race_heavy_s7`` (line 0x81276 at cycle 5,420 before the fix). The
+       test still fails from C-14. The stale WriteBack needs a request held
+       in the fabric while the tracker is full, which the directed cases
+       cannot drive.
+   * - C-13
+     - A local WriteBack is accepted at the request port while the outbound
+       tracker is full, and a far snoop takes its data from the local caches
+       while it still waits in the request registers. The taken-WriteBack
+       compare sees only tracker entries, so the WriteBack is sent later, the
+       far home takes it as held E and writes it, and its filter drops the
+       line that another local core now holds E.
+     - high
+     - The compare also covers WriteBacks held in the request registers,
+       and a marked WriteBack is answered Comp from its allocation.
+     - ``race_heavy_s7`` (line 0x200000080d6f at cycle 5,650 before the
+       fix). The test still fails from C-14. A full outbound tracker is
+       beyond the directed cases.
+   * - C-14
+     - A local core issues a WriteBack, and a far snoop takes the line's data
+       from it before the bridge accepts the WriteBack, which waits in the
+       fabric while the outbound tracker is full or quiesced. Another local
+       core then reads the line and holds it E. When the old WriteBack
+       arrives, the far home still records this socket as owner and answers
+       CompDBID, so the old data is written and the far filter drops the line
+       that the new owner holds.
+     - high
+     - Open. The bridge cannot tell this WriteBack from one of the new owner,
+       because neither the fabric ids nor the snoop answers name a core. The
+       fabric rules allow the sequence, so closing it needs a change of the
+       fabric contract or of the WriteBack protocol.
+     - ``race_heavy_s7`` (known failure, lines 0x81276, 0x808cb, 0x80049
+       and 0x80238 from cycle 4,991)

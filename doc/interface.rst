@@ -544,9 +544,11 @@ answers a ReadShared therefore reaches the requester as CompData_E.
 
 A WriteBack is answered Comp when the far home no longer records this socket
 as owner. It is also answered Comp, and its entry frees without sending it,
-when a far snoop of the line is answered with data by the local caches while
-the WriteBack still waits unsent in the outbound tracker. After Comp or
-ErrResp to a WriteBack the requester drops its write.
+when a far snoop of the line is answered with data by the local caches after
+the WriteBack was accepted at the request port and while it still waits for a
+tracker entry or on its conflict lookup. A WriteBack waits for a tracker entry
+while the tracker is full or quiesced. After Comp or ErrResp to a WriteBack
+the requester drops its write.
 
 A far home snoops the lines of this socket's caches through the bridge.
 
@@ -634,7 +636,10 @@ B. The local home answers CompDBID (id = the bridge id, idx = the home's
 index), and the bridge sends CompDBID on the link. The far WriteData goes to
 the home with its poison bits, and the entry frees and the filter entry is
 removed when the home accepts the data. When the home answers Comp instead,
-the bridge sends Comp on the link and removes the filter entry.
+the bridge sends Comp on the link and leaves the filter entry as it is. The
+home answers Comp only when it no longer records the bridge as owner, which
+follows a snoop of the bridge that it ordered ahead of the WriteBack, and the
+result of that snoop has already set the entry.
 
 A local home snoops the far socket through the bridge.
 

@@ -20,6 +20,7 @@ module dcb_out_tracker
     input  logic     i_req_valid,
     output logic     o_req_ready,
     input  fab_req_t i_req,
+    input  logic     i_req_taken,
 
     // local CompAck
     input  logic     i_ack_valid,
@@ -377,6 +378,7 @@ module dcb_out_tracker
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_alloc_fire(alloc_fire),
+      .i_req_taken(i_req_taken),
       .i_next_idx(next_idx),
       .i_alloc_gen(alloc_gen),
       .i_req(i_req),

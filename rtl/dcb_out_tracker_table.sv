@@ -15,6 +15,7 @@ module dcb_out_tracker_table
 
     // allocation and lookup
     input logic                 i_alloc_fire,
+    input logic                 i_req_taken,
     input logic     [IDX_W-1:0] i_next_idx,
     input gen_t                 i_alloc_gen,
     // the table keeps only the id and opcode of a request
@@ -372,6 +373,11 @@ module dcb_out_tracker_table
       state_nxt[next_idx]   = ENT_WAIT;
       gen_nxt[next_idx]     = alloc_gen;
       arrived_nxt[next_idx] = 1'b0;
+    end
+    if (alloc_fire && i_req_taken && (i_req.opcode == FREQ_WRITE_BACK)) begin
+      answer_set[next_idx]  = 1'b1;
+      answer_comp[next_idx] = 1'b1;
+      state_nxt[next_idx]   = ENT_WAIT_ANSWERED;
     end
     if (look_send) state_nxt[look_idx] = (op_r[look_idx] == FREQ_WRITE_BACK) ? ENT_WRITE : ENT_READ;
     if (look_proceed && (state_r[look_idx] == ENT_WAIT_ANSWERED)) begin

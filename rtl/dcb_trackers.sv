@@ -16,6 +16,9 @@ module dcb_trackers
     input  logic     i_fin_req_valid,
     output logic     o_fin_req_ready,
     input  fab_req_t i_fin_req,
+    input  logic     i_fin_req_taken,
+    output logic              o_taken_valid,
+    output logic [LINE_W-1:0] o_taken_addr,
     input  logic     i_fin_snp_valid,
     output logic     o_fin_snp_ready,
     input  fab_snp_t i_fin_snp,
@@ -286,7 +289,9 @@ module dcb_trackers
       .i_snp_data_valid (look_snp_data_valid),
       .i_snp_data_entry (look_snp_data_entry),
       .o_wb_taken_valid (look_wb_taken_valid),
-      .o_wb_taken_idx   (look_wb_taken_idx)
+      .o_wb_taken_idx   (look_wb_taken_idx),
+      .o_taken_valid    (o_taken_valid),
+      .o_taken_addr     (o_taken_addr)
   );
 
   // outbound tracker
@@ -306,6 +311,7 @@ module dcb_trackers
       .i_req_valid        (i_fin_req_valid),
       .o_req_ready        (o_fin_req_ready),
       .i_req              (i_fin_req),
+      .i_req_taken        (i_fin_req_taken),
       .i_ack_valid        (i_fin_rsp_out_valid),
       .o_ack_ready        (o_fin_rsp_out_ready),
       .i_ack              (i_fin_rsp_out),
