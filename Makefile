@@ -117,8 +117,8 @@ SYNTH_WORK := $(CURDIR)/$(BUILD)/synth
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(SYNTH_WORK)
-	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYNTH_WORK) \
-	  FLOW_VARIANT=base synth
+	TERM=xterm TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  WORK_HOME=$(SYNTH_WORK) FLOW_VARIANT=base synth
 	NETLIST=$(SYNTH_WORK)/results/asap7/dcb/base/1_synth.v SDC_FILE=$(CURDIR)/syn/constraint.sdc \
 	  PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 sta -no_init -exit syn/sta.tcl \
 	  | tee $(SYNTH_WORK)/sta.log

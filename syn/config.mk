@@ -10,7 +10,8 @@ export VERILOG_INCLUDE_DIRS = $(PROJECT_DIR)/rtl
 export VERILOG_DEFINES = -DDCB_MACROS
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
-export SYNTH_HIERARCHICAL ?= 0
+# Units are kept as modules, so ABC maps one at a time. Flat, it did not finish in two hours.
+export SYNTH_HIERARCHICAL ?= 1
 export VERILOG_TOP_PARAMS ?=
 export SDC_FILE = $(SYN_DIR)/constraint.sdc
 

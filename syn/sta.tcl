@@ -16,3 +16,12 @@ report_checks -path_delay max -group_path_count 5 -format end
 report_checks -path_delay max -fields {fanout} -digits 1
 report_wns
 report_tns
+
+# worst endpoints with their start points, for sorting by unit
+puts "worst paths: slack start end"
+foreach path [find_timing_paths -path_delay max -group_path_count 200 -endpoint_path_count 1 \
+                  -sort_by_slack] {
+  puts [format "%.1f %s %s" [get_property $path slack] \
+            [get_full_name [get_property $path startpoint]] \
+            [get_full_name [get_property $path endpoint]]]
+}
