@@ -419,16 +419,24 @@ module dcb_filter_snoop
   logic             lost;
 
   always_comb begin
-    snoop_idx_t   j;
-    snoop_entry_t lost_ent;
-    j          = '0;
-    lost_ent   = ent_r[0];
-    ent_nxt    = ent_r;
-    gen_nxt    = gen_r;
-    stale_nxt  = stale_r;
-    cancel_nxt = cancel_r;
-    restart    = '0;
-    lost       = 1'b0;
+    snoop_idx_t               j;
+    snoop_entry_t             lost_ent;
+    snoop_entry_t [DEPTH-1:0] drain_ent;
+    logic         [DEPTH-1:0] drain_to_joiner;
+    logic                     drain_joined;
+    logic                     drain_held_e;
+    j               = '0;
+    lost_ent        = ent_r[0];
+    drain_ent       = ent_r;
+    drain_to_joiner = '0;
+    drain_joined    = 1'b0;
+    drain_held_e    = 1'b0;
+    ent_nxt         = ent_r;
+    gen_nxt         = gen_r;
+    stale_nxt       = stale_r;
+    cancel_nxt      = cancel_r;
+    restart         = '0;
+    lost            = 1'b0;
 
     // new local-home snoop
     if (fsnp_fire) begin
@@ -665,15 +673,28 @@ module dcb_filter_snoop
     end
 
     // drain: nothing more is sent, and outstanding snoops are answered here
+    // Every entry is updated from its own flags and those of the lost entry it joined, so
+    // that no entry is read or written through a variable index here.
     if (i_drain) begin
+      drain_ent = ent_nxt;
       for (int e = 0; e < DEPTH; e++) begin
-        if ((ent_nxt[e].state == ST_SEND) || (ent_nxt[e].state == ST_SENT)) begin
-          lost_ent = ent_nxt[e];
-          if ((lost_ent.kind != KIND_HOME) && lost_ent.has_joiner) begin
-            ent_nxt[lost_ent.joiner] =
-                lost_joiner(lost_ent.held_e, ent_nxt[lost_ent.joiner], lost_ent.joiner);
+        drain_to_joiner[e] = ((drain_ent[e].state == ST_SEND) || (drain_ent[e].state == ST_SENT))
+                        && (drain_ent[e].kind != KIND_HOME) && drain_ent[e].has_joiner;
+      end
+      for (int e = 0; e < DEPTH; e++) begin
+        drain_joined = 1'b0;
+        drain_held_e = 1'b0;
+        for (int k = 0; k < DEPTH; k++) begin
+          if (drain_to_joiner[k] && (32'(drain_ent[k].joiner) == e)) begin
+            drain_joined = 1'b1;
+            drain_held_e = drain_ent[k].held_e;
           end
-          ent_nxt[e] = lost_self(lost_ent, snoop_idx_t'(e));
+        end
+        if ((drain_ent[e].state == ST_SEND) || (drain_ent[e].state == ST_SENT)) begin
+          ent_nxt[e] = lost_self(drain_ent[e], snoop_idx_t'(e));
+        end
+        if (drain_joined) begin
+          ent_nxt[e] = lost_joiner(drain_held_e, drain_ent[e], snoop_idx_t'(e));
         end
       end
     end
