@@ -62,7 +62,7 @@ module dcb_conflict
     input logic [TRACKER_DEPTH-1:0] i_in_answered,
     input logic [TRACKER_DEPTH-1:0] i_in_write,
 
-    // lines of inbound entries
+    // lines of inbound entries, read one cycle ahead
     input  logic [1:0][ENTRY_W-1:0] i_in_rd_entry,
     output logic [1:0][ LINE_W-1:0] o_in_rd_addr,
 
@@ -362,8 +362,18 @@ module dcb_conflict
     end
   end
 
-  assign o_in_rd_addr[0] = in_addr_r[i_in_rd_entry[0]];
-  assign o_in_rd_addr[1] = in_addr_r[i_in_rd_entry[1]];
+  // Line reads leave from a register. The tracker gives the entry of the next cycle, and a
+  // line written in this cycle is passed on, so the read matches the table as before.
+  addr_t [1:0] in_rd_addr_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < 2; p++) begin
+      if (bi_alloc && (i_bi_entry == i_in_rd_entry[p])) in_rd_addr_r[p] <= i_bi_addr;
+      else in_rd_addr_r[p] <= in_addr_r[i_in_rd_entry[p]];
+    end
+  end
+
+  assign o_in_rd_addr = in_rd_addr_r;
 
   // outbound table
   dcb_conflict_table #(

@@ -18,9 +18,10 @@ module dcb_in_tracker_filter
     input logic    [TRACKER_DEPTH-1:0] i_freeing,
     input logic                        i_freed_any,
 
-    // line of the picked entry
+    // lines of the picked and the issued entry, read from the entry of the next cycle
     output logic [ENTRY_W-1:0] o_line_rd_entry,
     input  logic [ LINE_W-1:0] i_line_rd_addr,
+    output logic [ENTRY_W-1:0] o_issue_rd_entry,
 
     // filter
     output logic      o_far_valid,
@@ -89,7 +90,9 @@ module dcb_in_tracker_filter
     end
   end
 
-  assign o_line_rd_entry = line_idx_r;
+  // The conflict unit registers the line it reads, so it is given the entry that the
+  // register here will hold in the next cycle.
+  assign o_line_rd_entry = o_load ? pick_idx : line_idx_r;
   assign far_in = '{
           op: line_op_r,
           entry: in_idx_t'(line_idx_r),
@@ -174,9 +177,10 @@ module dcb_in_tracker_filter
     if (iq_pop) issue_idx_r <= iq_head;
   end
 
-  assign o_issue_valid = issue_valid_r;
-  assign o_issue_idx   = issue_idx_r;
-  assign o_idle        = iq_empty && !issue_valid_r && !line_valid_r && !o_far_valid;
+  assign o_issue_valid    = issue_valid_r;
+  assign o_issue_idx      = issue_idx_r;
+  assign o_issue_rd_entry = iq_pop ? iq_head : issue_idx_r;
+  assign o_idle           = iq_empty && !issue_valid_r && !line_valid_r && !o_far_valid;
 
   // ways pinned by every result taken in an earlier cycle
   logic     [TRACKER_DEPTH-1:0] pinned_r;
