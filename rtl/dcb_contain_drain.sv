@@ -113,14 +113,20 @@ module dcb_contain_drain
   assign o_finish_req = state_r != DR_IDLE;
   assign o_flush_req  = ((state_r == DR_FLUSH) || boot_r) && i_rst_n;
 
-  // quiesce
+  // Quiesced is reported only once the hold has passed the outbound tracker's own register
+  // and a request taken in the cycle before it shows in the idle inputs.
+  logic [1:0] hold_seen_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_hold_new <= 1'b0;
-      o_quiesced <= 1'b1;
+      o_hold_new  <= 1'b0;
+      hold_seen_r <= '0;
+      o_quiesced  <= 1'b1;
     end else begin
       o_hold_new <= i_cfg_quiesce;
-      o_quiesced <= (state_nxt == DR_IDLE) && i_idle && (i_cfg_quiesce || !link_en_r);
+      hold_seen_r <= {hold_seen_r[0], o_hold_new && i_cfg_quiesce};
+      o_quiesced  <= (state_nxt == DR_IDLE) && i_idle
+                     && ((i_cfg_quiesce && hold_seen_r[1]) || !link_en_r);
     end
   end
 

@@ -193,10 +193,19 @@ module dcb_out_tracker
   fab_rsp_t at_once_rsp;
   gen_t alloc_gen;
 
+  // The hold for quiesce is registered again here, so it reaches the fabric input from a
+  // register of this unit. Containment allows for the extra cycle before it reports quiesced.
+  logic hold_new_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) hold_new_r <= 1'b0;
+    else hold_new_r <= i_hold_new;
+  end
+
   assign req_at_once = (i_req.opcode == FREQ_EVICT) || !i_link_en;
   assign o_req_ready  = i_rst_n
                         && (req_at_once ? at_once_ready
-                                        : (next_valid && i_look_ready && !i_hold_new));
+                                        : (next_valid && i_look_ready && !hold_new_r));
   assign alloc_fire = i_req_valid && o_req_ready && !req_at_once;
   assign at_once_fire = i_req_valid && o_req_ready && req_at_once;
   assign alloc_gen = gen_advance(gen_r[next_idx], stale_r[next_idx]);
