@@ -428,10 +428,13 @@ caused them. A stale set in the cycle of the drain's clear is dropped, as it
 is in the entry table.
 
 The request path has no cycle to spare, so some paths still cross two unit
-boundaries within one cycle. The conflict unit's port A ready and its result
-both depend on the tracker's hold register, the request register of the
-fabric input stage feeds the port A lookup through the tracker, and the
-request port's ready also takes containment's hold and link enable. The
+boundaries within one cycle. The conflict unit's port A result depends on the
+tracker's hold register, because a result register there would add a cycle
+to every request and take the read data rate below its target. The request
+register of the fabric input stage feeds the port A lookup through the
+tracker, and the request port's ready also takes link enable and the port A
+ready. Containment's hold is registered once more in the tracker before it
+reaches that ready. The
 entry frees seen by the conflict unit (``o_look_free``) are formed in the
 cycle of the update, from the fabric output's readies, the data-flit-sent
 stream and the drain, because a waiter must wake before its entry can be
@@ -488,19 +491,22 @@ update requests, which the top module applies in a fixed order.
 A far read is taken from its input queue and allocated in one cycle, and its
 lookup waits in a skid buffer until port B takes it. A lookup that proceeds
 moves the entry to the filter stage. The filter picker offers the entry one
-cycle later, a register holds it while its line is read from the conflict
-unit, and the request goes to the filter from a second skid buffer. A result
-that lets the read go places the entry in the issue queue. The head of that
-queue is registered, and its line read, before the request enters the fabric
-request queue. A far snoop that proceeds goes from its lookup result straight
-into the fabric snoop queue.
+cycle later, a register holds it with its line, and the request goes to the
+filter from a second skid buffer. A result that lets the read go places the
+entry in the issue queue. The head of that queue is registered with its line
+before the request enters the fabric request queue. The conflict unit keeps
+the lines and reads both into registers of its own, so the tracker gives it
+the entry that each of the two registers will hold in the next cycle. A far
+snoop that proceeds goes from its lookup result straight into the fabric snoop
+queue.
 
 Every output to another unit leaves a register, and every ready is either
-registered or the ready of a skid buffer, with one exception. The pinned ways
+registered or the ready of a skid buffer, with two exceptions. The pinned ways
 (``o_pin_ways``) are compared with the filter's set in the same cycle,
-because the filter chooses its victim in that cycle. The line reads go out
-from registers, and the line addresses from the conflict unit are written
-into registers without further logic.
+because the filter chooses its victim in that cycle. The line-read entries
+(``o_line_rd_entry``) are formed from the pick and the issue queue, and the
+conflict unit registers the lines they select. Those lines are written into
+registers here without further logic.
 
 The readies of home answers and far write data are judged a cycle ahead. The
 link response queue is eight deep and takes one push per cycle from each of
@@ -736,8 +742,11 @@ register first, which adds one cycle.
 The drain sequencer stops the transmitter, asks the trackers to finish their
 entries, sweeps the filter one set per cycle through the write queue, raises
 the fabric flush, and reports quiesced when all steps have finished and link
-up is low. SnpCancel and the snoop-tracker stale marks are kept in the filter,
-so containment schedules Cancels for the outbound tracker only.
+up is low. Under quiesce, quiesced is reported no earlier than three cycles
+after the hold rose, because the outbound tracker registers the hold once more
+and a request it took meanwhile must show in its idle output. SnpCancel and
+the snoop-tracker stale marks are kept in the filter, so containment schedules
+Cancels for the outbound tracker only.
 
 RAM mapping
 -----------
