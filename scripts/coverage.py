@@ -10,10 +10,11 @@ import subprocess
 import sys
 from collections import defaultdict
 
+from known_list import known_with_prefix, read_known
+
 TARGET = 90.0
 EXCLUSIONS = "dv/coverage/exclusions.tsv"
 COVER_POINTS = "dv/coverage/cover_points.tsv"
-KNOWN_FAILURES = "dv/tests/known_failures.list"
 
 
 def read_tsv(path):
@@ -107,7 +108,7 @@ def main():
     # runs: every listed test must have run, and a failure outside the known list is an error
     names = [line.split()[0] for line in open(args.tests)
              if line.strip() and not line.startswith("#")]
-    known = {line.split()[0] for line in open(KNOWN_FAILURES) if line.strip()}
+    known = set(read_known())
     exits = {}
     runs = os.path.join(args.dir, "runs.txt")
     if os.path.exists(runs):
@@ -231,9 +232,7 @@ def main():
         print(f"cover {ident:14} {'hit' if count > 0 else 'MISSED':6} {count:8} {text}")
     print(f"cover points: {hit_points} hit, {len(missed)} missed")
     # a miss listed as cover:ID in the known failures is reported, not failed
-    known_misses = {line.split()[0][len("cover:"):]: line.split(None, 1)[1].strip()
-                    for line in open(KNOWN_FAILURES)
-                    if line.startswith("cover:") and len(line.split(None, 1)) == 2}
+    known_misses = known_with_prefix("cover")
     for line in missed:
         ident = line.split()[0]
         if ident in known_misses:
