@@ -97,9 +97,9 @@ soak:
 	done; done; \
 	echo "soak: $$failed runs failed"; [ $$failed -eq 0 ]
 
-# deliberate test bugs of dv/mutants/mutants.tsv, each applied to a copy of rtl/
+# deliberate test bugs of dv/mutants/mutants.tsv, armed in a copy of the tree
 mutants:
-	python3 scripts/mutants.py run
+	JOBS=$(JOBS) python3 scripts/mutants.py run
 
 model:
 	@set -e; for m in dcb_messages dcb_pipeline; do \

@@ -83,10 +83,13 @@ a tracker's states change, ``dv/coverage/dcb_cover_out_drain.sv`` or
 Mutants
 -------
 
-``make mutants`` runs every row of ``dv/mutants/mutants.tsv``. The rules for
-finding a row, building its copy and counting a kill are in
-``dv/mutants/README.md``. The run fails on a survivor that is not waived, on a
-row that could not be built, placed or run, and on more than two waivers.
+``make mutants`` runs every row of ``dv/mutants/mutants.tsv``. Every row is
+armed in one copy of the tree, each testbench named in the table is built once
+from it, and each row's test runs with that row alone active, after the same
+test has passed with none. The rules for finding and arming a row and counting
+a kill are in ``dv/mutants/README.md``. The run fails on a survivor that is not
+waived, on a row that could not be built, placed or run, on a test that fails
+with no row active, and on more than two waivers.
 
 Results
 -------

@@ -2,8 +2,11 @@
 """Draw and run one-line RTL mutants (deliberate test bugs, applied to copies only).
 
 draw UNIT COUNT TEST   append COUNT rows for UNIT to the table, lines drawn with shuf
-run [ID|UNIT ...]      apply each row to a copy of rtl/ and run the test named in its row
+run [ID|UNIT ...]      build each testbench once with every row armed, then run each row's test
+                       with only that row active
+run --copies [...]     apply each row to its own copy of the tree instead, and build it there
 locate                 print where each row's old text is found now
+apply ID DIR           copy the tree to DIR with the row applied, to try other tests on it
 """
 import os
 import re
@@ -13,10 +16,11 @@ import sys
 import time
 from concurrent.futures import ThreadPoolExecutor
 
+from known_list import known_with_prefix
+
 TABLE = "dv/mutants/mutants.tsv"
 ANCHORS = "dv/mutants/anchors.tsv"
 WAIVERS = "dv/mutants/waivers.tsv"
-KNOWN_FAILURES = "dv/tests/known_failures.list"
 TESTS = "dv/tests/tests.list"
 WORK = "build/mutants"
 HEADER = "id\tunit\tfile\tline\tkind\told\tnew\ttest\n"
@@ -46,9 +50,10 @@ NONBLOCKING = re.compile(r"^\s*(?:(?:else\s+)?if\s*\(.*\)\s*|else\s+)?[A-Za-z_][
 SKIP = re.compile(r"^\s*(//|assert|assume|cover|property|endproperty|a_|@|\$|`|input|output|"
                   r"localparam|parameter|typedef|import|module|endmodule|function|endfunction)")
 
-# a mutant build gives up C++ optimization, which costs less than it saves on one short test
+# mutant builds give up C++ optimization, which costs less than it saves on short tests
 LIGHT_CXX = ["-MAKEFLAGS", "OPT_FAST=-O0", "-MAKEFLAGS", "OPT_SLOW=-O0", "-MAKEFLAGS", "OPT_GLOBAL=-O0"]
 TIME_LIMIT = 2400
+SIM_LIMIT = 1200
 
 
 def unit_files(unit, root="."):
@@ -65,6 +70,11 @@ def logic_end(lines):
     return len(lines)
 
 
+def flat(text):
+    # Verible realigns lines, so rows and anchors are compared with spacing collapsed
+    return " ".join(text.split())
+
+
 def read_tsv(path):
     if not os.path.exists(path):
         return []
@@ -77,8 +87,8 @@ def read_table():
 
 
 def neighbours(lines, index):
-    before = next((lines[k].strip() for k in range(index - 1, -1, -1) if lines[k].strip()), "")
-    after = next((lines[k].strip() for k in range(index + 1, len(lines)) if lines[k].strip()), "")
+    before = next((flat(lines[k]) for k in range(index - 1, -1, -1) if lines[k].strip()), "")
+    after = next((flat(lines[k]) for k in range(index + 1, len(lines)) if lines[k].strip()), "")
     return before, after
 
 
@@ -89,7 +99,7 @@ def locate(row, root="."):
     then by the file and line the row was drawn on.
     """
     ident, unit, path, number, _, old, _, _ = row
-    anchors = {a[0]: a[1:] for a in read_tsv(ANCHORS)}
+    anchors = {a[0]: [flat(text) for text in a[1:]] for a in read_tsv(ANCHORS)}
     files = unit_files(unit, root)
     if path not in files and os.path.exists(os.path.join(root, path)):
         files.append(path)
@@ -98,7 +108,7 @@ def locate(row, root="."):
         with open(os.path.join(root, name)) as source:
             lines = source.read().split("\n")
         for index in range(logic_end(lines)):
-            if lines[index].strip() != old:
+            if flat(lines[index]) != flat(old):
                 continue
             before, after = neighbours(lines, index)
             score = 0
@@ -230,38 +240,350 @@ def copy_tree(work):
             shutil.copy(item, work)
 
 
-def run_one(row):
-    ident, test = row[0], row[7]
-    work = os.path.join(WORK, ident)
-    log = os.path.join(WORK, f"{ident}.log")
-    start = time.time()
+def fault_line(row, text):
+    """The located line with the row's fault in place."""
+    if row[5] in text:
+        return text.replace(row[5], row[6], 1)
+    return text[:len(text) - len(text.lstrip())] + flat(row[6])
+
+
+# One build per testbench holds every row of its tests, each behind a choice on a package
+# variable that the run sets with +mutant=N. The choice exists only in the copy.
+SELECT_PKG = "dcb_mutant_pkg"
+SELECT_FILE = "rtl/dcb_mutant_pkg.sv"
+CONTINUED = ("==", "!=", "||", "&&", "|", "&", "^", "?", ":", "+", "-", ")")
+
+
+def depth_zero(text, characters):
+    """Positions of the given characters outside every bracket of TEXT."""
+    depth = 0
+    found = []
+    for index, char in enumerate(text):
+        if char in "([{":
+            depth += 1
+        elif char in ")]}":
+            depth -= 1
+        elif depth == 0 and char in characters:
+            found.append(index)
+    return found
+
+
+def narrow(text, start, end, left, right):
+    """Within TEXT[left:right], the part between separators that holds start..end."""
+    low, high = left, right
+    for cut in depth_zero(text[left:right], ";,"):
+        if left + cut < start:
+            low = left + cut + 1
+        elif left + cut >= end:
+            high = left + cut
+            break
+    return low, high
+
+
+def enclosing(text, start, end):
+    """The innermost bracketed expression of TEXT around start..end, or None."""
+    depth = 0
+    left = start - 1
+    while left >= 0:
+        if text[left] == ")":
+            depth += 1
+        elif text[left] == "(":
+            if depth == 0:
+                break
+            depth -= 1
+        left -= 1
+    if left < 0:
+        return None
+    depth = 0
+    right = end
+    while right < len(text):
+        if text[right] == "(":
+            depth += 1
+        elif text[right] == ")":
+            if depth == 0:
+                break
+            depth -= 1
+        right += 1
+    if right == len(text):
+        return None
+    return narrow(text, start, end, left + 1, right)
+
+
+def right_side(text, start, end):
+    """The right-hand side of the assignment of TEXT that holds start..end, or None."""
+    depth = 0
+    index = 0
+    while index < len(text):
+        char = text[index]
+        if char in "([{":
+            depth += 1
+        elif char in ")]}":
+            depth -= 1
+        elif depth == 0 and char == "=" and text[index - 1:index] not in ("=", "!", ">") \
+                and text[index + 1:index + 2] != "=":
+            low = index + 1
+            stop = text.rfind(";")
+            if low <= start and end <= stop:
+                return low, stop
+            return None
+        index += 1
+    return None
+
+
+def arm(lines, index, row, number):
+    """Put the row's fault behind its choice in LINES, in place; False when it cannot."""
+    old = lines[index]
+    new = fault_line(row, old)
+    if new == old:
+        return False
+    # a line that continues an expression is armed together with the lines before it
+    first = index
+    while first > 0 and lines[first].strip().startswith(CONTINUED):
+        first -= 1
+    offset = sum(len(line) + 1 for line in lines[first:index])
+    text = "\n".join(lines[first:index + 1])
+    changed = text[:offset] + new
+    head = 0
+    while head < min(len(old), len(new)) and old[head] == new[head]:
+        head += 1
+    tail = 0
+    while tail < min(len(old), len(new)) - head and old[-1 - tail] == new[-1 - tail]:
+        tail += 1
+    start, end = offset + head, offset + len(old) - tail
+    span = enclosing(text, start, end) or right_side(text, start, end)
+    if span is None:
+        return False
+    low, high = span
+    grow = len(new) - len(old)
+    choice = (f" ({SELECT_PKG}::active == {number} ? ({flat(changed[low:high + grow])})"
+              f" : ({flat(text[low:high])}))")
+    armed = text[:low] + choice + text[high:]
+    # blank lines keep the numbering of the rest of the file
+    armed = (armed + "\n" * (text.count("\n") - armed.count("\n"))).split("\n")
+    if len(armed) != index + 1 - first:
+        return False
+    lines[first:index + 1] = armed
+    return True
+
+
+def arm_tree(rows, work):
+    """Copy the tree to WORK and arm every row; return the verdicts of rows not armed."""
+    copy_tree(work)
+    verdicts = {}
+    by_file = {}
+    for row in rows:
+        place = locate(row)
+        if place is None:
+            verdicts[row[0]] = ("gone", "")
+        elif place == "ambiguous":
+            verdicts[row[0]] = ("ambiguous", "")
+        else:
+            by_file.setdefault(place[0], []).append((row, place[1]))
+    for path, items in by_file.items():
+        target = os.path.join(work, path)
+        with open(target) as source:
+            lines = source.read().split("\n")
+        for row, number in items:
+            if not arm(lines, number - 1, row, int(row[0][1:])):
+                verdicts[row[0]] = ("not-applied", f"{path}:{number}")
+            else:
+                verdicts[row[0]] = ("armed", f"{path}:{number}")
+        last = max(k for k, line in enumerate(lines) if line.strip().startswith("endmodule"))
+        lines.insert(last, f"  initial void'($value$plusargs(\"mutant=%d\", {SELECT_PKG}::active));")
+        with open(target, "w") as source:
+            source.write("\n".join(lines))
+    with open(os.path.join(work, SELECT_FILE), "w") as package:
+        package.write(f"package {SELECT_PKG};\n  int active = 0;\nendpackage\n")
+    listing = os.path.join(work, "rtl", "dcb_top.f")
+    with open(listing) as source:
+        files = source.read()
+    with open(listing, "w") as source:
+        source.write(SELECT_FILE + "\n" + files)
+    return verdicts
+
+
+def verdict_of(result, text):
+    if result == 0:
+        return "survived"
+    # a kill is a failed check, an assertion or the cycle watchdog, never a crash
+    if re.search(r"^(\[\d+\] )?%(Fatal|Error)", text, re.M):
+        return "killed"
+    return "crash"
+
+
+def simulate(command, work, log):
+    """Run one simulation; return its exit code and output, or None at the time limit."""
+    with open(log, "w") as out:
+        try:
+            result = subprocess.run(command, cwd=work, stdout=out, stderr=subprocess.STDOUT,
+                                    timeout=SIM_LIMIT).returncode
+        except subprocess.TimeoutExpired:
+            return None, ""
+    with open(log, errors="replace") as out:
+        return result, out.read()
+
+
+def run_armed(rows, workers):
+    """Build each testbench once with every row armed and run each row's test on it."""
+    work = os.path.abspath(os.path.join(WORK, "armed"))
+    logs = os.path.join(work, "logs")
+    verdicts = arm_tree(rows, work)
+    os.makedirs(logs)
+    jobs = os.environ.get("JOBS", "2")
+    flags = " ".join(["-Wall -Irtl --assert"] + LIGHT_CXX)
+    results = {}
+    runs = []
+    baselines = {}
+
+    # builds: the top testbench through one test, each unit testbench through its own run
+    targets = []
+    for row in rows:
+        test = row[7]
+        if verdicts[row[0]][0] != "armed":
+            continue
+        if test.startswith("top-one:"):
+            name = test.split(":", 1)[1]
+            args = test_args(name)
+            if args is None:
+                verdicts[row[0]] = ("no-test", verdicts[row[0]][1])
+                continue
+            if "top" not in targets:
+                targets.append("top")
+            runs.append((row, ["build/tb/Vtb_top"] + args, "top:" + name))
+            baselines.setdefault("top:" + name, ["build/tb/Vtb_top"] + args)
+        elif test.startswith("unit-") and "." in test:
+            name, size = test[len("unit-"):].split(".", 1)
+            if test not in targets:
+                targets.append(test)
+            runs.append((row, [f"build/unit_{name}_{size}/Vtb_{name}"], test))
+        else:
+            verdicts[row[0]] = ("no-test", verdicts[row[0]][1])
+    def build(target):
+        start = time.time()
+        if target == "top":
+            first = next(key for key in baselines)[len("top:"):]
+            command = ["make", "top-one", f"TEST={first}"]
+            binary = "build/tb/Vtb_top"
+        else:
+            command = ["make", target]
+            name, size = target[len("unit-"):].split(".", 1)
+            binary = f"build/unit_{name}_{size}/Vtb_{name}"
+        with open(os.path.join(logs, f"build_{target}.log"), "w") as out:
+            try:
+                result = subprocess.run(command + [f"JOBS={jobs}", f"VFLAGS={flags}"], cwd=work,
+                                        stdout=out, stderr=subprocess.STDOUT,
+                                        timeout=TIME_LIMIT).returncode
+            except subprocess.TimeoutExpired:
+                result = None
+        done = os.path.exists(os.path.join(work, binary))
+        print(f"build {target}: {'done' if done else 'failed'} in {time.time() - start:.0f} s",
+              flush=True)
+        return target, done, result
+
+    # the top testbench first, because it takes longest; a unit build also runs its
+    # testbench with no row active, which is that test's baseline
+    targets.sort(key=lambda target: target != "top")
+    built = {}
+    with ThreadPoolExecutor(max_workers=workers) as pool:
+        for target, done, result in pool.map(build, targets):
+            built[target] = done
+            if target != "top":
+                baselines[target] = result
+
+    # every test first passes with no row active, then once per row
+    def baseline(key):
+        if not isinstance(baselines[key], list):
+            return key, baselines[key] == 0
+        if not built["top"]:
+            return key, False
+        result, _ = simulate(baselines[key], work, os.path.join(logs, f"base_{key[4:]}.log"))
+        return key, result == 0
+
+    def one(item):
+        row, command, key = item
+        start = time.time()
+        result, text = simulate(command + [f"+mutant={int(row[0][1:])}"], work,
+                                os.path.join(logs, f"{row[0]}.log"))
+        verdict = "timeout" if result is None else verdict_of(result, text)
+        return row[0], verdict, time.time() - start
+
+    with ThreadPoolExecutor(max_workers=workers) as pool:
+        passed = dict(pool.map(baseline, list(baselines)))
+        ready = []
+        for item in runs:
+            row, _, key = item
+            target = "top" if key.startswith("top:") else key
+            if not built[target]:
+                verdicts[row[0]] = ("no-build", verdicts[row[0]][1])
+            elif not passed[key]:
+                verdicts[row[0]] = ("base-failed", verdicts[row[0]][1])
+            else:
+                ready.append(item)
+        for ident, verdict, seconds in pool.map(one, ready):
+            results[ident] = (verdict, seconds)
+    out = []
+    for row in rows:
+        verdict, place = verdicts[row[0]]
+        if row[0] in results:
+            verdict, seconds = results[row[0]]
+        else:
+            seconds = 0
+        out.append((row[0], verdict, place, seconds))
+    return out
+
+
+def apply(row, work):
+    """Copy the tree to WORK with the row's fault in place, and return a verdict and place."""
     place = locate(row)
     if place is None:
-        return ident, "gone", "", 0
+        return "gone", ""
     if place == "ambiguous":
-        return ident, "ambiguous", "", 0
+        return "ambiguous", ""
     path, number = place
     copy_tree(work)
     target = os.path.join(work, path)
     with open(target) as source:
         lines = source.read().split("\n")
     text = lines[number - 1]
-    lines[number - 1] = text.replace(row[5], row[6], 1)
+    lines[number - 1] = fault_line(row, text)
     if lines[number - 1] == text:
-        return ident, "not-applied", f"{path}:{number}", 0
+        return "not-applied", f"{path}:{number}"
     with open(target, "w") as source:
         source.write("\n".join(lines))
+    return "applied", f"{path}:{number}"
+
+
+def run_one(row):
+    ident, test = row[0], row[7]
+    work = os.path.join(WORK, ident)
+    log = os.path.join(WORK, f"{ident}.log")
+    start = time.time()
+    verdict, place = apply(row, work)
+    if verdict != "applied":
+        return ident, verdict, place, 0
     verdict = build_and_run(test, os.path.abspath(work), os.path.abspath(log))
     if verdict in ("killed", "survived"):
         shutil.rmtree(work, ignore_errors=True)
-    return ident, verdict, f"{path}:{number}", time.time() - start
+    return ident, verdict, place, time.time() - start
 
 
 def run(selection):
+    copies = "--copies" in selection
+    selection = [word for word in selection if word != "--copies"]
     rows = [row for row in read_table()
             if not selection or row[0] in selection or row[1] in selection]
     os.makedirs(WORK, exist_ok=True)
     workers = int(os.environ.get("MUTANT_WORKERS", max(1, (os.cpu_count() or 2) // 2)))
+    start = time.time()
+    if copies:
+        results = run_copies(rows, workers)
+    else:
+        results = run_armed(rows, workers)
+    return report(rows, results, workers, time.time() - start)
+
+
+def run_copies(rows, workers):
+    """Apply each row to its own copy of the tree, and build and run its test there."""
     # the testbench objects are the same in every copy, so with ccache the first top-level
     # build fills the cache alone and the others reuse it
     os.environ.setdefault("CCACHE_DIR", os.path.abspath(os.path.join(WORK, "ccache")))
@@ -273,13 +595,14 @@ def run(selection):
         rest = dict(zip([row[0] for row in rows if row[0] not in done],
                         pool.map(run_one, [row for row in rows if row[0] not in done])))
     done.update(rest)
-    results = [done[row[0]] for row in rows]
+    return [done[row[0]] for row in rows]
+
+
+def report(rows, results, workers, wall):
     waived = {w[0]: w[1] for w in read_tsv(WAIVERS) if len(w) >= 2 and w[0] != "id"}
     # a survivor listed as mutant:ID in the known failures still needs a test; it is
     # reported with its reason and does not fail the run
-    known = {line.split()[0][len("mutant:"):]: line.split(None, 1)[1].strip()
-             for line in open(KNOWN_FAILURES)
-             if line.startswith("mutant:") and len(line.split(None, 1)) == 2}
+    known = known_with_prefix("mutant")
     counts = {"killed": 0, "survived": 0, "waived": 0, "known": 0, "failed": 0}
     for (ident, verdict, place, seconds), row in zip(results, rows):
         note = ""
@@ -298,6 +621,7 @@ def run(selection):
         print(f"{ident} {row[1]} {verdict} at {place or '-'} ({row[7]}, {seconds:.0f} s){note}")
     print(f"mutants: {len(rows)} rows, {counts['killed']} killed, {counts['survived']} survived, "
           f"{counts['waived']} waived, {counts['known']} known survivors, {counts['failed']} not run")
+    print(f"mutants: {wall:.0f} s wall time with {workers} workers")
     ok = counts["survived"] == 0 and counts["failed"] == 0 and len(waived) <= MAX_WAIVED
     return 0 if ok and rows else 1
 
@@ -314,6 +638,14 @@ if __name__ == "__main__":
         sys.exit(run(sys.argv[2:]))
     elif len(sys.argv) == 2 and sys.argv[1] == "locate":
         show()
+    elif len(sys.argv) == 4 and sys.argv[1] == "apply":
+        chosen = [row for row in read_table() if row[0] == sys.argv[2]]
+        if not chosen:
+            print(f"no row {sys.argv[2]}")
+            sys.exit(2)
+        verdict, place = apply(chosen[0], sys.argv[3])
+        print(f"{sys.argv[2]} {verdict} at {place or '-'} in {sys.argv[3]}")
+        sys.exit(0 if verdict == "applied" else 1)
     else:
         print(__doc__)
         sys.exit(2)
