@@ -843,6 +843,8 @@ module tb_filter;
     frsp_q.delete();
     model_ways[set_of(line)][model_find(line)].valid = 0;
 
+`include "dv/unit/tb_filter_mutants.svh"
+
     // orphan and late responses
     send_rsp(LOP_SNP_RESP_I, '{opcode: LOP_SNP_UNIQUE, shared: 0, tag: 8'd200, gen: 0, addr: '0});
     tick(3);
