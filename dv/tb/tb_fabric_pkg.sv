@@ -869,6 +869,7 @@ package tb_fabric_pkg;
     int n_far_snoops;
     bit hold_snp_out;
     bit hold_req_out;
+    bit hold_dat_out;
     bit was_reset;
     bit req_at_release;
     longint first_req_accept;
@@ -899,6 +900,7 @@ package tb_fabric_pkg;
       n_far_snoops = 0;
       hold_snp_out = 0;
       hold_req_out = 0;
+      hold_dat_out = 0;
       i_req_valid = 0;
       i_snp_valid = 0;
       i_rsp_valid = 0;
@@ -1184,7 +1186,7 @@ package tb_fabric_pkg;
       i_req_out_ready = !chance(bp_out) && !hold_req_out;
       i_snp_out_ready = !chance(bp_out) && !hold_snp_out;
       i_rsp_out_ready = !chance(bp_out);
-      i_dat_out_ready = !chance(bp_out);
+      i_dat_out_ready = !chance(bp_out) && !hold_dat_out;
     endfunction
 
     function void step();

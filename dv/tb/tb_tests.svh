@@ -687,6 +687,8 @@ task automatic run_test(string cases_dir);
     "lost_records": test_lost_records(0);
     "lost_records_outbound": test_lost_records(1);
     "linkdown_sweep_poison": test_linkdown_sweep_poison();
+    "snoop_behind_data": test_snoop_behind_data();
+    "cancel_answered": test_cancel_answered();
     default: run_case($sformatf("%s/%s.case", cases_dir, test_name));
   endcase
 endtask

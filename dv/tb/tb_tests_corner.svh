@@ -2,7 +2,7 @@
 function automatic void pre_config();
   case (test_name)
     "faults": cfg_timeout = {8'd0, 8'd16, 16'd128};
-    "late_cancel": cfg_timeout = {8'd0, 8'd8, 16'd32};
+    "late_cancel", "cancel_answered": cfg_timeout = {8'd0, 8'd8, 16'd32};
     "silent_home": cfg_timeout = {8'd0, 8'd16, 16'd64};
     default: ;
   endcase
