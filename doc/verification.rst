@@ -91,6 +91,13 @@ a kill are in ``dv/mutants/README.md``. The run fails on a survivor that is not
 waived, on a row that could not be built, placed or run, on a test that fails
 with no row active, and on more than two waivers.
 
+One ``make mutants`` run on this revision (``MUTANT_WORKERS=3``, ``JOBS=2``, on
+a shared machine under heavy load) killed 27 of the 30 rows. M07 and M23 are
+waived, and M34 survives as a known survivor with its reason in
+``dv/tests/known_failures.list``. The run took 1,910 s of wall time and 1,686 s
+of processor time, of which the build of the top-level testbench took 753 s of
+wall time. Its speed on an idle machine has not been measured.
+
 Results
 -------
 
