@@ -1657,9 +1657,9 @@ slot that failed its CRC is recorded as received.
 Every record that reaches the log increments the counter of its cause, also
 when the log is full and the record is lost. Units can find faults faster
 than the log takes them, and each queues its records on the way to the log.
-A record dropped at a full queue, in a unit (the outbound tracker, link
-transmit under a flood of excess credits, link receive) or at the log's own
-input, counts only in ``ERR_LOG_STATUS.OVERFLOW`` and raises
+A record dropped at a full queue, in a unit (the outbound tracker, the snoop
+tracker, link transmit under a flood of excess credits, link receive) or at
+the log's own input, counts only in ``ERR_LOG_STATUS.OVERFLOW`` and raises
 ``IRQ_STATUS.OVERFLOW``. Its cause counter is not incremented, because the
 record never reaches the log.
 

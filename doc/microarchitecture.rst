@@ -75,9 +75,10 @@ Internal interfaces
 Every internal stream is valid/ready with the payload stable while valid is
 high and ready low. Fault records (``err_rec_t``) go from each unit to
 containment, at most one per cycle per unit and without ready. A unit that
-finds two faults in one cycle queues the second internally. Link receive and
-link transmit pulse ``o_err_lost`` (nets ``link_rx_err_lost`` and
-``link_tx_err_lost``) once for every record dropped from their own queues.
+finds two faults in one cycle queues the second internally. Link receive,
+link transmit and the snoop tracker pulse ``o_err_lost`` (nets
+``link_rx_err_lost``, ``link_tx_err_lost`` and ``flt_err_lost``) once for
+every record dropped from their own queues.
 
 .. list-table::
    :header-rows: 1
@@ -730,7 +731,7 @@ streams, each through a four-record queue, with a per-cause saturating
 counter that counts every record that reaches the merge, including records
 lost to a full log. The lost count adds records dropped at a full log, at a
 full merge queue and, reported by the units, at a full queue in the outbound
-tracker, link transmit or link receive. The unit counts are summed in a
+tracker, the snoop tracker, link transmit or link receive. The unit counts are summed in a
 register first, which adds one cycle.
 
 The drain sequencer stops the transmitter, asks the trackers to finish their

@@ -119,7 +119,8 @@ module dcb_filter_snoop_harness
       .o_idle         (),
       .o_busy         (o_busy),
       .o_err_valid    (),
-      .o_err          ()
+      .o_err          (),
+      .o_err_lost     ()
   );
 
   snoop_res_t res_msg;

@@ -106,6 +106,7 @@ module dcb_contain
     input logic [OUT_LOST_W-1:0] i_out_err_lost,
     input logic                  i_tx_err_lost,
     input logic                  i_rx_err_lost,
+    input logic                  i_filter_err_lost,
 
     // records for the cause counters, and the log
     output logic                       o_rec_valid,
@@ -344,7 +345,7 @@ module dcb_contain
       unit_lost_r <= '0;
     end else begin
       unit_lost_r <= UNIT_LOST_W'(i_out_err_lost) + UNIT_LOST_W'(i_tx_err_lost)
-          + UNIT_LOST_W'(i_rx_err_lost);
+          + UNIT_LOST_W'(i_rx_err_lost) + UNIT_LOST_W'(i_filter_err_lost);
     end
   end
 

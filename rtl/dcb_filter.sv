@@ -79,7 +79,8 @@ module dcb_filter
     output logic                    o_idle,
     output logic       [BUSY_W-1:0] o_busy,
     output logic                    o_err_valid,
-    output err_rec_t                o_err
+    output err_rec_t                o_err,
+    output logic                    o_err_lost
 );
 
   localparam int unsigned SET_BITS = WORDS_PER_SET * WAYS_PER_WORD * WAY_W;
@@ -503,7 +504,8 @@ module dcb_filter
       .o_idle         (snp_idle),
       .o_busy         (o_busy),
       .o_err_valid    (o_err_valid),
-      .o_err          (o_err)
+      .o_err          (o_err),
+      .o_err_lost     (o_err_lost)
   );
 
   assign o_idle = snp_idle && store_idle && !s1_valid_r && !s2_valid_r && sweep_empty

@@ -87,7 +87,8 @@ module dcb_filter_snoop
     output logic                     o_idle,
     output logic       [COUNT_W-1:0] o_busy,
     output logic                     o_err_valid,
-    output err_rec_t                 o_err
+    output err_rec_t                 o_err,
+    output logic                     o_err_lost
 );
 
   localparam int unsigned SNOOP_FREE_MIN = SNOOP_BACKINV_FLOOR + 2;
@@ -324,7 +325,8 @@ module dcb_filter_snoop
       .i_exp_err      (exp_err),
       .i_exhausted    (exhausted),
       .o_err_valid    (o_err_valid),
-      .o_err          (o_err)
+      .o_err          (o_err),
+      .o_err_lost     (o_err_lost)
   );
 
   // home side: answers, writes and data to the local home

@@ -48,7 +48,8 @@ module dcb_filter_snoop_link
     input  err_rec_t             i_exp_err,
     input  logic     [DEPTH-1:0] i_exhausted,
     output logic                 o_err_valid,
-    output err_rec_t             o_err
+    output err_rec_t             o_err,
+    output logic                 o_err_lost
 );
 
   localparam int unsigned ERR_DEPTH = 2;
@@ -326,6 +327,21 @@ module dcb_filter_snoop_link
     );
   end
 
+  // The exhaustion records wait in their own mask, so only the other three sources can drop.
+  logic [1:0] err_drops;
+
+  assign err_drops = 2'(err_push[0] && err_full[0]) + 2'(err_push[1] && err_full[1])
+      + 2'(err_push[2] && err_full[2]);
+
+  dcb_err_lost #(
+      .MAX_DROPS(3)
+  ) u_err_lost (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_drop_count(err_drops),
+      .o_lost      (o_err_lost)
+  );
+
   always_comb begin
     err_pop     = '0;
     o_err_valid = 1'b0;
@@ -351,15 +367,15 @@ module dcb_filter_snoop_link
     @(posedge i_clk) disable iff (!i_rst_n) held_valid_r |-> !lrsp_fire;
   endproperty
 
-  property p_err_room;
-    @(posedge i_clk) disable iff (!i_rst_n) (err_push & err_full) == '0;
+  property p_err_lost;
+    @(posedge i_clk) disable iff (!i_rst_n) (err_drops != '0) |=> o_err_lost;
   endproperty
 
   a_tx_stable :
   assert property (p_tx_stable);
   a_held_alone :
   assert property (p_held_alone);
-  a_err_room :
-  assert property (p_err_room);
+  a_err_lost :
+  assert property (p_err_lost);
 
 endmodule

@@ -92,7 +92,8 @@ module dcb_remote
     input  logic                    i_expire_valid,
     input  snoop_idx_t              i_expire_idx,
     output logic                    o_err_valid,
-    output err_rec_t                o_err
+    output err_rec_t                o_err,
+    output logic                    o_err_lost
 );
 
   // inbound tracker side
@@ -225,6 +226,7 @@ module dcb_remote
   snoop_idx_t snp_expire_idx;
   logic flt_err_valid;
   err_rec_t flt_err;
+  logic flt_err_lost;
 
   assign contain_drain_req = i_drain;
   assign contain_clear_stale = i_clear_stale;
@@ -240,6 +242,7 @@ module dcb_remote
   assign snp_expire_idx = i_expire_idx;
   assign o_err_valid = flt_err_valid;
   assign o_err = flt_err;
+  assign o_err_lost = flt_err_lost;
 
   // filter, conflict request path and snoop timers
   logic flt_cfl_req_valid;
@@ -321,7 +324,8 @@ module dcb_remote
       .o_idle         (flt_idle),
       .o_busy         (flt_busy),
       .o_err_valid    (flt_err_valid),
-      .o_err          (flt_err)
+      .o_err          (flt_err),
+      .o_err_lost     (flt_err_lost)
   );
 
   dcb_filter_cfl #(

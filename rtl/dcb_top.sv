@@ -686,6 +686,7 @@ module dcb_top
   logic [$clog2(SNOOP_TRACKER_DEPTH+1)-1:0] flt_busy;
   logic flt_err_valid;
   err_rec_t flt_err;
+  logic flt_err_lost;
   logic flt_drained;
   logic snp_start_valid;
   dcb_filter_pkg::snoop_idx_t snp_start_idx;
@@ -766,7 +767,8 @@ module dcb_top
       .i_expire_valid  (snp_expire_valid),
       .i_expire_idx    (snp_expire_idx),
       .o_err_valid     (flt_err_valid),
-      .o_err           (flt_err)
+      .o_err           (flt_err),
+      .o_err_lost      (flt_err_lost)
   );
 
   // fabric output arbitration
@@ -922,6 +924,7 @@ module dcb_top
       .i_out_err_lost         (out_err_lost),
       .i_tx_err_lost          (link_tx_err_lost),
       .i_rx_err_lost          (link_rx_err_lost),
+      .i_filter_err_lost      (flt_err_lost),
       .o_rec_valid            (contain_rec_valid),
       .o_rec                  (contain_rec),
       .o_rec_logged           (contain_rec_logged),

@@ -203,7 +203,8 @@ module tb_filter;
       .o_idle(idle),
       .o_busy(),
       .o_err_valid(err_valid),
-      .o_err(err)
+      .o_err(err),
+      .o_err_lost()
   );
 
   // monitors
