@@ -1255,8 +1255,14 @@ sees the mark.
      - back-invalidation of its line, queued or in progress, at the lookup or at the filter
      - waits for it to free, then looks up the filter again
    * - back-invalidation
-     - far WriteBack taken as held E
-     - waits for it to free
+     - far WriteBack that has passed its own lookup
+     - waits for it to free. The filter takes that WriteBack as held E, or answers it Comp, and it never waits for the back-invalidation.
+   * - back-invalidation
+     - far WriteBack still at its own lookup
+     - proceeds, because that WriteBack will find the back-invalidation and wait for it
+   * - back-invalidation
+     - local-home snoop of its line sent to the far socket while the back-invalidation was at its lookup
+     - proceeds, then sends its SnpUnique only after that snoop has ended
    * - back-invalidation
      - far ReadShared or ReadUnique entry
      - proceeds, because that request waits for the back-invalidation at the filter
@@ -1323,17 +1329,21 @@ line still waits on its conflict lookup does not join it, because that
 back-invalidation may be waiting on a WriteBack that the home has ordered
 behind the snoop. When the victim was held E, the snoop is sent to the far
 socket as for a line held E. The far socket answers it with the data of its
-outstanding WriteBack, and the home answers that WriteBack Comp. When the
-victim was held S, the snoop looks up the filter again and joins the
-back-invalidation once its SnpUnique has been sent.
+outstanding WriteBack, and the home answers that WriteBack Comp. The
+back-invalidation keeps its place at the lookup, and once it has passed it
+sends its SnpUnique only after that snoop has ended, so the far socket never
+holds two snoops of the line at once. When the victim was held S, the snoop
+looks up the filter again and joins the back-invalidation once its SnpUnique
+has been sent. A snoop that misses while the back-invalidation waits for an
+earlier snoop of the line also looks up the filter again.
 
 A far ReadShared or ReadUnique can reach the filter after its line was chosen
 as a victim, while the far socket may still hold the line. Such a request
 finds the line absent, and it must not be granted until the back-invalidation
 has left the far socket without the line. It therefore waits for the
 back-invalidation to free and then looks up the filter again. The
-back-invalidation waits only for a far WriteBack taken as held E, never for a
-far read, so the two cannot wait on each other.
+back-invalidation waits only for a far WriteBack that has passed its own
+lookup, never for a far read, so the two cannot wait on each other.
 
 A line address selects its filter set with its low bits, and the rest of the
 line address is the tag.

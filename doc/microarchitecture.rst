@@ -712,7 +712,20 @@ result reads the joiner link from the updated value. A join made in the cycle
 its entry's result arrives is therefore answered from that result.
 
 A far WriteBack check that misses the filter while a back-invalidation of its
-line has not yet passed its conflict lookup is answered as held E.
+line has not yet passed its conflict lookup is answered as held E. Port B
+holds a back-invalidation only behind a far WriteBack whose own lookup has
+proceeded, because a WriteBack still at its lookup will find the
+back-invalidation and wait for it.
+
+A local-home snoop that misses while a back-invalidation of a line held E
+waits on its lookup goes to the far socket on its own. In the same table
+update the back-invalidation is marked behind that snoop and records its
+index. When its lookup then proceeds it waits in ``ST_BEHIND`` and moves to
+``ST_SEND`` in the first cycle the recorded entry reads free. Because a freed
+entry stays free for at least one cycle before it is allocated again, the
+mark never follows a reused index. A back-invalidation in ``ST_BEHIND``
+counts as queued for later local-home snoops, which look up the filter again
+until it has sent its snoop and then join it.
 
 Containment
 -----------
@@ -801,9 +814,10 @@ is always accepted or at a timer. The rules below give that for every wait.
   home then never waits on a write that waits on the home.
 - Back-invalidations have reserved snoop-tracker entries, write their data
   under their own ids without an inbound entry, and never choose a line with
-  a far-request entry. A back-invalidation waits only on a far request that
-  reached the lookup after its victim was chosen, which ends at the local
-  home.
+  a far-request entry. A back-invalidation waits only on a far WriteBack
+  that passed its own lookup after the victim was chosen, which ends at the
+  local home, or on a local-home snoop of its line at the far socket, which
+  ends at the far socket's answer or at its timer.
 - The snoop before a far read uses the snoop tracker, and the far bridge lets
   it pass its own waiting request because the home ordered the snoop first.
 - The transmitter gives responses priority but reserves a slot for a request

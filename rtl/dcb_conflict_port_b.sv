@@ -424,7 +424,9 @@ module dcb_conflict_port_b
         q_join    = i_st_valid & i_st_join & i_st_done;
         q_st_tail = i_st_tail & ~i_st_back_inv & ~i_st_join;
       end
-      default: q_in = i_in_valid & ~i_in_snoop & i_in_write;
+      // A WriteBack still at its own lookup will find the back-invalidation and wait for it,
+      // so only one that has passed its lookup can hold a back-invalidation.
+      default: q_in = i_in_valid & ~i_in_snoop & i_in_write & i_in_done;
     endcase
     // a repeated lookup takes no notice of the entries queued behind it
     if (s2_retry_r) begin

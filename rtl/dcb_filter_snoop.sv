@@ -126,6 +126,10 @@ module dcb_filter_snoop
   // entries a missing local-home snoop can join
   logic [DEPTH-1:0] writing;
   logic [DEPTH-1:0] joinable;
+  logic [DEPTH-1:0] line_match;
+  logic [DEPTH-1:0] inval_live;
+  logic [DEPTH-1:0] inval_queued;
+  logic [DEPTH-1:0] inval_waiting;
 
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
@@ -517,6 +521,13 @@ module dcb_filter_snoop
           end
         end else if (i_res.inval_held_e) begin
           ent_nxt[i_res.entry].state = ST_SEND;
+          // the waiting back-invalidation sends its own snoop only after this one has ended
+          for (int e = 0; e < DEPTH; e++) begin
+            if (line_match[e] && inval_waiting[e]) begin
+              ent_nxt[e].behind = 1'b1;
+              ent_nxt[e].ahead  = i_res.entry;
+            end
+          end
         end else if (i_res.retry) begin
           ent_nxt[i_res.entry].state = ST_FLT_Q;
         end else begin
@@ -591,7 +602,7 @@ module dcb_filter_snoop
     // conflict results
     if (i_cfl_res_valid && (ent_r[i_cfl_res.entry].state == ST_CFL_WAIT)) begin
       if (ent_r[i_cfl_res.entry].kind != KIND_HOME) begin
-        ent_nxt[i_cfl_res.entry].state = ST_SEND;
+        ent_nxt[i_cfl_res.entry].state = ent_nxt[i_cfl_res.entry].behind ? ST_BEHIND : ST_SEND;
       end else begin
         ent_nxt[i_cfl_res.entry].keep = i_cfl_res.keep_grant;
         ent_nxt[i_cfl_res.entry].state = ST_FLT_Q;
@@ -683,6 +694,11 @@ module dcb_filter_snoop
     // A joined entry keeps its data until its joiner has been answered, and then skips a
     // write it has not yet issued. A snoop before read also holds its far read until then.
     for (int e = 0; e < DEPTH; e++) begin
+      // a freed entry reads free for at least a cycle before it is allocated again
+      if (ent_nxt[e].behind && free_vec[ent_nxt[e].ahead]) begin
+        ent_nxt[e].behind = 1'b0;
+        if (ent_nxt[e].state == ST_BEHIND) ent_nxt[e].state = ST_SEND;
+      end
       if ((ent_nxt[e].kind == KIND_BACK_INVAL) || (ent_nxt[e].kind == KIND_SWEEP)) begin
         if (ent_nxt[e].hold && (ent_nxt[e].state == ST_FREE)) ent_nxt[e].state = ST_HOLD;
         if (!ent_nxt[e].hold && (ent_nxt[e].state == ST_HOLD)) ent_nxt[e].state = ST_FREE;
@@ -695,6 +711,7 @@ module dcb_filter_snoop
         ent_nxt[e].has_joiner = 1'b0;
         ent_nxt[e].hold       = 1'b0;
         ent_nxt[e].cfl        = 1'b0;
+        ent_nxt[e].behind     = 1'b0;
       end
     end
 
@@ -746,18 +763,15 @@ module dcb_filter_snoop
   end
 
   // a local-home snoop that misses finds a back-invalidation or drain write of its line
-  logic [DEPTH-1:0] line_match;
-  logic [DEPTH-1:0] inval_live;
-  logic [DEPTH-1:0] inval_queued;
-  logic [DEPTH-1:0] inval_waiting;
-
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
       line_match[e] = line_r[e] == i_join_addr;
       inval_live[e] = (ent_r[e].kind == KIND_BACK_INVAL) && (ent_r[e].state != ST_FREE);
+      inval_waiting[e] = inval_live[e] && ent_r[e].held_e
+                         && ((ent_r[e].state == ST_CFL_Q) || (ent_r[e].state == ST_CFL_WAIT));
       inval_queued[e] = inval_live[e]
-                        && ((ent_r[e].state == ST_CFL_Q) || (ent_r[e].state == ST_CFL_WAIT));
-      inval_waiting[e] = inval_queued[e] && ent_r[e].held_e;
+                        && ((ent_r[e].state == ST_CFL_Q) || (ent_r[e].state == ST_CFL_WAIT)
+                            || (ent_r[e].state == ST_BEHIND));
     end
   end
 

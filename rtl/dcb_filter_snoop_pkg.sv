@@ -21,7 +21,8 @@ package dcb_filter_snoop_pkg;
     ST_WB_WAIT,
     ST_WD_DUE,
     ST_GO_DUE,
-    ST_HOLD
+    ST_HOLD,
+    ST_BEHIND
   } snoop_state_e;
 
   typedef enum logic [1:0] {
@@ -48,6 +49,8 @@ package dcb_filter_snoop_pkg;
     poison_t res_poison;
     logic zero;
     logic cfl;
+    logic behind;
+    snoop_idx_t ahead;
   } snoop_entry_t;
 
   // next generation after gen that is not stale, with a found bit on top

@@ -585,6 +585,36 @@ task automatic run_case(string path);
   final_checks();
 endtask
 
+// snoops of one line from one bridge never overlap: each is answered on the link before the
+// next is sent
+function automatic void check_snoop_once();
+  int n_snoops = 0;
+  for (int d = 0; d < 2; d++) begin
+    longint t_end[tb_line_t];
+    foreach (link.dir[d].sent_log[k]) begin
+      tb_msg m = link.dir[d].sent_log[k].msg;
+      longint t = link.dir[d].sent_log[k].t;
+      longint t_answer = -1;
+      if (m.is_dat || (m.op != L_SNPS && m.op != L_SNPU)) continue;
+      foreach (link.dir[1-d].sent_log[j]) begin
+        tb_msg r = link.dir[1-d].sent_log[j].msg;
+        if (link.dir[1-d].sent_log[j].t < t || r.tag != m.tag || r.gen != m.gen) continue;
+        if ((!r.is_dat && (r.op == L_SNPRESP_I || r.op == L_SNPRESP_S))
+            || (r.is_dat && (r.op[2:0] == D_SNPDATA_I || r.op[2:0] == D_SNPDATA_S))) begin
+          t_answer = link.dir[1-d].sent_log[j].t;
+          break;
+        end
+      end
+      check(!t_end.exists(m.addr) || (t_end[m.addr] >= 0 && t_end[m.addr] <= t), $sformatf(
+            "bridge %0d sent a second snoop of line %0h at cycle %0d before the first was answered",
+            d, m.addr, t));
+      t_end[m.addr] = t_answer;
+      n_snoops++;
+    end
+  end
+  note($sformatf("%0d link snoops checked, one at a time per line", n_snoops));
+endfunction
+
 function automatic int class_of(string c);
   case (c)
     "req": return 0;
@@ -635,6 +665,11 @@ task automatic case_command(string w[6], int n, int lineno);
       link.dir[s].check_credits = 0;
     end
     "snpdelay": sock[s].home_snoop_delay = w[2].atoi();
+    "log": begin
+      link.dir[0].log_en = 1;
+      link.dir[1].log_en = 1;
+    end
+    "snoop_once": check_snoop_once();
     "linkdown": link.force_down = 1;
     "linkup": begin
       link.force_down = 0;

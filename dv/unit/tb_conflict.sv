@@ -202,9 +202,10 @@ module tb_conflict;
         if (!in_snp[i] && in_st[i] == E_MARK && in_ad[i] == a) blocked = 1;
       end
       default: begin
-        // a back-invalidation waits only for far WriteBacks of its line
+        // a back-invalidation waits only for far WriteBacks of its line past their own lookup
         for (int i = 0; i < n_depth; i++)
-        if (!in_snp[i] && in_wb[i] && in_st[i] != E_FREE && in_ad[i] == a) blocked = 1;
+        if (!in_snp[i] && in_wb[i] && (in_st[i] == E_DONE || in_st[i] == E_MARK) && in_ad[i] == a)
+          blocked = 1;
       end
     endcase
     if (join_idx >= 0) return OUTCOME_JOIN;
