@@ -67,6 +67,17 @@ low until ``i_flush_done``. A write of 1 to ``CTRL.LINK_EN`` during this flush
 is kept and drives ``o_link_en`` once the flush is done. ``STATUS.FLUSH`` reads
 1 while the flush runs, and ``STATUS.DRAINING`` stays 0.
 
+Reset clears the remote filter without a sweep, because the reset removes the
+only record of which lines the far socket holds. A line of this socket that
+the far socket holds in E when the reset starts is therefore lost silently.
+The far bridge's drain flushes the far copy and its data, and the local home
+keeps the value it had before the far socket took the line and later grants
+that value as good. The bridge cannot avoid this loss. Software must drain the
+bridge before it resets the bridge alone: it clears ``CTRL.LINK_EN`` and waits
+for ``STATUS.QUIESCED``. The drain then writes every line held E poisoned, as
+stated under `Link down and drain`_. Data that the far socket has written
+survives only when the far socket writes it back before the link goes down.
+
 In the first cycle after ``i_rst_n`` rises, the four fabric input channels and
 the APB port accept a transfer. The remote filter is usable in that cycle. A
 local request accepted before software sets ``CTRL.LINK_EN`` is answered as

@@ -1232,6 +1232,15 @@ package tb_fabric_pkg;
           n++;
         end
       end
+      // Lines of this socket that the far socket holds unique are lost without poison, because
+      // the reset leaves no filter to sweep. The home keeps an older value.
+      for (int c = 0; c < 2; c++) begin
+        foreach (rf.cores[1-s][c].st[line]) begin
+          if (home_of(line) == s
+              && (rf.cores[1-s][c].st[line] == ST_E || rf.cores[1-s][c].st[line] == ST_WB))
+            rf.unknown[line] = 1;
+        end
+      end
       q_req.delete();
       q_snp.delete();
       q_rsp.delete();

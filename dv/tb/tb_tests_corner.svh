@@ -374,7 +374,7 @@ task automatic test_reset_first_access();
   check(apb_last_edge[1] == release_edge[1] && apb_last_waits[1] == 0, $sformatf(
         "apb read of the first cycle completed at edge %0d with %0d wait states (reset ended at %0d)",
         apb_last_edge[1], apb_last_waits[1], release_edge[1]));
-  check(apb_last_rdata[1] == (32'd128 | (32'd52 << 16)) && !apb_last_err[1], $sformatf(
+  check(apb_last_rdata[1] == (32'(TRACKER_DEPTH) | (32'(PA_WIDTH) << 16)) && !apb_last_err[1], $sformatf(
         "apb read of the first cycle returned %08h", apb_last_rdata[1]));
   check(sock[1].first_req_accept == release_edge[1] || !sock[1].req_at_release, $sformatf(
         "request waiting at reset release accepted at %0d (reset ended at %0d)",
