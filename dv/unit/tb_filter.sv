@@ -779,6 +779,44 @@ module tb_filter;
     tick(15);
     check(n_freq == n && snp_q.size() == 0, "back-invalidation answered I writes nothing");
 
+    // the back-invalidation passes its lookup while that snoop is still out, and waits for it
+    base = 132;
+    for (int i = 0; i < 16; i++) far_read(1, 82, base + longint'(i + 1) * FILTER_SETS, "fill E");
+    tick(5);
+    auto_proceed = 0;
+    far_read(1, 83, base + longint'(95) * FILTER_SETS, "evict a line held E");
+    tick(4);
+    check(cfl_q.size() == 1 && cfl_q[0].kind == CK_BACK_INVAL, "held-E back-invalidation waits");
+    victim = longint'(cfl_q[0].addr);
+    fdat_q.delete();
+    local_snoop(FSNP_UNIQUE, 111, victim);
+    tick(4);
+    check(cfl_q.size() == 2, "local-home snoop takes its lookup behind the back-invalidation");
+    if (cfl_q.size() == 2) begin
+      cfl_manual_res = '{entry: cfl_q[1].entry, outcome: CRES_PROCEED, join_entry: '0,
+                         keep_grant: 1'b0};
+      cfl_manual = 1;
+      cfl_q.delete(1);
+    end
+    wait_q_snp(m, ok);
+    check(ok && m.opcode == LOP_SNP_UNIQUE && longint'(m.addr) == victim,
+          "snoop of the held-E victim sent to the far socket");
+    auto_proceed = 1;
+    tick(30);
+    check(cfl_q.size() == 0 && snp_q.size() == 0,
+          "back-invalidation past its lookup holds its snoop while the first is out");
+    if (ok) send_dat(DAT_SNP_DATA_I, m, {16{32'hfeed_0004}});
+    tick(15);
+    check(fdat_q.size() == 1 && fdat_q[0].opcode == DAT_SNP_DATA_I && fdat_q[0].id == 111,
+          "first snoop answered with the far data");
+    fdat_q.delete();
+    wait_q_snp(m, ok);
+    check(ok && m.opcode == LOP_SNP_UNIQUE && longint'(m.addr) == victim,
+          "back-invalidation sent once the first snoop has ended");
+    if (ok) send_rsp(LOP_SNP_RESP_I, m);
+    tick(15);
+    check(snp_q.size() == 0, "one snoop of the line at a time");
+
     // far WriteBack of a victim held S while its back-invalidation waits is not taken
     base = 131;
     for (int i = 0; i < 16; i++) far_read(0, 79, base + longint'(i + 1) * FILTER_SETS, "fill S");
