@@ -385,7 +385,7 @@ same line. Rows R3-1 and R3-2 are faults of the last change. The other rows
 name the cases worked where no fault was found. A fifth change, in which a far
 read that misses the filter waits for a live back-invalidation of its line and
 a back-invalidation waits only for a far WriteBack, has the faults R3-6 and
-R3-7.
+R3-7. Row R3-8 is a fault of the fix of R3-1.
 
 .. list-table::
    :header-rows: 1
@@ -494,13 +494,43 @@ R3-7.
        snoop-tracker entries expired, and X hangs at the home. The wait was
        the same before the change.
      - high
-     - Open. The fix of R3-1 removes the join of step 4, since a snoop no
-       longer joins a back-invalidation that is still at its lookup. The
-       snoop is sent to the far socket instead, which answers it with the
-       WriteBack's data, so the cycle should not form. The unit still holds a
-       back-invalidation behind any far WriteBack of its line rather than one
-       taken as held E.
-     - No test yet. Worked from the RTL, no run
+     - A back-invalidation waits only for a far WriteBack that has passed
+       its own lookup. Such a WriteBack is at the filter or past it, where it
+       is taken as held E or answered Comp, and it never waits for the
+       back-invalidation. A WriteBack that still waits at its lookup will
+       find the back-invalidation and wait for it, so it no longer holds the
+       back-invalidation. Since R3-1 the snoop of step 4 also goes to the
+       far socket instead of joining, and the far socket answers it with the
+       WriteBack's data.
+     - ``race_backinv_writeback`` (passes), which sweeps the snoop and the
+       WriteBack across the eviction in 24 rounds. Run on the tree before the
+       fix, it found the back-invalidation held behind a WriteBack still at
+       its own lookup in two rounds, and passed there only because of the
+       R3-1 fix. unit-conflict.default checks the new wait rule.
+   * - R3-8
+     - The far socket holds line X in E, and a far ReadShared of another
+       line of the full set takes the way of X. A local-home snoop of X
+       misses the filter while the back-invalidation of X is still at its
+       conflict lookup, so the R3-1 fix sends it to the far socket on its
+       own. The back-invalidation then passes its lookup and sends SnpUnique
+       while that snoop is still out. The far socket sees two snoops of one
+       line from this bridge at once, against the rule of one transaction
+       per line in each direction, and the second is answered SnpResp_I
+       whatever the first took. In the directed case a core of the home
+       socket also read a stale value of the line.
+     - high
+     - The snoop can neither join nor wait for the back-invalidation,
+       because the back-invalidation may wait on a WriteBack that the home
+       has ordered behind the snoop (R3-1). The back-invalidation therefore
+       waits instead. It is marked behind the snoop when the snoop is sent,
+       and once its lookup has passed it sends SnpUnique only after that
+       snoop has ended. Later local-home snoops of the line look up the
+       filter again until the SnpUnique has been sent, and then join it.
+     - ``race_backinv_two_snoops`` (passes), which checks on the link that no
+       bridge sends a snoop of a line while another is unanswered, in 32
+       rounds. On the tree before the fix it fails in four rounds. Filter
+       unit testbench, back-invalidation past its lookup while the snoop is
+       out.
 
 Faults found by the contention tests
 ------------------------------------
@@ -540,11 +570,10 @@ specification. A fault marked open is in the known-issues list.
      - A record dropped at a unit's full error queue is not counted anywhere
        that software can read.
      - medium
-     - The link units and the outbound tracker count their dropped records
-       into the error log's overflow count. The snoop tracker guards its queue
-       with a room assertion, which still stops the flood at TRACKER_DEPTH 32.
+     - The link units, the outbound tracker and the snoop tracker count
+       their dropped records into the error log's overflow count.
      - ``lost_records`` and ``lost_records_outbound`` (pass),
-       ``small.lost_records`` (known failure, corner run outside CI)
+       ``small.lost_records`` (passes, corner run outside CI)
    * - C-4
      - A local-home snoop that meets a snoop before read whose far data has
        arrived and whose WriteBack was issued is sent to the far socket a
