@@ -675,7 +675,8 @@ The snoop tracker has 32 entries, of which 8 are reserved for
 back-invalidations. It issues far snoops into the SNP send queue, answers the
 local home, and issues WriteBack and WriteData under its own bridge ids. A
 back-invalidation wins a snoop-tracker entry over a new local-home snoop in
-the same cycle. The entry table and its updates are in ``dcb_filter_snoop``.
+the same cycle. The entry table is in ``dcb_filter_snoop`` and its next-state
+logic in ``dcb_filter_snoop_entry``.
 The link side (far snoops, SnpCancel and the judgement of far answers) is in
 ``dcb_filter_snoop_link``, and the home side (snoop responses, WriteBack,
 snoop data and WriteData) in ``dcb_filter_snoop_home``.

@@ -424,302 +424,74 @@ module dcb_filter_snoop
   logic [DEPTH-1:0] restart;
   logic             lost;
 
-  always_comb begin
-    snoop_idx_t   j;
-    snoop_entry_t lost_ent;
-    j          = '0;
-    lost_ent   = ent_r[0];
-    ent_nxt    = ent_r;
-    gen_nxt    = gen_r;
-    stale_nxt  = stale_r;
-    cancel_nxt = cancel_r;
-    restart    = '0;
-    lost       = 1'b0;
-
-    // new local-home snoop
-    if (fsnp_fire) begin
-      ent_nxt[high_idx] = '{
-          state: ST_CFL_Q,
-          kind: KIND_HOME,
-          unique_snoop: i_fsnp.opcode == FSNP_UNIQUE,
-          src: high_idx,
-          default: '0
-      };
-      gen_nxt[high_idx] = fsnp_gen;
-      restart[high_idx] = 1'b1;
-    end
-
-    // new entry from the pipeline or the sweep
-    if (i_new_valid) begin
-      ent_nxt[low_idx] = '{
-          state: (i_new.kind == NEW_SWEEP) ? ST_WB_REQ : ST_CFL_Q,
-          kind:
-          (
-          i_new.kind == NEW_SWEEP
-          ) ?
-          KIND_SWEEP
-          : (
-          (i_new.kind == NEW_BEFORE_READ) ? KIND_BEFORE_READ : KIND_BACK_INVAL
-          ),
-          unique_snoop: i_new.unique_snoop,
-          held_e: i_new.held_e,
-          zero: i_new.kind == NEW_SWEEP,
-          src: low_idx,
-          default: '0
-      };
-      gen_nxt[low_idx] = new_gen;
-      restart[low_idx] = i_new.kind != NEW_SWEEP;
-    end
-
-    // outputs taken
-    if (cfl_take) begin
-      ent_nxt[cfl_idx].state = ST_CFL_WAIT;
-      ent_nxt[cfl_idx].cfl   = 1'b1;
-    end
-    if (op_take) ent_nxt[op_idx].state = op_update ? ST_UPD_WAIT : ST_FLT_WAIT;
-    if (tx_send) ent_nxt[send_idx].state = ST_SENT;
-    if (tx_cancel) cancel_nxt[can_idx][can_gen] = 1'b0;
-    if (freq_take) ent_nxt[wb_idx].state = ST_WB_WAIT;
-    if (frsp_take) begin
-      ent_nxt[rsp_idx].state = ST_FREE;
-      if (ent_r[rsp_idx].src != rsp_idx) ent_nxt[ent_r[rsp_idx].src].hold = 1'b0;
-    end
-    if (go_any) ent_nxt[go_idx].state = ST_FREE;
-    if (dat_take) begin
-      if (ent_r[dat_idx].kind == KIND_BEFORE_READ) ent_nxt[dat_idx].state = ST_GO_DUE;
-      else ent_nxt[dat_idx].state = ST_FREE;
-      // a joined snoop that has been answered releases the entry it joined
-      if (ent_r[dat_idx].src != dat_idx) ent_nxt[ent_r[dat_idx].src].hold = 1'b0;
-    end
-
-    // pipeline results
-    if (i_res_valid) begin
-      if (ent_r[i_res.entry].state == ST_FLT_WAIT) begin
-        ent_nxt[i_res.entry].held_e = i_res.held_e;
-        if (i_res.hit && i_drain) begin
-          ent_nxt[i_res.entry].res_shared = 1'b0;
-          ent_nxt[i_res.entry].res_data   = i_res.held_e;
-          ent_nxt[i_res.entry].zero       = i_res.held_e;
-          ent_nxt[i_res.entry].state      = i_res.held_e ? ST_DAT_DUE : ST_RSP_DUE;
-        end else if (i_res.hit
-                     && !(i_res.join_found && (ent_r[i_res.join_idx].kind == KIND_BEFORE_READ))) begin
-          ent_nxt[i_res.entry].pin   = 1'b1;
-          ent_nxt[i_res.entry].state = ST_SEND;
-        end else if (i_res.join_found && !ent_r[i_res.join_idx].has_joiner) begin
-          ent_nxt[i_res.join_idx].has_joiner = 1'b1;
-          ent_nxt[i_res.join_idx].joiner     = i_res.entry;
-          if (writing[i_res.join_idx]) begin
-            ent_nxt[i_res.entry].state      = ST_DAT_DUE;
-            ent_nxt[i_res.entry].src        = i_res.join_idx;
-            ent_nxt[i_res.entry].res_data   = 1'b1;
-            ent_nxt[i_res.entry].res_shared = 1'b0;
-            ent_nxt[i_res.entry].zero       = ent_r[i_res.join_idx].zero;
-            ent_nxt[i_res.entry].res_poison = ent_r[i_res.join_idx].res_poison;
-            ent_nxt[i_res.join_idx].hold    = 1'b1;
-          end else begin
-            ent_nxt[i_res.entry].state = ST_JOINED;
-          end
-        end else if (i_res.inval_held_e) begin
-          ent_nxt[i_res.entry].state = ST_SEND;
-          // the waiting back-invalidation sends its own snoop only after this one has ended
-          for (int e = 0; e < DEPTH; e++) begin
-            if (line_match[e] && inval_waiting[e]) begin
-              ent_nxt[e].behind = 1'b1;
-              ent_nxt[e].ahead  = i_res.entry;
-            end
-          end
-        end else if (i_res.retry) begin
-          ent_nxt[i_res.entry].state = ST_FLT_Q;
-        end else begin
-          ent_nxt[i_res.entry].res_shared = 1'b0;
-          ent_nxt[i_res.entry].res_data   = 1'b0;
-          ent_nxt[i_res.entry].state      = ST_RSP_DUE;
-        end
-      end else if (ent_r[i_res.entry].state == ST_UPD_WAIT) begin
-        ent_nxt[i_res.entry].state = ent_r[i_res.entry].res_data ? ST_DAT_DUE : ST_RSP_DUE;
-      end
-    end
-
-    // far snoop response without data
-    // Link results are applied ahead of conflict results and read the joiner from the next
-    // state, so a snoop that joins in the cycle its entry's result arrives is still answered.
-    if (lrsp_take) begin
-      j = ent_nxt[lrsp_idx].joiner;
-      case (ent_r[lrsp_idx].kind)
-        KIND_HOME: begin
-          ent_nxt[lrsp_idx].res_shared = lrsp_shared;
-          ent_nxt[lrsp_idx].res_data   = 1'b0;
-          ent_nxt[lrsp_idx].state      = ent_r[lrsp_idx].keep ? ST_RSP_DUE : ST_UPD_Q;
-        end
-        KIND_BACK_INVAL: begin
-          if (ent_nxt[lrsp_idx].has_joiner) begin
-            ent_nxt[j].res_shared = 1'b0;
-            ent_nxt[j].res_data   = 1'b0;
-            ent_nxt[j].src        = j;
-            ent_nxt[j].state      = ST_RSP_DUE;
-          end
-          ent_nxt[lrsp_idx].state = ST_FREE;
-        end
-        default: begin
-          if (ent_nxt[lrsp_idx].has_joiner) begin
-            ent_nxt[j].res_shared  = 1'b0;
-            ent_nxt[j].res_data    = 1'b0;
-            ent_nxt[j].src         = lrsp_idx;
-            ent_nxt[j].state       = ST_RSP_DUE;
-            ent_nxt[lrsp_idx].hold = 1'b1;
-          end
-          ent_nxt[lrsp_idx].state = ST_GO_DUE;
-        end
-      endcase
-    end
-    if (lrsp_ack) stale_nxt[lrsp_idx][i_lrsp.hdr.gen] = 1'b0;
-
-    // far snoop data
-    if (ldat_take) begin
-      j = ent_nxt[ldat_idx].joiner;
-      ent_nxt[ldat_idx].res_shared = ldat_shared;
-      ent_nxt[ldat_idx].res_data = 1'b1;
-      ent_nxt[ldat_idx].res_poison = ldat_poison;
-      if ((ent_r[ldat_idx].kind == KIND_HOME) || !ent_nxt[ldat_idx].has_joiner) begin
-        if (ent_r[ldat_idx].kind == KIND_HOME) begin
-          ent_nxt[ldat_idx].state = ent_r[ldat_idx].keep ? ST_DAT_DUE : ST_UPD_Q;
-        end else begin
-          ent_nxt[ldat_idx].state = ST_WB_REQ;
-        end
-      end else begin
-        // the joined snoop takes the data and the write is skipped
-        ent_nxt[j].res_shared   = 1'b0;
-        ent_nxt[j].res_data     = 1'b1;
-        ent_nxt[j].res_poison   = ldat_poison;
-        ent_nxt[j].zero         = 1'b0;
-        ent_nxt[j].src          = ldat_idx;
-        ent_nxt[j].state        = ST_DAT_DUE;
-        ent_nxt[ldat_idx].hold  = 1'b1;
-        ent_nxt[ldat_idx].state = (ent_r[ldat_idx].kind == KIND_BEFORE_READ) ? ST_GO_DUE : ST_FREE;
-      end
-    end
-
-    // conflict results
-    if (i_cfl_res_valid && (ent_r[i_cfl_res.entry].state == ST_CFL_WAIT)) begin
-      if (ent_r[i_cfl_res.entry].kind != KIND_HOME) begin
-        ent_nxt[i_cfl_res.entry].state = ent_nxt[i_cfl_res.entry].behind ? ST_BEHIND : ST_SEND;
-      end else begin
-        ent_nxt[i_cfl_res.entry].keep = i_cfl_res.keep_grant;
-        ent_nxt[i_cfl_res.entry].state = ST_FLT_Q;
-        j = i_cfl_res.join_entry;
-        if ((i_cfl_res.outcome == CRES_JOIN)
-            && ((ent_r[j].kind == KIND_BACK_INVAL) || (ent_r[j].kind == KIND_BEFORE_READ))
-            && !ent_nxt[j].has_joiner) begin
-          case (ent_nxt[j].state)
-            ST_CFL_Q, ST_CFL_WAIT, ST_SEND, ST_SENT: begin
-              ent_nxt[i_cfl_res.entry].state = ST_JOINED;
-              ent_nxt[j].has_joiner          = 1'b1;
-              ent_nxt[j].joiner              = i_cfl_res.entry;
-            end
-            // the write already holds the data, so the snoop is answered from it at once
-            ST_WB_REQ, ST_WB_WAIT, ST_WD_DUE: begin
-              ent_nxt[i_cfl_res.entry].state      = ST_DAT_DUE;
-              ent_nxt[i_cfl_res.entry].src        = j;
-              ent_nxt[i_cfl_res.entry].res_data   = 1'b1;
-              ent_nxt[i_cfl_res.entry].res_shared = 1'b0;
-              ent_nxt[i_cfl_res.entry].zero       = ent_nxt[j].zero;
-              ent_nxt[i_cfl_res.entry].res_poison = ent_nxt[j].res_poison;
-              ent_nxt[j].hold                     = 1'b1;
-              ent_nxt[j].has_joiner               = 1'b1;
-              ent_nxt[j].joiner                   = i_cfl_res.entry;
-            end
-            // a snoop before read that has finished without data or after its write
-            ST_GO_DUE: begin
-              if (ent_r[j].kind == KIND_BEFORE_READ) begin
-                ent_nxt[i_cfl_res.entry].state      = ST_RSP_DUE;
-                ent_nxt[i_cfl_res.entry].src        = j;
-                ent_nxt[i_cfl_res.entry].res_data   = 1'b0;
-                ent_nxt[i_cfl_res.entry].res_shared = 1'b0;
-                ent_nxt[j].hold                     = 1'b1;
-                ent_nxt[j].has_joiner               = 1'b1;
-                ent_nxt[j].joiner                   = i_cfl_res.entry;
-              end
-            end
-            default: ;
-          endcase
-        end
-      end
-    end
-
-    // home answers
-    if (hrsp_take) begin
-      if (hrsp_dbid) ent_nxt[hrsp_idx].state = ST_WD_DUE;
-      else if (ent_r[hrsp_idx].kind == KIND_BEFORE_READ) ent_nxt[hrsp_idx].state = ST_GO_DUE;
-      else ent_nxt[hrsp_idx].state = ST_FREE;
-    end
-
-    // timeouts: resend once, then answer for the line and give up on the link
-    if (exp_resend) begin
-      stale_nxt[i_expire_idx][gen_r[i_expire_idx]]  = 1'b1;
-      cancel_nxt[i_expire_idx][gen_r[i_expire_idx]] = 1'b1;
-      gen_nxt[i_expire_idx]                         = exp_gen;
-      ent_nxt[i_expire_idx].expired                 = 1'b1;
-      ent_nxt[i_expire_idx].state                   = ST_SEND;
-      restart[i_expire_idx]                         = 1'b1;
-    end else if (exp_final) begin
-      if (exp_sent) begin
-        stale_nxt[i_expire_idx][gen_r[i_expire_idx]]  = 1'b1;
-        cancel_nxt[i_expire_idx][gen_r[i_expire_idx]] = 1'b1;
-      end
-      lost_ent = ent_nxt[i_expire_idx];
-      if ((lost_ent.kind != KIND_HOME) && lost_ent.has_joiner) begin
-        ent_nxt[lost_ent.joiner] =
-            lost_joiner(lost_ent.held_e, ent_nxt[lost_ent.joiner], lost_ent.joiner);
-      end
-      ent_nxt[i_expire_idx] = lost_self(lost_ent, i_expire_idx);
-      lost = 1'b1;
-    end else if (exp_valid) begin
-      ent_nxt[i_expire_idx].expired = 1'b1;
-    end
-
-    // drain: nothing more is sent, and outstanding snoops are answered here
-    if (i_drain) begin
-      for (int e = 0; e < DEPTH; e++) begin
-        if ((ent_nxt[e].state == ST_SEND) || (ent_nxt[e].state == ST_SENT)) begin
-          lost_ent = ent_nxt[e];
-          if ((lost_ent.kind != KIND_HOME) && lost_ent.has_joiner) begin
-            ent_nxt[lost_ent.joiner] =
-                lost_joiner(lost_ent.held_e, ent_nxt[lost_ent.joiner], lost_ent.joiner);
-          end
-          ent_nxt[e] = lost_self(lost_ent, snoop_idx_t'(e));
-        end
-      end
-    end
-
-    // A joined entry keeps its data until its joiner has been answered, and then skips a
-    // write it has not yet issued. A snoop before read also holds its far read until then.
-    for (int e = 0; e < DEPTH; e++) begin
-      // a freed entry reads free for at least a cycle before it is allocated again
-      if (ent_nxt[e].behind && free_vec[ent_nxt[e].ahead]) begin
-        ent_nxt[e].behind = 1'b0;
-        if (ent_nxt[e].state == ST_BEHIND) ent_nxt[e].state = ST_SEND;
-      end
-      if ((ent_nxt[e].kind == KIND_BACK_INVAL) || (ent_nxt[e].kind == KIND_SWEEP)) begin
-        if (ent_nxt[e].hold && (ent_nxt[e].state == ST_FREE)) ent_nxt[e].state = ST_HOLD;
-        if (!ent_nxt[e].hold && (ent_nxt[e].state == ST_HOLD)) ent_nxt[e].state = ST_FREE;
-      end
-      if (!ent_nxt[e].hold && ent_nxt[e].has_joiner && (ent_nxt[e].state == ST_WB_REQ)) begin
-        ent_nxt[e].state = (ent_nxt[e].kind == KIND_BEFORE_READ) ? ST_GO_DUE : ST_FREE;
-      end
-      if (ent_nxt[e].state == ST_FREE) begin
-        ent_nxt[e].pin        = 1'b0;
-        ent_nxt[e].has_joiner = 1'b0;
-        ent_nxt[e].hold       = 1'b0;
-        ent_nxt[e].cfl        = 1'b0;
-        ent_nxt[e].behind     = 1'b0;
-      end
-    end
-
-    if (i_stale_clear) begin
-      stale_nxt  = '0;
-      cancel_nxt = '0;
-    end
-  end
+  dcb_filter_snoop_entry #(
+      .DEPTH(DEPTH)
+  ) u_entry (
+      .i_ent          (ent_r),
+      .i_gen          (gen_r),
+      .i_stale        (stale_r),
+      .i_cancel       (cancel_r),
+      .i_free         (free_vec),
+      .i_fsnp_fire    (fsnp_fire),
+      .i_fsnp_idx     (high_idx),
+      .i_fsnp         (i_fsnp),
+      .i_fsnp_gen     (fsnp_gen),
+      .i_new_valid    (i_new_valid),
+      .i_new_idx      (low_idx),
+      .i_new          (i_new),
+      .i_new_gen      (new_gen),
+      .i_cfl_take     (cfl_take),
+      .i_cfl_idx      (cfl_idx),
+      .i_op_take      (op_take),
+      .i_op_idx       (op_idx),
+      .i_op_update    (op_update),
+      .i_send         (tx_send),
+      .i_send_idx     (send_idx),
+      .i_cancel_sent  (tx_cancel),
+      .i_cancel_idx   (can_idx),
+      .i_cancel_gen   (can_gen),
+      .i_wb_take      (freq_take),
+      .i_wb_idx       (wb_idx),
+      .i_rsp_take     (frsp_take),
+      .i_rsp_idx      (rsp_idx),
+      .i_go_take      (go_any),
+      .i_go_idx       (go_idx),
+      .i_dat_take     (dat_take),
+      .i_dat_idx      (dat_idx),
+      .i_res_valid    (i_res_valid),
+      .i_res          (i_res),
+      .i_writing      (writing),
+      .i_line_match   (line_match),
+      .i_inval_waiting(inval_waiting),
+      .i_lrsp_take    (lrsp_take),
+      .i_lrsp_ack     (lrsp_ack),
+      .i_lrsp_idx     (lrsp_idx),
+      .i_lrsp_shared  (lrsp_shared),
+      .i_lrsp         (i_lrsp),
+      .i_ldat_take    (ldat_take),
+      .i_ldat_idx     (ldat_idx),
+      .i_ldat_shared  (ldat_shared),
+      .i_ldat_poison  (ldat_poison),
+      .i_cfl_res_valid(i_cfl_res_valid),
+      .i_cfl_res      (i_cfl_res),
+      .i_hrsp_take    (hrsp_take),
+      .i_hrsp_idx     (hrsp_idx),
+      .i_hrsp_dbid    (hrsp_dbid),
+      .i_expire_idx   (i_expire_idx),
+      .i_exp_valid    (exp_valid),
+      .i_exp_sent     (exp_sent),
+      .i_exp_resend   (exp_resend),
+      .i_exp_final    (exp_final),
+      .i_exp_gen      (exp_gen),
+      .i_drain        (i_drain),
+      .i_stale_clear  (i_stale_clear),
+      .o_ent          (ent_nxt),
+      .o_gen          (gen_nxt),
+      .o_stale        (stale_nxt),
+      .o_cancel       (cancel_nxt),
+      .o_restart      (restart),
+      .o_lost         (lost)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
