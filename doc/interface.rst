@@ -67,6 +67,17 @@ low until ``i_flush_done``. A write of 1 to ``CTRL.LINK_EN`` during this flush
 is kept and drives ``o_link_en`` once the flush is done. ``STATUS.FLUSH`` reads
 1 while the flush runs, and ``STATUS.DRAINING`` stays 0.
 
+Reset clears the remote filter without a sweep, because the reset removes the
+only record of which lines the far socket holds. A line of this socket that
+the far socket holds in E when the reset starts is therefore lost silently.
+The far bridge's drain flushes the far copy and its data, and the local home
+keeps the value it had before the far socket took the line and later grants
+that value as good. The bridge cannot avoid this loss. Software must drain the
+bridge before it resets the bridge alone: it clears ``CTRL.LINK_EN`` and waits
+for ``STATUS.QUIESCED``. The drain then writes every line held E poisoned, as
+stated under `Link down and drain`_. Data that the far socket has written
+survives only when the far socket writes it back before the link goes down.
+
 In the first cycle after ``i_rst_n`` rises, the four fabric input channels and
 the APB port accept a transfer. The remote filter is usable in that cycle. A
 local request accepted before software sets ``CTRL.LINK_EN`` is answered as
@@ -1260,8 +1271,14 @@ sees the mark.
      - back-invalidation of its line, queued or in progress, at the lookup or at the filter
      - waits for it to free, then looks up the filter again
    * - back-invalidation
-     - far WriteBack taken as held E
-     - waits for it to free
+     - far WriteBack that has passed its own lookup
+     - waits for it to free. The filter takes that WriteBack as held E, or answers it Comp, and it never waits for the back-invalidation.
+   * - back-invalidation
+     - far WriteBack still at its own lookup
+     - proceeds, because that WriteBack will find the back-invalidation and wait for it
+   * - back-invalidation
+     - local-home snoop of its line sent to the far socket while the back-invalidation was at its lookup
+     - proceeds, then sends its SnpUnique only after that snoop has ended
    * - back-invalidation
      - far ReadShared or ReadUnique entry
      - proceeds, because that request waits for the back-invalidation at the filter
@@ -1328,17 +1345,21 @@ line still waits on its conflict lookup does not join it, because that
 back-invalidation may be waiting on a WriteBack that the home has ordered
 behind the snoop. When the victim was held E, the snoop is sent to the far
 socket as for a line held E. The far socket answers it with the data of its
-outstanding WriteBack, and the home answers that WriteBack Comp. When the
-victim was held S, the snoop looks up the filter again and joins the
-back-invalidation once its SnpUnique has been sent.
+outstanding WriteBack, and the home answers that WriteBack Comp. The
+back-invalidation keeps its place at the lookup, and once it has passed it
+sends its SnpUnique only after that snoop has ended, so the far socket never
+holds two snoops of the line at once. When the victim was held S, the snoop
+looks up the filter again and joins the back-invalidation once its SnpUnique
+has been sent. A snoop that misses while the back-invalidation waits for an
+earlier snoop of the line also looks up the filter again.
 
 A far ReadShared or ReadUnique can reach the filter after its line was chosen
 as a victim, while the far socket may still hold the line. Such a request
 finds the line absent, and it must not be granted until the back-invalidation
 has left the far socket without the line. It therefore waits for the
 back-invalidation to free and then looks up the filter again. The
-back-invalidation waits only for a far WriteBack taken as held E, never for a
-far read, so the two cannot wait on each other.
+back-invalidation waits only for a far WriteBack that has passed its own
+lookup, never for a far read, so the two cannot wait on each other.
 
 A line address selects its filter set with its low bits, and the rest of the
 line address is the tag.
@@ -1662,9 +1683,9 @@ slot that failed its CRC is recorded as received.
 Every record that reaches the log increments the counter of its cause, also
 when the log is full and the record is lost. Units can find faults faster
 than the log takes them, and each queues its records on the way to the log.
-A record dropped at a full queue, in a unit (the outbound tracker, link
-transmit under a flood of excess credits, link receive) or at the log's own
-input, counts only in ``ERR_LOG_STATUS.OVERFLOW`` and raises
+A record dropped at a full queue, in a unit (the outbound tracker, the snoop
+tracker, link transmit under a flood of excess credits, link receive) or at
+the log's own input, counts only in ``ERR_LOG_STATUS.OVERFLOW`` and raises
 ``IRQ_STATUS.OVERFLOW``. Its cause counter is not incremented, because the
 record never reaches the log.
 

@@ -78,9 +78,10 @@ Internal interfaces
 Every internal stream is valid/ready with the payload stable while valid is
 high and ready low. Fault records (``err_rec_t``) go from each unit to
 containment, at most one per cycle per unit and without ready. A unit that
-finds two faults in one cycle queues the second internally. Link receive and
-link transmit pulse ``o_err_lost`` (nets ``link_rx_err_lost`` and
-``link_tx_err_lost``) once for every record dropped from their own queues.
+finds two faults in one cycle queues the second internally. Link receive,
+link transmit and the snoop tracker pulse ``o_err_lost`` (nets
+``link_rx_err_lost``, ``link_tx_err_lost`` and ``flt_err_lost``) once for
+every record dropped from their own queues.
 
 .. list-table::
    :header-rows: 1
@@ -687,7 +688,8 @@ The snoop tracker has 32 entries, of which 8 are reserved for
 back-invalidations. It issues far snoops into the SNP send queue, answers the
 local home, and issues WriteBack and WriteData under its own bridge ids. A
 back-invalidation wins a snoop-tracker entry over a new local-home snoop in
-the same cycle. The entry table and its updates are in ``dcb_filter_snoop``.
+the same cycle. The entry table is in ``dcb_filter_snoop`` and its next-state
+logic in ``dcb_filter_snoop_entry``.
 The link side (far snoops, SnpCancel and the judgement of far answers) is in
 ``dcb_filter_snoop_link``, and the home side (snoop responses, WriteBack,
 snoop data and WriteData) in ``dcb_filter_snoop_home``.
@@ -724,7 +726,20 @@ result reads the joiner link from the updated value. A join made in the cycle
 its entry's result arrives is therefore answered from that result.
 
 A far WriteBack check that misses the filter while a back-invalidation of its
-line has not yet passed its conflict lookup is answered as held E.
+line has not yet passed its conflict lookup is answered as held E. Port B
+holds a back-invalidation only behind a far WriteBack whose own lookup has
+proceeded, because a WriteBack still at its lookup will find the
+back-invalidation and wait for it.
+
+A local-home snoop that misses while a back-invalidation of a line held E
+waits on its lookup goes to the far socket on its own. In the same table
+update the back-invalidation is marked behind that snoop and records its
+index. When its lookup then proceeds it waits in ``ST_BEHIND`` and moves to
+``ST_SEND`` in the first cycle the recorded entry reads free. Because a freed
+entry stays free for at least one cycle before it is allocated again, the
+mark never follows a reused index. A back-invalidation in ``ST_BEHIND``
+counts as queued for later local-home snoops, which look up the filter again
+until it has sent its snoop and then join it.
 
 Containment
 -----------
@@ -743,7 +758,7 @@ streams, each through a four-record queue, with a per-cause saturating
 counter that counts every record that reaches the merge, including records
 lost to a full log. The lost count adds records dropped at a full log, at a
 full merge queue and, reported by the units, at a full queue in the outbound
-tracker, link transmit or link receive. The unit counts are summed in a
+tracker, the snoop tracker, link transmit or link receive. The unit counts are summed in a
 register first, which adds one cycle.
 
 The drain sequencer stops the transmitter, asks the trackers to finish their
@@ -816,9 +831,10 @@ is always accepted or at a timer. The rules below give that for every wait.
   home then never waits on a write that waits on the home.
 - Back-invalidations have reserved snoop-tracker entries, write their data
   under their own ids without an inbound entry, and never choose a line with
-  a far-request entry. A back-invalidation waits only on a far request that
-  reached the lookup after its victim was chosen, which ends at the local
-  home.
+  a far-request entry. A back-invalidation waits only on a far WriteBack
+  that passed its own lookup after the victim was chosen, which ends at the
+  local home, or on a local-home snoop of its line at the far socket, which
+  ends at the far socket's answer or at its timer.
 - The snoop before a far read uses the snoop tracker, and the far bridge lets
   it pass its own waiting request because the home ordered the snoop first.
 - The transmitter gives responses priority but reserves a slot for a request

@@ -96,6 +96,7 @@ module dcb_control
     input err_rec_t       i_in_err,
     input logic           i_filter_err_valid,
     input err_rec_t       i_filter_err,
+    input logic           i_filter_err_lost,
 
     // occupancy and counters
     input msg_step_t [                  NUM_CLASSES-1:0] i_rx_count,
@@ -199,6 +200,7 @@ module dcb_control
       .i_in_err               (i_in_err),
       .i_filter_err_valid     (i_filter_err_valid),
       .i_filter_err           (i_filter_err),
+      .i_filter_err_lost      (i_filter_err_lost),
       .i_out_err_lost         (i_out_err_lost),
       .i_tx_err_lost          (i_tx_err_lost),
       .i_rx_err_lost          (i_rx_err_lost),

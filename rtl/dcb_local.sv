@@ -161,6 +161,7 @@ module dcb_local
     output err_rec_t       o_in_err,
     output logic           o_filter_err_valid,
     output err_rec_t       o_filter_err,
+    output logic           o_filter_err_lost,
 
     // occupancy and counters
     output logic [      $clog2(TRACKER_DEPTH+1)-1:0] o_out_occ,
@@ -436,6 +437,7 @@ module dcb_local
       .o_in_err               (o_in_err),
       .o_filter_err_valid     (o_filter_err_valid),
       .o_filter_err           (o_filter_err),
+      .o_filter_err_lost      (o_filter_err_lost),
       .o_out_occ              (o_out_occ),
       .o_out_occ_ack          (o_out_occ_ack),
       .o_in_busy              (o_in_busy),

@@ -245,6 +245,7 @@ module dcb_top
   logic [$clog2(SNOOP_TRACKER_DEPTH+1)-1:0] flt_busy;
   logic flt_err_valid;
   err_rec_t flt_err;
+  logic flt_err_lost;
   logic flt_drained;
 
   // entry timers
@@ -423,6 +424,7 @@ module dcb_top
       .o_in_err               (in_err),
       .o_filter_err_valid     (flt_err_valid),
       .o_filter_err           (flt_err),
+      .o_filter_err_lost      (flt_err_lost),
       .o_out_occ              (out_occ),
       .o_out_occ_ack          (out_occ_ack),
       .o_in_busy              (in_busy),
@@ -510,6 +512,7 @@ module dcb_top
       .i_in_err               (in_err),
       .i_filter_err_valid     (flt_err_valid),
       .i_filter_err           (flt_err),
+      .i_filter_err_lost      (flt_err_lost),
       .i_rx_count             (rx_count),
       .i_tx_count             (tx_count),
       .i_out_occ              (out_occ),

@@ -174,6 +174,7 @@ module dcb_trackers
     output err_rec_t       o_in_err,
     output logic           o_filter_err_valid,
     output err_rec_t       o_filter_err,
+    output logic           o_filter_err_lost,
 
     // occupancy and counters
     output logic [      $clog2(TRACKER_DEPTH+1)-1:0] o_out_occ,
@@ -564,7 +565,8 @@ module dcb_trackers
       .i_expire_valid  (i_snp_expire_valid),
       .i_expire_idx    (i_snp_expire_idx),
       .o_err_valid     (o_filter_err_valid),
-      .o_err           (o_filter_err)
+      .o_err           (o_filter_err),
+      .o_err_lost      (o_filter_err_lost)
   );
 
 endmodule
