@@ -70,6 +70,10 @@ def check_unit(work, unit, size):
     reports = work / "reports" / "asap7" / unit / size
     logs = work / "logs" / "asap7" / unit / size
     values = summary(reports / "pnr_summary.rpt")
+    layout = work / "results" / "asap7" / unit / size
+    layout /= "4_cts.odb" if values["stage"] == "cts" else "6_final.odb"
+    if not layout.is_file() or layout.stat().st_mtime > (reports / "pnr_summary.rpt").stat().st_mtime:
+        raise Missing(f"no {layout.name}, or pnr_summary.rpt is older")
     values["wall"], values["memory"] = resources(logs)
     failures = []
     if values["stage"] == "cts":

@@ -1,17 +1,16 @@
 # layout of each unit at reduced sizes with the stock OpenROAD flow, outside CI
 PNR_WORK := $(CURDIR)/$(BUILD)/pnr
 
-# units in run order. A unit past about 40,000 cells at its smallest legal size
-# is laid out as its submodules, or stops after clock tree synthesis where one
-# file holds most of its logic.
-PNR_UNITS := in_tracker out_tracker conflict link_rx_hdr_pool contain filter_store \
-  link_tx link_rx_dat_pool link_rx_check filter_decide link_tx_data link_tx_pack \
-  link_tx_out fab_in fab_out regs link_rx_classify link_rx_credit link_rx_err \
-  link_tx_credit filter_contain filter_cfl
+# units in run order. The conflict unit, the inbound tracker and link transmit
+# are past about 40,000 cells at their smallest legal sizes, so each is laid out
+# as its submodules instead.
+PNR_UNITS := out_tracker link_rx_hdr_pool contain filter_store link_rx_dat_pool \
+  link_rx_check filter_decide link_tx_data link_tx_pack link_tx_out fab_in fab_out \
+  regs link_rx_classify link_rx_credit link_rx_err link_tx_credit filter_contain \
+  filter_cfl conflict_port_a conflict_port_b conflict_table conflict_wake \
+  in_tracker_alloc in_tracker_filter in_tracker_home in_tracker_write link_tx_queue
 
-PNR_PARAMS_in_tracker := TRACKER_DEPTH 32 LINE_W 38
 PNR_PARAMS_out_tracker := TRACKER_DEPTH 32 LINE_W 38
-PNR_PARAMS_conflict := TRACKER_DEPTH 32 LINE_W 38
 PNR_PARAMS_link_rx_hdr_pool := DEPTH 32 STAMP_W 16
 PNR_PARAMS_contain := TRACKER_DEPTH 32
 PNR_PARAMS_filter_store := FILTER_SETS 256 WAY_W 32
@@ -21,9 +20,16 @@ PNR_PARAMS_fab_in := LINE_W 38
 PNR_PARAMS_fab_out := LINE_W 38
 PNR_PARAMS_regs := TRACKER_DEPTH 32 FILTER_SETS 256 PA_WIDTH 44
 
-PNR_STAGE_in_tracker := cts
-PNR_STAGE_conflict := cts
-PNR_STAGE_link_tx := cts
+# parts at the sizes of their instances in the reduced units
+PNR_PARAMS_conflict_port_a := DEPTH 32 LINE_W 38
+PNR_PARAMS_conflict_port_b := DEPTH 32 LINE_W 38
+PNR_PARAMS_conflict_table := DEPTH 32 BLK_W 5
+PNR_PARAMS_conflict_wake := DEPTH 32
+PNR_PARAMS_in_tracker_alloc := TRACKER_DEPTH 32 LINE_W 38
+PNR_PARAMS_in_tracker_filter := TRACKER_DEPTH 32 LINE_W 38
+PNR_PARAMS_in_tracker_home := TRACKER_DEPTH 32
+PNR_PARAMS_in_tracker_write := TRACKER_DEPTH 32
+PNR_PARAMS_link_tx_queue := DEPTH 8 STAMP_W 7
 
 pnr_size = $(if $(PNR_PARAMS_$(1)),$(subst $(eval) ,_,$(PNR_PARAMS_$(1))),default)
 pnr_stage = $(or $(PNR_STAGE_$(1)),finish)
@@ -55,12 +61,15 @@ GL_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*
 GL_MACROS := $(wildcard dv/gl/fake*.sv)
 GL_TEST ?= latency
 
+# Every module is mapped on its own (hierarchical synthesis), because abc on the
+# flattened top ran for hours. abc also stalls without a terminal type or with
+# a long temporary path.
 gl-netlist:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(PNR_WORK)
-	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
+	TERM=xterm TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
 	  WORK_HOME=$(PNR_WORK) UNIT=dcb_top SIZE=$(GL_SIZE) PARAMS="$(GL_PARAMS)" \
-	  $(GL_NETLIST)
+	  SYNTH_HIERARCHICAL=1 $(GL_NETLIST)
 
 # icarus starts every flop and RAM word at X; a port width mismatch fails the run
 gl-x: gl-netlist
@@ -71,10 +80,17 @@ gl-x: gl-netlist
 	vvp -n $(BUILD)/gl/reset.vvp | tee $(BUILD)/gl/reset.log
 	@grep -q "^gl-x: pass" $(BUILD)/gl/reset.log
 
+# Verilator takes no UDP tables, so the flops come from the platform's plain
+# models. The netlist has no parameters, so the sizes the testbench passes are
+# ignored, and the property binds, which look inside the RTL, are left out.
+GL_SIM_CELLS = $(filter-out %_SEQ_RVT_TT_220101.v,$(GL_CELLS)) \
+  $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/,dff.v empty.v)
+GL_TB_PARAMS := -GTRACKER_DEPTH=32 -GFILTER_SETS=256 -GPA_WIDTH=52
+
 gl-test: gl-netlist
 	@mkdir -p $(BUILD)/gl_tb
-	$(VERILATOR) --binary --timing -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
-	  -Wno-TIMESCALEMOD -j $(JOBS) -Idv/tb --top-module tb_top -Mdir $(BUILD)/gl_tb \
-	  $(filter %_pkg.sv,$(shell cat rtl/dcb_top.f)) $(TB_FILES) $(GL_MACROS) \
-	  $(GL_NETLIST) $(GL_CELLS) > $(BUILD)/gl_tb/build.log
+	$(VERILATOR) --binary --timing -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-PINNOTFOUND \
+	  -Wno-TIMESCALEMOD -j $(JOBS) -Idv/tb --top-module tb_top -Mdir $(BUILD)/gl_tb $(GL_TB_PARAMS) \
+	  $(filter %_pkg.sv,$(shell cat rtl/dcb_top.f)) $(filter-out formal/%,$(TB_FILES)) $(GL_MACROS) \
+	  $(GL_NETLIST) $(GL_SIM_CELLS) > $(BUILD)/gl_tb/build.log
 	$(BUILD)/gl_tb/Vtb_top $$(grep "^$(GL_TEST) " dv/tests/tests.list | cut -d' ' -f2-)

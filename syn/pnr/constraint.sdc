@@ -5,11 +5,10 @@ create_clock -name core_clock -period $clk_period [get_ports i_clk]
 set io_max [expr {$clk_period * 0.25}]
 set inputs [all_inputs -no_clocks]
 
-# An input is launched by a flop behind the same clock tree as the unit, so it
-# changes no earlier than the tree insertion delay (about 200 ps at the slow
-# corner) plus clock-to-output. A 20 ps minimum would make every input a hold
-# violation once the clock is propagated.
-set in_min 250
+# Inputs come from flops on a tree balanced with this unit's own. The minimum is
+# the smallest fast-corner insertion delay seen after clock tree synthesis
+# (59 ps, link receive credits), and clock-to-output covers the skew.
+set in_min 60
 set out_min 20
 
 set_input_delay -max $io_max -clock core_clock $inputs
