@@ -61,15 +61,16 @@ GL_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*
 GL_MACROS := $(wildcard dv/gl/fake*.sv)
 GL_TEST ?= latency
 
-# Every module is mapped on its own (hierarchical synthesis), because abc on the
-# flattened top ran for hours. abc also stalls without a terminal type or with
-# a long temporary path.
+# Every module is mapped on its own (hierarchical synthesis) with the area
+# script, because abc's speed script ran for hours on the flattened top and for
+# over half an hour on the snoop tracker alone. abc also stalls without a
+# terminal type or with a long temporary path.
 gl-netlist:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(PNR_WORK)
 	TERM=xterm TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
 	  WORK_HOME=$(PNR_WORK) UNIT=dcb_top SIZE=$(GL_SIZE) PARAMS="$(GL_PARAMS)" \
-	  SYNTH_HIERARCHICAL=1 $(GL_NETLIST)
+	  SYNTH_HIERARCHICAL=1 ABC_AREA=1 $(GL_NETLIST)
 
 # icarus starts every flop and RAM word at X; a port width mismatch fails the run
 gl-x: gl-netlist

@@ -5,16 +5,20 @@ create_clock -name core_clock -period $clk_period [get_ports i_clk]
 set io_max [expr {$clk_period * 0.25}]
 set inputs [all_inputs -no_clocks]
 
-# Inputs come from flops on a tree balanced with this unit's own. The minimum is
-# the smallest fast-corner insertion delay seen after clock tree synthesis
-# (59 ps, link receive credits), and clock-to-output covers the skew.
-set in_min 60
+# Port delays are measured from a clock pin of the unit rather than from the
+# clock port, because the flops on the far side sit on a tree balanced with
+# this one. From the clock port, every input check would be credited with the
+# unit's own insertion delay (59 to 172 ps at the fast corner, growing with the
+# unit) and every output check charged with it. The minimum input delay is then
+# clock-to-output alone.
+set clock_pin [lindex [all_registers -clock_pins] 0]
+set in_min 15
 set out_min 20
 
-set_input_delay -max $io_max -clock core_clock $inputs
-set_input_delay -min $in_min -clock core_clock $inputs
-set_output_delay -max $io_max -clock core_clock [all_outputs]
-set_output_delay -min $out_min -clock core_clock [all_outputs]
+set_input_delay -max $io_max -clock core_clock -reference_pin $clock_pin $inputs
+set_input_delay -min $in_min -clock core_clock -reference_pin $clock_pin $inputs
+set_output_delay -max $io_max -clock core_clock -reference_pin $clock_pin [all_outputs]
+set_output_delay -min $out_min -clock core_clock -reference_pin $clock_pin [all_outputs]
 
 set_load 2.0 [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
