@@ -1,6 +1,7 @@
 package tb_pkg;
 
-  // sizes at the default parameters
+  // line addresses are held at the widest PA_WIDTH, and the home socket is the top bit of
+  // the design's own line width, set from tb_top before the first cycle
   localparam int TB_LINE_W = 46;
   localparam int TB_ID_W = 10;
   localparam int TB_FLIT_W = 512;
@@ -100,8 +101,23 @@ package tb_pkg;
     return d;
   endfunction
 
+  int unsigned tb_line_w = TB_LINE_W;
+
+  function automatic void set_line_width(int unsigned width);
+    tb_line_w = width;
+  endfunction
+
   function automatic int home_of(tb_line_t line);
-    return int'(line[TB_LINE_W-1]);
+    return int'(line[tb_line_w-1]);
+  endfunction
+
+  function automatic tb_line_t home_line(int home, tb_line_t offset);
+    return (tb_line_t'(home) << (tb_line_w - 1)) | offset;
+  endfunction
+
+  // case files name socket 1's lines with bit 45 set, as at the default width
+  function automatic tb_line_t case_line(bit [63:0] value);
+    return home_line(int'(value[TB_LINE_W-1]), tb_line_t'(value[TB_LINE_W-2:0]));
   endfunction
 
   // crc, bit-serial, bits enter from v[hi] downwards

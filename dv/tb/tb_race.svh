@@ -210,7 +210,7 @@ endtask
 
 // sixteen requests to one line behind a slow home, answered in the order they arrived
 task automatic test_waiters();
-  tb_line_t line = {1'b1, 45'h0_0000_0155};
+  tb_line_t line = home_line(1, 'h0_0000_0155);
   tb_op ops[$];
   longint accepted[$];
   wait_link(200);

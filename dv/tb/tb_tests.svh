@@ -198,7 +198,7 @@ endtask
 // a request presented in the first cycle after each reset ends
 task automatic test_first_cycle();
   tb_op op[3];
-  op[0] = new_op(OP_RS, {1'b1, 45'h100}, 0);
+  op[0] = new_op(OP_RS, home_line(1, 'h100), 0);
   sock[0].cores[0].queue_op(op[0]);
   cycles(12);
   check(op[0].t_accept == release_edge[0], $sformatf(
@@ -216,7 +216,7 @@ task automatic test_first_cycle();
     rst_cnt[s] = 6;
     sock[s].abandon_bridge();
     @(negedge clk);
-    op[s+1] = new_op(OP_RU, {1'(1 - s), 45'h200 + 45'(s)}, 0);
+    op[s+1] = new_op(OP_RU, home_line(1 - s, 'h200 + tb_line_t'(s)), 0);
     sock[s].cores[1].queue_op(op[s+1]);
     cycles(7);
     check(op[s+1].t_accept == release_edge[s], $sformatf(
@@ -273,7 +273,7 @@ task automatic test_latency();
   link.dir[1].log_en = 1;
   for (int n = 0; n < 8; n++) begin
     int s = n % 2;
-    tb_op op = new_op((n % 4 < 2) ? OP_RS : OP_RU, {1'(1 - s), 45'h400 + 45'(n)}, 0);
+    tb_op op = new_op((n % 4 < 2) ? OP_RS : OP_RU, home_line(1 - s, 'h400 + tb_line_t'(n)), 0);
     longint t_flit;
     longint t_in;
     sock[s].cores[n/4].queue_op(op);
@@ -331,7 +331,7 @@ task automatic test_throughput();
   h0 = 4;
   sock[1].home.lat_bridge = h0;
   sock[1].home.grant_e_pct = 0;
-  one_read_rt({1'b1, 45'h10}, rt0);
+  one_read_rt(home_line(1, 'h10), rt0);
   h = h0 + 100 - int'(rt0);
   if (h < 0) begin
     check(0, $sformatf("throughput: unloaded round trip %0d exceeds 100 with a zero-latency home",
@@ -339,12 +339,12 @@ task automatic test_throughput();
     h = 0;
   end
   sock[1].home.lat_bridge = h;
-  one_read_rt({1'b1, 45'h11}, rt1);
+  one_read_rt(home_line(1, 'h11), rt1);
   $display("throughput: far home latency %0d gives a round trip of %0d cycles", h, rt1);
   check(rt1 == 100, $sformatf("round trip %0d cycles (set to 100)", rt1));
 
   flow_depth = 128;
-  flow_next = {1'b1, 45'h1000};
+  flow_next = home_line(1, 'h1000);
   flow_on = 1;
   cycles(1500);
   d0 = sock[0].n_dat_out;
@@ -612,7 +612,7 @@ task automatic case_command(string w[6], int n, int lineno);
     "idle": wait_idle();
     "req": begin
       tb_op op = new();
-      op.line = tb_line_t'(hexval(w[4]));
+      op.line = case_line(hexval(w[4]));
       case (w[3])
         "rs": op.kind = OP_RS;
         "ru": op.kind = OP_RU;
@@ -622,7 +622,7 @@ task automatic case_command(string w[6], int n, int lineno);
       endcase
       sock[s].cores[c].queue_op(op);
     end
-    "store": sock[s].cores[c].queue_op(new_op(OP_STORE, tb_line_t'(hexval(w[3])), hexval(w[4])));
+    "store": sock[s].cores[c].queue_op(new_op(OP_STORE, case_line(hexval(w[3])), hexval(w[4])));
     "flag": link.dir[s].flag_n += w[2].atoi();
     "flagdat": link.dir[s].flag_dat_at = w[2].atoi();
     "drop", "dup", "hold": begin
@@ -643,7 +643,7 @@ task automatic case_command(string w[6], int n, int lineno);
     end
     "reset": reset_socket(s, 8);
     "expect_err": begin
-      tb_line_t line = tb_line_t'(hexval(w[3]));
+      tb_line_t line = case_line(hexval(w[3]));
       if (!sock[s].cores[c].last_op.exists(line)) begin
         check(0, $sformatf("case line %0d: expect_err names no operation", lineno));
       end else begin

@@ -40,7 +40,7 @@ endtask
 
 // a far snoop that lands between the data of a read and its CompAck is deferred
 task automatic test_snoop_ack();
-  tb_line_t line = {1'b1, 45'h500};
+  tb_line_t line = home_line(1, 'h500);
   tb_op rd0;
   tb_op rd1;
   longint t_snp;
@@ -72,7 +72,7 @@ endtask
 
 // a late response after the timeout answered, then Cancel clears the generation
 task automatic test_late_cancel();
-  tb_line_t line = {1'b1, 45'h600};
+  tb_line_t line = home_line(1, 'h600);
   tb_op op;
   bit [7:0] tag;
   bit [2:0] gen;
@@ -161,7 +161,7 @@ task automatic test_late_cancel();
 
   // the generation comes back once the CancelAck has cleared it
   flow_depth = 128;
-  flow_next = {1'b1, 45'h8000};
+  flow_next = home_line(1, 'h8000);
   flow_on = 1;
   allocs = 0;
   reused = 0;
@@ -204,7 +204,7 @@ task automatic test_linkdown_busy();
   wait_link(200);
   for (int d = 0; d < 2; d++) link.dir[d].check_credits = 0;
   flow_depth = 200;
-  flow_next = {1'b1, 45'h9000};
+  flow_next = home_line(1, 'h9000);
   flow_on = 1;
   gen_pct = 5;
   gen_on[1] = 1;
@@ -242,7 +242,7 @@ task automatic test_linkdown_busy();
   for (int s = 0; s < 2; s++)
     for (int c = 0; c < 2; c++)
       for (int i = 0; i < 6; i++) begin
-        tb_op op = new_op(i % 2 ? OP_RU : OP_RS, {1'(1 - s), 45'h9800 + 45'(16 * s + 8 * c + i)}, 0);
+        tb_op op = new_op(i % 2 ? OP_RU : OP_RS, home_line(1 - s, 'h9800 + tb_line_t'(16 * s + 8 * c + i)), 0);
         sock[s].cores[c].queue_op(op);
         after.push_back(op);
       end
@@ -262,9 +262,9 @@ task automatic test_class_floor();
   tb_op flood[$];
   bit floor_seen;
   longint t0;
-  tb_line_t b = {1'b1, 45'ha00};
-  tb_line_t c = {1'b1, 45'ha01};
-  tb_line_t d = {1'b1, 45'ha02};
+  tb_line_t b = home_line(1, 'ha00);
+  tb_line_t c = home_line(1, 'ha01);
+  tb_line_t d = home_line(1, 'ha02);
   wait_link(200);
   sock[0].cores[1].queue_op(new_op(OP_RU, c, 0));
   sock[0].cores[0].queue_op(new_op(OP_RU, b, 0));
@@ -280,7 +280,7 @@ task automatic test_class_floor();
 
   // flood from the far socket into the quiesced bridge
   for (int i = 0; i < 160; i++) begin
-    tb_op op = new_op(OP_RS, {1'b0, 45'hb000 + 45'(i)}, 0);
+    tb_op op = new_op(OP_RS, home_line(0, 'hb000 + tb_line_t'(i)), 0);
     sock[1].cores[i % 2].queue_op(op);
     flood.push_back(op);
   end
@@ -312,7 +312,7 @@ endtask
 
 // sixteen requests to one line, far home silent, all answered within one timeout
 task automatic test_silent_home();
-  tb_line_t line = {1'b1, 45'h700};
+  tb_line_t line = home_line(1, 'h700);
   tb_op ops[$];
   tb_op last;
   int timeout;
@@ -374,7 +374,7 @@ task automatic test_reset_first_access();
   check(apb_last_edge[1] == release_edge[1] && apb_last_waits[1] == 0, $sformatf(
         "apb read of the first cycle completed at edge %0d with %0d wait states (reset ended at %0d)",
         apb_last_edge[1], apb_last_waits[1], release_edge[1]));
-  check(apb_last_rdata[1] == (32'd128 | (32'd52 << 16)) && !apb_last_err[1], $sformatf(
+  check(apb_last_rdata[1] == (32'(TRACKER_DEPTH) | (32'(PA_WIDTH) << 16)) && !apb_last_err[1], $sformatf(
         "apb read of the first cycle returned %08h", apb_last_rdata[1]));
   check(sock[1].first_req_accept == release_edge[1] || !sock[1].req_at_release, $sformatf(
         "request waiting at reset release accepted at %0d (reset ended at %0d)",

@@ -37,7 +37,7 @@ endtask
 
 // line homed in socket 0 or 1 that falls in the given filter set
 function automatic tb_line_t set_line(int home, int sets, int set, int k);
-  return {1'(home), 45'(longint'(k) * longint'(sets) + longint'(set))};
+  return home_line(home, tb_line_t'(longint'(k) * longint'(sets) + longint'(set)));
 endfunction
 
 function automatic int count_sent(int d, bit [4:0] op, tb_line_t line, longint after);
@@ -263,15 +263,15 @@ task automatic test_throughput_filter_full();
   capacity = sets * 16;
   sock[1].home.lat_bridge = 4;
   sock[1].home.grant_e_pct = 0;
-  one_read_rt({1'b1, 45'h10}, rt0);
+  one_read_rt(home_line(1, 'h10), rt0);
   h = 4 + 100 - int'(rt0);
   if (h < 0) h = 0;
   sock[1].home.lat_bridge = h;
-  one_read_rt({1'b1, 45'h11}, rt1);
+  one_read_rt(home_line(1, 'h11), rt1);
   check(rt1 == 100, $sformatf("round trip %0d cycles (set to 100)", rt1));
 
   // fill the far filter, then measure
-  start = {1'b1, 45'h100000};
+  start = home_line(1, 'h100000);
   flow_depth = 128;
   flow_next = start;
   flow_on = 1;
@@ -360,7 +360,7 @@ task automatic test_lost_records(bit outbound_only);
   link.dir[1].drop_n[3] += n_timeouts;
   link.dir[1].check_credits = 0;
   for (int k = 0; k < n_timeouts; k++) begin
-    tb_op op = new_op(OP_RS, {1'b1, 45'h3000} + tb_line_t'(k), 0);
+    tb_op op = new_op(OP_RS, home_line(1, 'h3000 + tb_line_t'(k)), 0);
     op.expect_err = 1;
     sock[0].cores[k % 2].queue_op(op);
     reads.push_back(op);

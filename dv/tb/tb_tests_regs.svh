@@ -32,8 +32,8 @@ function automatic void build_reg_map();
   add_reg(12'h020, "STATUS", 32'h4, 32'h0, R_RO);
   add_reg(12'h024, "OCC_TRACKER", 32'h0, 32'h0, R_RO);
   add_reg(12'h028, "OCC_TABLE", 32'h0, 32'h0, R_RO);
-  add_reg(12'h02c, "PARAM_TRACKER", 32'd128 | (32'd52 << 16), 32'h0, R_RO);
-  add_reg(12'h030, "PARAM_FILTER", 32'd2048, 32'h0, R_RO);
+  add_reg(12'h02c, "PARAM_TRACKER", 32'(TRACKER_DEPTH) | (32'(PA_WIDTH) << 16), 32'h0, R_RO);
+  add_reg(12'h030, "PARAM_FILTER", 32'(FILTER_SETS), 32'h0, R_RO);
   add_reg(12'h040, "ERR_LOG_STATUS", 32'h0, 32'h0, R_LOG);
   add_reg(12'h044, "ERR_LOG_HEAD0", 32'h0, 32'h0, R_RO);
   add_reg(12'h048, "ERR_LOG_HEAD1", 32'h0, 32'h0, R_RP);
@@ -304,7 +304,7 @@ task automatic test_regs();
 
   // occupancy during traffic, message counters after it
   flow_depth = 32;
-  flow_next = {1'b1, 45'h2000};
+  flow_next = home_line(1, 'h2000);
   flow_on = 1;
   cycles(400);
   rd(0, 12'h024, v);
@@ -315,9 +315,9 @@ task automatic test_regs();
   check(v[5:0] <= 32 && v[21:16] <= 32, $sformatf("OCC_TABLE %08h out of range", v));
   flow_on = 0;
   for (int s = 0; s < 2; s++) begin
-    sock[s].cores[0].queue_op(new_op(OP_RU, {1'(1 - s), 45'h300}, 0));
-    sock[s].cores[0].queue_op(new_op(OP_STORE, {1'(1 - s), 45'h300}, 64'h77 + 64'(s)));
-    sock[s].cores[0].queue_op(new_op(OP_WB, {1'(1 - s), 45'h300}, 0));
+    sock[s].cores[0].queue_op(new_op(OP_RU, home_line(1 - s, 'h300), 0));
+    sock[s].cores[0].queue_op(new_op(OP_STORE, home_line(1 - s, 'h300), 64'h77 + 64'(s)));
+    sock[s].cores[0].queue_op(new_op(OP_WB, home_line(1 - s, 'h300), 0));
   end
   wait_idle_bounded(5000, "register traffic");
   cycles(200);
@@ -447,8 +447,8 @@ task automatic test_regs();
   check(link.dir[1].granted[0] == 8 && link.dir[1].granted[3] == 104 &&
         link.dir[1].granted[4] == 128, "credits to socket 1 changed with the far pool of socket 0");
   for (int s = 0; s < 2; s++) begin
-    sock[s].cores[1].queue_op(new_op(OP_RS, {1'(1 - s), 45'h310}, 0));
-    sock[s].cores[1].queue_op(new_op(OP_RU, {1'(1 - s), 45'h311}, 0));
+    sock[s].cores[1].queue_op(new_op(OP_RS, home_line(1 - s, 'h310), 0));
+    sock[s].cores[1].queue_op(new_op(OP_RU, home_line(1 - s, 'h311), 0));
   end
   wait_idle_bounded(5000, "traffic after link up");
   cycles(100);

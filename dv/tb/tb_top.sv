@@ -9,6 +9,8 @@ module tb_top #(
   import tb_fabric_pkg::*;
   import tb_cover_pkg::*;
 
+  localparam int unsigned LINE_W = PA_WIDTH - 6;
+
   logic clk = 1'b0;
   always #5 clk = ~clk;
 
@@ -17,11 +19,11 @@ module tb_top #(
   logic                    req_in_valid    [2];
   logic [FAB_REQ_OP_W-1:0] req_in_opcode   [2];
   logic [    FAB_ID_W-1:0] req_in_id       [2];
-  logic [   TB_LINE_W-1:0] req_in_addr     [2];
+  logic [      LINE_W-1:0] req_in_addr     [2];
   logic                    snp_in_valid    [2];
   logic [FAB_SNP_OP_W-1:0] snp_in_opcode   [2];
   logic [    FAB_ID_W-1:0] snp_in_id       [2];
-  logic [   TB_LINE_W-1:0] snp_in_addr     [2];
+  logic [      LINE_W-1:0] snp_in_addr     [2];
   logic                    rsp_in_valid    [2];
   logic [FAB_RSP_OP_W-1:0] rsp_in_opcode   [2];
   logic [    FAB_ID_W-1:0] rsp_in_id       [2];
@@ -56,11 +58,11 @@ module tb_top #(
   logic                    req_out_valid   [2];
   logic [FAB_REQ_OP_W-1:0] req_out_opcode  [2];
   logic [    FAB_ID_W-1:0] req_out_id      [2];
-  logic [   TB_LINE_W-1:0] req_out_addr    [2];
+  logic [      LINE_W-1:0] req_out_addr    [2];
   logic                    snp_out_valid   [2];
   logic [FAB_SNP_OP_W-1:0] snp_out_opcode  [2];
   logic [    FAB_ID_W-1:0] snp_out_id      [2];
-  logic [   TB_LINE_W-1:0] snp_out_addr    [2];
+  logic [      LINE_W-1:0] snp_out_addr    [2];
   logic                    rsp_out_valid   [2];
   logic [FAB_RSP_OP_W-1:0] rsp_out_opcode  [2];
   logic [    FAB_ID_W-1:0] rsp_out_id      [2];
@@ -210,6 +212,7 @@ module tb_top #(
   longint n_out_samples;
 
   initial begin
+    set_line_width(LINE_W);
     cycle = 0;
     started = 0;
     for (int s = 0; s < 2; s++) begin
@@ -265,7 +268,7 @@ module tb_top #(
     gen_pct = 10;
     gen_lines = 8;
     gen_base[0] = '0;
-    gen_base[1] = {1'b1, 45'd0};
+    gen_base[1] = home_line(1, 0);
   end
 
   // line pools for the random generator

@@ -1,11 +1,10 @@
 # two-socket tests at the ends of the parameter ranges, one build per corner
-CORNERS := small large pa44
+CORNERS := small large
 
-CORNER_GEN_small := -GTRACKER_DEPTH=32 -GFILTER_SETS=256 -GPA_WIDTH=52
+CORNER_GEN_small := -GTRACKER_DEPTH=32 -GFILTER_SETS=256 -GPA_WIDTH=44
 CORNER_GEN_large := -GTRACKER_DEPTH=256 -GFILTER_SETS=4096 -GPA_WIDTH=52
-CORNER_GEN_pa44 := -GPA_WIDTH=44
 
-CORNER_TESTS_COMMON := latency first_cycle reset_first_access reset_mid random_s1 random_bp_s1 \
+CORNER_TESTS_COMMON := latency first_cycle regs reset_first_access reset_mid random_s1 random_bp_s1 \
   snoop_ack late_cancel silent_home \
   case_credit_starvation case_data_beat_check case_far_sharers_upgrade \
   case_filter_victim_pinned case_linkdown_flush case_snoop_unanswered \
@@ -17,14 +16,11 @@ CORNER_TESTS_COMMON := latency first_cycle reset_first_access reset_mid random_s
   tb_remote_evict tb_remote_read tb_remote_write \
   filter_wb_race filter_set_full linkdown_sweep_poison
 
-# regs expects the default sizes in PARAM_TRACKER and PARAM_FILTER. The throughput
-# figures, linkdown_busy and class_floor need at least 128 outbound entries, and the
+# The throughput figures, linkdown_busy and class_floor need at least 128 outbound entries, and the
 # injected orphans name tags 128 to 255, which are live entries at depth 256.
 CORNER_TESTS_small := $(CORNER_TESTS_COMMON) lost_records lost_records_outbound
 CORNER_TESTS_large := $(CORNER_TESTS_COMMON) throughput throughput_filter_full linkdown_busy \
   class_floor
-CORNER_TESTS_pa44 := $(CORNER_TESTS_COMMON) lost_records lost_records_outbound throughput \
-  throughput_filter_full linkdown_busy class_floor
 
 .PHONY: test-corners
 
