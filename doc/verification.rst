@@ -55,7 +55,7 @@ unless it is listed as ``cover:`` and its id, with a reason, in
      - ``cover row`` counts of the contention tests, both bridges
    * - error causes 1 to 16
      - 16
-     - faults logged with the right cause in ``faults`` and ``faults_s2``, causes with no injected fault from the matcher's list of extra records, and the causes that ``late_cancel``, ``silent_home`` and ``linkdown_busy`` check
+     - faults logged with the right cause in ``faults``, ``faults_s2`` and ``pool_overrun``, causes with no injected fault from the matcher's list of extra records and from the record counts of ``gen_exhausted`` and ``credit_timeout``, and the causes that ``late_cancel``, ``silent_home`` and ``linkdown_busy`` check
    * - flit classification outcomes
      - 13
      - every row of the slot checks and flit checks, from the bad-input test, and the header and data flits sent
@@ -64,13 +64,13 @@ unless it is listed as ``cover:`` and its id, with a reason, in
      - cover properties on the transmit credit counters, per credit type (a fall to zero, since every counter starts at zero)
    * - receive pool floor reached
      - 5
-     - ``cover pool`` counts of the contention tests, per credit type
+     - ``cover pool`` counts of the contention tests and ``credit_zero``, per credit type
    * - link down in each tracker state
      - 28
      - cover properties on the start of the drain with an entry in each state, 11 outbound and 17 inbound
    * - each reset alone in mid-traffic, first access after reset
      - 3
-     - the reset notes printed by ``reset_mid`` and ``reset_first_access``, per bridge
+     - the reset notes printed by ``reset_mid``, ``reset_mid_s0`` and ``reset_first_access``, per bridge
    * - corner cases of the requirements
      - 5
      - ``snoop_ack``, ``case_filter_victim_pinned``, ``late_cancel``, ``linkdown_busy`` and ``class_floor`` passing

@@ -15,7 +15,11 @@ package tb_link_pkg;
   localparam int K_DUP_DAT = 9, K_BEAT_CUT = 10, K_BEAT_COUNT = 11, K_BEAT_UNANNOUNCED = 12;
   localparam int K_BEAT_CHECK = 13, K_ILLEGAL_SNOOP = 14, K_EXCESS_CREDIT = 15;
   localparam int K_FLAG_HDR = 16, K_FLAG_DAT = 17, K_DUP_REQ = 18;
-  localparam int NUM_KINDS = 19;
+  localparam int NUM_RANDOM_KINDS = 19;
+
+  // placed only by directed tests, never by the random fault stream
+  localparam int K_POOL_OVERRUN = 19;
+  localparam int NUM_KINDS = 20;
 
   function automatic string kind_name(int k);
     case (k)
@@ -37,6 +41,7 @@ package tb_link_pkg;
       K_FLAG_HDR: return "flagged header flit";
       K_FLAG_DAT: return "flagged data flit";
       K_DUP_REQ: return "reused far tag";
+      K_POOL_OVERRUN: return "pool overrun";
       default: return "none";
     endcase
   endfunction
@@ -147,9 +152,10 @@ package tb_link_pkg;
     int out_pending;
     int fwd_cnt[TB_NUM_TYPES];
 
-    // credits on their way to the other socket
+    // credits on their way to the other socket, held back until crd_hold_until
     bit [14:0] crd_val[$];
     longint crd_time[$];
+    longint crd_hold_until;
 
     // message edits
     int drop_n[4];
@@ -234,6 +240,7 @@ package tb_link_pkg;
       end
       log_en = 0;
       keep_events = 0;
+      crd_hold_until = 0;
       for (int c = 0; c < 4; c++) begin
         n_cls[c] = 0;
         drop_n[c] = 0;
@@ -285,6 +292,7 @@ package tb_link_pkg;
       case (m.fault)
         K_ILLEGAL_SNOOP: f = new(m.fault, C_ILLEGAL_SNOOP);
         K_DUP_REQ: f = new(m.fault, C_DUP_FAR_TAG);
+        K_POOL_OVERRUN: f = new(m.fault, C_POOL_OVERRUN);
         K_ORPHAN_RSP, K_ORPHAN_DAT: f = new(m.fault, C_ORPHAN);
         default: begin
           // a duplicate that meets a reused entry is an orphan
@@ -394,10 +402,10 @@ package tb_link_pkg;
           return k;
         end
       if (!roll()) return 0;
-      for (int n = 0; n < NUM_KINDS; n++) begin
-        k = 1 + (kind_next - 1 + n) % (NUM_KINDS - 1);
+      for (int n = 0; n < NUM_RANDOM_KINDS; n++) begin
+        k = 1 + (kind_next - 1 + n) % (NUM_RANDOM_KINDS - 1);
         if (kind_en[k]) begin
-          kind_next = 1 + k % (NUM_KINDS - 1);
+          kind_next = 1 + k % (NUM_RANDOM_KINDS - 1);
           if (fits[k]) return k;
           if (owed.size() < 16) owed.push_back(k);
           return 0;
@@ -581,6 +589,16 @@ package tb_link_pkg;
         end
         default: ;
       endcase
+    endfunction
+
+    // a request beyond the credits the sender holds, for a receiver whose pool is full
+    function void inject_overrun(bit [4:0] op, bit [7:0] tag, bit [2:0] gen, tb_line_t addr,
+                                 bit shared);
+      tb_msg m = new_full(op, tag, gen, addr, shared);
+      m.fault = K_POOL_OVERRUN;
+      m.counted = 1;
+      kind_count[K_POOL_OVERRUN]++;
+      inject_q.push_back(m);
     endfunction
 
     function tb_fault line_fault(int k, int cause, tb_msg m);
@@ -949,7 +967,7 @@ package tb_link_pkg;
         crd_val.push_back(crd);
         crd_time.push_back(now + longint'(delay) - 1);
       end
-      if (crd_time.size() > 0 && crd_time[0] <= now) begin
+      if (crd_time.size() > 0 && crd_time[0] <= now && crd_hold_until <= now) begin
         rx_crd = crd_val.pop_front();
         void'(crd_time.pop_front());
       end

@@ -176,6 +176,8 @@ task automatic test_random(int bp_in, int bp_out, int ncycles, int pct, bit snoo
 endtask
 
 task automatic test_reset_mid();
+  int victim = 1;
+  void'($value$plusargs("reset_socket=%d", victim));
   wait_link(200);
   for (int s = 0; s < 2; s++) begin
     sock[s].bp_in = 20;
@@ -186,8 +188,8 @@ task automatic test_reset_mid();
   gen_on[0] = 1;
   gen_on[1] = 1;
   cycles(3000);
-  note("reset of socket 1 in mid-traffic");
-  reset_socket(1, 10);
+  note($sformatf("reset of socket %0d in mid-traffic", victim));
+  reset_socket(victim, 10);
   cycles(3000);
   gen_on[0] = 0;
   gen_on[1] = 0;
@@ -506,7 +508,7 @@ task automatic test_faults();
     link.dir[d].check_credits = 1;
     link.dir[d].fault_rate = 100;
     link.dir[d].cut_ok = 1;
-    for (int k = 1; k < NUM_KINDS; k++) link.dir[d].kind_en[k] = 1;
+    for (int k = 1; k < NUM_RANDOM_KINDS; k++) link.dir[d].kind_en[k] = 1;
   end
   max_cycles = longint'(n_cycles) + 100000;
   rf.bound = 2 * timeout + 2000;
@@ -533,7 +535,7 @@ task automatic test_faults();
   matched = match_faults(injected, 0);
   $display("faults: %0d injected, %0d logged with the right cause (%0.2f%%)", injected, matched,
            injected > 0 ? 100.0 * real'(matched) / real'(injected) : 0.0);
-  for (int k = 1; k < NUM_KINDS; k++)
+  for (int k = 1; k < NUM_RANDOM_KINDS; k++)
     check(link.dir[0].kind_count[k] + link.dir[1].kind_count[k] > 0,
           $sformatf("fault kind %s was never injected", kind_name(k)));
   check(injected >= 100, $sformatf("only %0d faults injected", injected));
@@ -687,6 +689,10 @@ task automatic run_test(string cases_dir);
     "lost_records": test_lost_records(0);
     "lost_records_outbound": test_lost_records(1);
     "linkdown_sweep_poison": test_linkdown_sweep_poison();
-    default: run_case($sformatf("%s/%s.case", cases_dir, test_name));
+    default: begin
+      bit found;
+      run_cover_test(found);
+      if (!found) run_case($sformatf("%s/%s.case", cases_dir, test_name));
+    end
   endcase
 endtask

@@ -4,6 +4,8 @@ function automatic void pre_config();
     "faults": cfg_timeout = {8'd0, 8'd16, 16'd128};
     "late_cancel": cfg_timeout = {8'd0, 8'd8, 16'd32};
     "silent_home": cfg_timeout = {8'd0, 8'd16, 16'd64};
+    "gen_exhausted", "linkdown_answer", "linkdown_poison", "linkdown_sweep_cancel":
+    cfg_timeout = {8'd0, 8'd8, 16'd32};
     default: ;
   endcase
 endfunction

@@ -682,6 +682,7 @@ module tb_top #(
   `include "tb_race.svh"
   `include "tb_tests_mutants.svh"
   `include "tb_tests_filter.svh"
+  `include "tb_tests_cover.svh"
 
   initial begin
     string cases_dir;

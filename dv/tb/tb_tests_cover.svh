@@ -1,0 +1,674 @@
+// records of one bridge by cause, in the form the fault matcher prints
+function automatic void print_cause_counts(int s);
+  int n[17];
+  for (int c = 0; c <= 16; c++) n[c] = 0;
+  foreach (log_recs[s][i])
+    if (log_recs[s][i].cause >= 0 && log_recs[s][i].cause <= 16) n[log_recs[s][i].cause]++;
+  $display("bridge %0d error records:", s);
+  for (int c = 1; c <= 16; c++)
+    if (n[c] > 0) $display("  records of cause %0d with no injected fault: %0d", c, n[c]);
+endfunction
+
+// first link message of one opcode and line from socket src, 0 when none
+function automatic longint sent_at(int src, bit [4:0] op, tb_line_t line, output bit [7:0] tag,
+                                   output bit [2:0] gen);
+  tag = 0;
+  gen = 0;
+  foreach (link.dir[src].sent_log[k]) begin
+    tb_msg m = link.dir[src].sent_log[k].msg;
+    if (!m.is_dat && m.op == op && (line == '0 || m.addr == line)) begin
+      tag = m.tag;
+      gen = m.gen;
+      return link.dir[src].sent_log[k].t;
+    end
+  end
+  return 0;
+endfunction
+
+task automatic wait_sent(int src, bit [4:0] op, tb_line_t line, int n, output bit [7:0] tag,
+                         output bit [2:0] gen, output longint t);
+  longint t0 = cycle;
+  t = 0;
+  while (t == 0 && cycle - t0 < n) begin
+    @(negedge clk);
+    t = sent_at(src, op, line, tag, gen);
+  end
+endtask
+
+// link down until both drains end quiesced, then up again
+task automatic bounce_link(string what);
+  bit ok;
+  link.force_down = 1;
+  wait_idle_bounded(30000, what);
+  for (int s = 0; s < 2; s++)
+    poll_reg(s, 12'h020, 32'h6, 32'h4, 20000, $sformatf("%s: drain ends quiesced", what), ok);
+  link.force_down = 0;
+  enable_link(0);
+  enable_link(1);
+  wait_link(100);
+endtask
+
+// lines of one home taken E and written by one socket
+task automatic take_dirty(int s, int home, tb_line_t base, int n, ref tb_line_t lines[$]);
+  lines.delete();
+  for (int i = 0; i < n; i++) begin
+    tb_line_t line = home_line(home, base + tb_line_t'(i));
+    sock[s].cores[i % 2].queue_op(new_op(OP_RU, line, 0));
+    sock[s].cores[i % 2].queue_op(new_op(OP_STORE, line, 64'(cycle) + 64'(i)));
+    lines.push_back(line);
+  end
+  wait_idle_bounded(10000, "dirty lines taken");
+endtask
+
+task automatic wait_room(int d, int t, int n, string what);
+  longint t0 = cycle;
+  while (link.dir[d].credit_room(t) != 0 && cycle - t0 < n) @(negedge clk);
+  check(link.dir[d].credit_room(t) == 0, $sformatf("%s: bridge %0d still holds %0d %s credits",
+                                                   what, d, link.dir[d].credit_room(t),
+                                                   type_name(t)));
+endtask
+
+// bridge 1's messages wait in the link, so its SNP, RSP and DAT counters run down to zero
+// once the REQ class has used up the shared credits
+task automatic test_credit_zero();
+  tb_line_t held_by_0[$];
+  tb_line_t held_by_1[$];
+  int hold;
+  bit [31:0] v;
+  bit err;
+  wait_link(200);
+  start_cover();
+  for (int i = 0; i < 12; i++) begin
+    tb_line_t a = home_line(1, 'hc00 + tb_line_t'(i));
+    tb_line_t b = home_line(0, 'hc00 + tb_line_t'(i));
+    sock[0].cores[i % 2].queue_op(new_op(OP_RU, a, 0));
+    sock[1].cores[i % 2].queue_op(new_op(OP_RS, b, 0));
+    held_by_0.push_back(a);
+    held_by_1.push_back(b);
+  end
+  wait_idle_bounded(5000, "setup reads");
+
+  hold = 5000;
+  for (int k = 0; k < 4; k++) link.dir[1].hold_until[k] = now + longint'(hold);
+
+  // requests of socket 1 take the REQ floor and the shared part
+  for (int i = 0; i < 116; i++)
+    sock[1].cores[i % 2].queue_op(new_op(OP_RS, home_line(0, 'hd000 + tb_line_t'(i)), 0));
+  wait_room(1, T_SHARED, 2000, "shared");
+  wait_room(1, T_REQ, 2000, "request floor");
+
+  // data for reads of socket 0 fills the far data pool
+  for (int i = 0; i < 140; i++)
+    sock[0].cores[i % 2].queue_op(new_op(OP_RS, home_line(1, 'he000 + tb_line_t'(i)), 0));
+  wait_room(1, T_DAT, 3000, "data pool");
+
+  // snoops of socket 1's home and snoop answers of socket 1's caches, after the data because
+  // data never passes a response queued before it
+  foreach (held_by_0[i]) sock[1].cores[i % 2].queue_op(new_op(OP_RU, held_by_0[i], 0));
+  foreach (held_by_1[i]) sock[0].cores[i % 2].queue_op(new_op(OP_RU, held_by_1[i], 0));
+  wait_room(1, T_SNP, 2000, "snoop floor");
+  wait_room(1, T_RSP, 2000, "response floor");
+  $display("credit_zero: bridge 1 holds REQ %0d, SNP %0d, RSP %0d, SHARED %0d, DAT %0d at cycle %0d",
+           link.dir[1].credit_room(T_REQ), link.dir[1].credit_room(T_SNP),
+           link.dir[1].credit_room(T_RSP), link.dir[1].credit_room(T_SHARED),
+           link.dir[1].credit_room(T_DAT), cycle);
+
+  wait_idle_bounded(40000, "traffic after the hold");
+  drain_log(0);
+  drain_log(1);
+  check(log_recs[0].size() == 0 && log_recs[1].size() == 0, $sformatf(
+        "records after the hold: s0 %0d, s1 %0d", log_recs[0].size(), log_recs[1].size()));
+  cov.print();
+  final_checks();
+endtask
+
+// the far socket sends past its credits into a pool held full by quiesce
+task automatic test_pool_overrun();
+  tb_op flood[$];
+  int injected;
+  int matched;
+  wait_link(200);
+  wr(0, 12'h000, 32'h3);
+  for (int i = 0; i < 160; i++) begin
+    tb_op op = new_op(OP_RS, home_line(0, 'hb000 + tb_line_t'(i)), 0);
+    sock[1].cores[i % 2].queue_op(op);
+    flood.push_back(op);
+  end
+  wait_room(1, T_SHARED, 3000, "flood");
+  wait_room(1, T_REQ, 3000, "flood");
+  cycles(100);
+
+  // one request on the REQ floor and one on the shared part, neither with a credit
+  link.dir[1].inject_overrun(L_RS, 8'd3, 3'd5, home_line(0, 'hbf00), 0);
+  link.dir[1].inject_overrun(L_RU, 8'd4, 3'd6, home_line(0, 'hbf01), 1);
+  cycles(200);
+  wr(0, 12'h000, 32'h1);
+  wait_idle_bounded(20000, "flood after quiesce");
+  foreach (flood[k])
+    check(flood[k].done && flood[k].outcome == OUT_OK, $sformatf(
+          "flood request %0d outcome %0d", k, flood[k].outcome));
+  drain_log(0);
+  drain_log(1);
+  matched = match_faults(injected, 1);
+  check(injected == 2 && matched == 2, $sformatf("%0d of %0d overruns logged", matched, injected));
+  final_checks();
+endtask
+
+// reads to a silent far home time out on the same entries until one has no generation left
+task automatic test_gen_exhausted();
+  bit [7:0] stale[int];
+  int exhausted[$];
+  int timeout;
+  int rounds;
+  int width;
+  bit down;
+  bit ok;
+  tb_op after;
+  timeout = timeout_cycles();
+  width = 8;
+  wait_link(200);
+  link.dir[0].log_en = 1;
+  link.dir[0].drop_n[0] = 1000000;
+  link.dir[0].check_credits = 0;
+  down = 0;
+  for (rounds = 0; rounds < 200 && !down && exhausted.size() == 0; rounds++) begin
+    tb_op ops[$];
+    link.dir[0].sent_log.delete();
+    for (int i = 0; i < width; i++) begin
+      tb_op op = new_op(OP_RS, home_line(1, 'h10000 + tb_line_t'(rounds * width + i)), 0);
+      sock[0].cores[i % 2].queue_op(op);
+      ops.push_back(op);
+    end
+    // watch link enable every cycle, because software sets it again after the drain
+    for (int n = 0; n < 3 * timeout; n++) begin
+      bit all_done = 1;
+      foreach (ops[k]) if (!ops[k].done) all_done = 0;
+      if (!link_en[0]) down = 1;
+      if (all_done) break;
+      @(negedge clk);
+    end
+    foreach (ops[k]) begin
+      check(ops[k].done, "read to the silent home not answered");
+      ops[k].expect_err = 1;
+    end
+    // only an expiry after the request left marks its generation stale
+    foreach (ops[k]) begin
+      bit [7:0] tag;
+      bit [2:0] gen;
+      if (sent_at(0, L_RS, ops[k].line, tag, gen) == 0) continue;
+      if (!stale.exists(int'(tag))) stale[int'(tag)] = 0;
+      stale[int'(tag)][gen] = 1'b1;
+      if (stale[int'(tag)] == 8'hff) exhausted.push_back(int'(tag));
+    end
+    drain_log(0);
+  end
+  for (int n = 0; n < 200; n++) begin
+    if (!link_en[0]) down = 1;
+    @(negedge clk);
+  end
+  $display("gen_exhausted: %0d rounds of %0d reads, %0d entries without a generation", rounds,
+           width, exhausted.size());
+  check(exhausted.size() > 0, "no entry ran out of generations");
+  check(down, "the link stayed up after an entry ran out of generations");
+  drain_log(0);
+  drain_log(1);
+  check(count_recs(0, C_GEN_EXHAUSTED) >= 1, $sformatf(
+        "%0d generations-exhausted records", count_recs(0, C_GEN_EXHAUSTED)));
+  foreach (log_recs[0][i])
+    if (log_recs[0][i].cause == C_GEN_EXHAUSTED) begin
+      bit known = 0;
+      foreach (exhausted[k]) if (exhausted[k] == log_recs[0][i].tag) known = 1;
+      check(known, $sformatf("generations exhausted logged for entry %0d, which had a generation left",
+                             log_recs[0][i].tag));
+    end
+  print_cause_counts(0);
+
+  // the home answers again once the drain has cleared the stale marks
+  link.dir[0].drop_n[0] = 0;
+  link.force_down = 1;
+  for (int s = 0; s < 2; s++)
+    poll_reg(s, 12'h020, 32'h6, 32'h4, 20000, "drain ends quiesced", ok);
+  link.force_down = 0;
+  enable_link(0);
+  enable_link(1);
+  wait_link(200);
+  link.dir[0].check_credits = 1;
+  after = new_op(OP_RS, home_line(1, 'h1f000), 0);
+  sock[0].cores[0].queue_op(after);
+  wait_done(after, 3 * timeout, "read after the link came back");
+  check(after.outcome == OUT_OK, $sformatf("read after the link came back ended with outcome %0d",
+                                           after.outcome));
+  final_checks();
+endtask
+
+// the far socket keeps its credit returns, so bridge 0's data queue waits past the timeout
+task automatic test_credit_timeout();
+  tb_op reads[$];
+  bit [7:0] tags[$];
+  bit [2:0] gens[$];
+  longint t0;
+  bit ok;
+  int n16;
+  wait_link(200);
+  apb_write(0, 12'h004, {8'd0, 8'd8, 16'd32});
+  link.dir[0].log_en = 1;
+  link.dir[1].log_en = 1;
+  link.dir[1].crd_hold_until = 64'h7fff_ffff_ffff_ffff;
+  for (int i = 0; i < 150; i++) begin
+    tb_op op = new_op(OP_RS, home_line(0, 'h6000 + tb_line_t'(i)), 0);
+    sock[1].cores[i % 2].queue_op(op);
+    reads.push_back(op);
+  end
+  t0 = cycle;
+  while (link_en[0] && cycle - t0 < 8000) @(negedge clk);
+  $display("credit_timeout: bridge 0 holds %0d DAT credits, sent %0d data flits, link enable %0d at cycle %0d",
+           link.dir[0].credit_room(T_DAT), link.dir[0].n_data, link_en[0], cycle);
+  check(!link_en[0], "bridge 0 kept the link up with its data queue out of credits");
+  if (link_en[0]) begin
+    report_state();
+    finish_test();
+  end
+  link.dir[1].crd_hold_until = 0;
+
+  // reads whose data never left bridge 0, by far tag and generation
+  foreach (link.dir[1].sent_log[k]) begin
+    tb_msg m = link.dir[1].sent_log[k].msg;
+    bit answered = 0;
+    if (m.is_dat || m.op != L_RS) continue;
+    foreach (link.dir[0].sent_log[j]) begin
+      tb_msg d = link.dir[0].sent_log[j].msg;
+      if (d.is_dat && d.tag == m.tag && d.gen == m.gen &&
+          link.dir[0].sent_log[j].t > link.dir[1].sent_log[k].t)
+        answered = 1;
+    end
+    if (!answered) begin
+      tags.push_back(m.tag);
+      gens.push_back(m.gen);
+    end
+  end
+  wait_idle_bounded(30000, "reads at the credit timeout");
+  foreach (reads[k]) if (reads[k].outcome == OUT_ERR) reads[k].expect_err = 1;
+  for (int s = 0; s < 2; s++)
+    poll_reg(s, 12'h020, 32'h6, 32'h4, 20000, "drain ends quiesced", ok);
+  drain_log(0);
+  drain_log(1);
+  n16 = count_recs(0, C_CREDIT_TIMEOUT);
+  check(n16 == 1, $sformatf("%0d credit-timeout records, expected 1", n16));
+  foreach (log_recs[0][i])
+    if (log_recs[0][i].cause == C_CREDIT_TIMEOUT) begin
+      tb_logrec r = log_recs[0][i];
+      bit known = 0;
+      foreach (tags[k]) if (int'(tags[k]) == r.tag && int'(gens[k]) == r.gen) known = 1;
+      check(r.cls == 3 && r.op == int'(D_COMPDATA_S) && known, $sformatf(
+            "credit-timeout record %s, expected CompData_S of one of %0d unanswered reads", r.str(),
+            tags.size()));
+    end
+  check(count_recs(1, C_LINK_DOWN) == 1, $sformatf("bridge 1 logged link down %0d times",
+                                                   count_recs(1, C_LINK_DOWN)));
+  print_cause_counts(0);
+  enable_link(0);
+  wait_link(200);
+  begin
+    tb_op after = new_op(OP_RS, home_line(0, 'h6f00), 0);
+    sock[1].cores[0].queue_op(after);
+    wait_done(after, 5000, "read after the link came back");
+    check(after.outcome == OUT_OK, $sformatf("read after the link came back ended with outcome %0d",
+                                             after.outcome));
+  end
+  final_checks();
+endtask
+
+// link down while the fabric holds an ErrResp owed after a timeout
+task automatic test_linkdown_answer();
+  bit [7:0] tag;
+  bit [2:0] gen;
+  longint t;
+  int timeout;
+  tb_op op;
+  timeout = timeout_cycles();
+  wait_link(200);
+  link.dir[0].log_en = 1;
+  link.dir[0].drop_n[0] = 1000000;
+  link.dir[0].check_credits = 0;
+  op = new_op(OP_RS, home_line(1, 'h7100), 0);
+  sock[0].cores[0].queue_op(op);
+  wait_sent(0, L_RS, op.line, 500, tag, gen, t);
+  check(t != 0, "read never left on the link");
+  sock[0].bp_out = 100;
+  cycles(timeout + 100);
+  check(!op.done, "read answered while the fabric held the response output");
+  note("link down with an ErrResp owed");
+  link.force_down = 1;
+  cycles(30);
+  sock[0].bp_out = 0;
+  link.dir[0].drop_n[0] = 0;
+  wait_done(op, 2000, "read held at the response output");
+  op.expect_err = 1;
+  check(op.outcome == OUT_ERR, $sformatf("held read ended with outcome %0d", op.outcome));
+  link.force_down = 0;
+  bounce_link("answer");
+  link.dir[0].check_credits = 1;
+  final_checks();
+endtask
+
+// far WriteData lost on the link, so the home-side entry writes poison while the fabric holds it
+task automatic test_linkdown_poison();
+  tb_line_t lines[$];
+  bit [7:0] tag;
+  bit [2:0] gen;
+  longint t;
+  int timeout;
+  int n;
+  tb_op wb;
+  timeout = timeout_cycles();
+  wait_link(200);
+  take_dirty(0, 1, 'h7200, 1, lines);
+  link.dir[1].log_en = 1;
+  link.dir[0].drop_n[3] = 1;
+  link.dir[0].check_credits = 0;
+  wb = new_op(OP_WB, lines[0], 0);
+  sock[0].cores[0].queue_op(wb);
+  wait_sent(1, L_COMPDBID, '0, 1000, tag, gen, t);
+  check(t != 0, "CompDBID never left the home bridge");
+
+  // hold the home's fabric only from just before the earliest expiry, because cycles in
+  // which the fabric holds an output are not counted
+  while (cycle < t + longint'(timeout - int'(cfg_timeout[15:0])) - 8) @(negedge clk);
+  sock[1].bp_out = 100;
+  t = cycle;
+  n = 0;
+  while (n == 0 && cycle - t < longint'(2 * timeout)) begin
+    bit [31:0] v;
+    bit err;
+    apb_read(1, 12'h0b4, v, err);
+    n = int'(v[15:0]);
+  end
+  check(n == 1, $sformatf("home bridge counted %0d timeouts of far WriteData, expected 1", n));
+  if (n == 0) begin
+    sock[1].bp_out = 0;
+    t = cycle;
+    while (n == 0 && cycle - t < longint'(3 * timeout)) begin
+      bit [31:0] v;
+      bit err;
+      apb_read(1, 12'h0b4, v, err);
+      n = int'(v[15:0]);
+    end
+    note($sformatf("with the fabric free again, %0d timeouts after %0d more cycles", n, cycle - t));
+    sock[1].bp_out = 100;
+  end
+  cycles(20);
+  note("link down with poison owed to the home");
+  link.force_down = 1;
+  cycles(30);
+  sock[1].bp_out = 0;
+  wait_done(wb, 3000, "WriteBack whose data was lost");
+  link.force_down = 0;
+  bounce_link("poison");
+  link.dir[0].check_credits = 1;
+  drain_log(1);
+  check(count_recs(1, C_TIMEOUT) == 1, $sformatf("home bridge logged %0d timeouts, expected 1",
+                                                 count_recs(1, C_TIMEOUT)));
+  final_checks();
+endtask
+
+// write traffic both ways under backpressure, link down swept across it
+task automatic test_linkdown_sweep_write();
+  int step;
+  int span;
+  if (!$value$plusargs("sweep_step=%d", step)) step = 2;
+  if (!$value$plusargs("sweep_span=%d", span)) span = 150;
+  wait_link(200);
+  for (int offset = 0; offset <= span; offset += step) begin
+    tb_line_t l0[$];
+    tb_line_t l1[$];
+    tb_line_t base = tb_line_t'('h20000 + offset * 64);
+    take_dirty(0, 1, base, 8, l0);
+    take_dirty(1, 0, base, 8, l1);
+    for (int s = 0; s < 2; s++) begin
+      sock[s].bp_in = 60;
+      sock[s].bp_out = 60;
+    end
+    for (int i = 0; i < 8; i++) begin
+      sock[0].cores[i % 2].queue_op(new_op(OP_WB, l0[i], 0));
+      sock[1].cores[i % 2].queue_op(new_op(OP_WB, l1[i], 0));
+    end
+    for (int i = 0; i < 4; i++) begin
+      sock[0].cores[i % 2].queue_op(new_op(OP_RS, home_line(1, base + 'h20 + tb_line_t'(i)), 0));
+      sock[1].cores[i % 2].queue_op(new_op(OP_RU, home_line(0, base + 'h20 + tb_line_t'(i)), 0));
+    end
+    cycles(offset);
+    bounce_link($sformatf("write sweep at offset %0d", offset));
+    for (int s = 0; s < 2; s++) begin
+      sock[s].bp_in = 0;
+      sock[s].bp_out = 0;
+    end
+  end
+  final_checks();
+endtask
+
+// a Cancel meets a live far read at a slow home, link down swept around its CancelAck
+task automatic test_linkdown_sweep_cancel();
+  int timeout;
+  longint t_cancel;
+  longint t_ack;
+  longint t_issue;
+  int lo;
+  int hi;
+  bit [7:0] tag;
+  bit [2:0] gen;
+  tb_op op;
+  timeout = timeout_cycles();
+  wait_link(200);
+  link.dir[0].log_en = 1;
+  link.dir[1].log_en = 1;
+  sock[1].home.lat_bridge = 2 * timeout;
+
+  // one undisturbed run gives the times of the Cancel and its CancelAck
+  op = new_op(OP_RS, home_line(1, 'h7400), 0);
+  t_issue = cycle;
+  sock[0].cores[0].queue_op(op);
+  wait_sent(1, L_CANCELACK, '0, 6 * timeout, tag, gen, t_ack);
+  t_cancel = sent_at(0, L_CANCEL, '0, tag, gen);
+  check(t_cancel != 0 && t_ack != 0, "no Cancel and CancelAck on the link");
+  wait_idle_bounded(6 * timeout, "calibration read");
+  op.expect_err = 1;
+  cycles(4 * timeout);
+  note($sformatf("Cancel %0d and CancelAck %0d cycles after the read", t_cancel - t_issue,
+                 t_ack - t_issue));
+  lo = int'(t_ack - t_issue) - 24;
+  hi = int'(t_ack - t_issue) + 2;
+
+  for (int offset = lo; offset <= hi; offset++) begin
+    link.dir[0].sent_log.delete();
+    link.dir[1].sent_log.delete();
+    op = new_op(OP_RS, home_line(1, 'h7500 + tb_line_t'(offset - lo)), 0);
+    sock[0].cores[0].queue_op(op);
+    cycles(offset);
+    bounce_link($sformatf("cancel sweep at offset %0d", offset));
+    op.expect_err = 1;
+  end
+  sock[1].home.lat_bridge = 4;
+  final_checks();
+endtask
+
+// link down while the requester holds back the WriteData of a WriteBack given CompDBID
+task automatic test_linkdown_write_data();
+  tb_line_t lines[$];
+  bit [7:0] tag;
+  bit [2:0] gen;
+  longint t;
+  tb_op wb;
+  wait_link(200);
+  take_dirty(0, 1, 'h7300, 1, lines);
+  link.dir[1].log_en = 1;
+  wb = new_op(OP_WB, lines[0], 0);
+  sock[0].cores[0].queue_op(wb);
+  wait_sent(1, L_COMPDBID, '0, 1000, tag, gen, t);
+  check(t != 0, "CompDBID never left the home bridge");
+  sock[0].bp_in = 100;
+  cycles(100);
+  note("link down with WriteData held by the requester");
+  link.force_down = 1;
+  cycles(30);
+  sock[0].bp_in = 0;
+  bounce_link("write data");
+  final_checks();
+endtask
+
+// link down while WriteData waits for a data credit the far socket keeps
+task automatic test_linkdown_write_send();
+  tb_line_t lines[$];
+  longint t0;
+  tb_op wb;
+  wait_link(200);
+  take_dirty(0, 1, 'h7380, 1, lines);
+  link.dir[1].crd_hold_until = 64'h7fff_ffff_ffff_ffff;
+  for (int i = 0; i < 130; i++)
+    sock[1].cores[i % 2].queue_op(new_op(OP_RS, home_line(0, 'h7800 + tb_line_t'(i)), 0));
+  // fewer credits than a full compact group is enough to hold the WriteData back
+  t0 = cycle;
+  while (link.dir[0].credit_room(T_DAT) >= 5 && cycle - t0 < 5000) @(negedge clk);
+  cycles(300);
+  $display("linkdown_write_send: bridge 0 holds %0d DAT credits, sent %0d data flits",
+           link.dir[0].credit_room(T_DAT), link.dir[0].n_data);
+  check(link.dir[0].credit_room(T_DAT) < 5, "bridge 0 kept a full group of data credits");
+  wb = new_op(OP_WB, lines[0], 0);
+  sock[0].cores[0].queue_op(wb);
+  wait_done(wb, 2000, "WriteBack given CompDBID");
+  cycles(50);
+  note("link down with WriteData waiting for a credit");
+  link.force_down = 1;
+  cycles(10);
+  link.dir[1].crd_hold_until = 0;
+  bounce_link("write send");
+  final_checks();
+endtask
+
+// far reads wait on a filter set whose ways are all pinned, then behind a slow back-invalidation
+task automatic test_linkdown_set_full();
+  int sets;
+  int set;
+  tb_op ops[$];
+  wait_link(200);
+  read_filter_sets(1, sets);
+  set = 5;
+  sock[1].home.lat_bridge = 1500;
+  for (int k = 0; k < 20; k++)
+    sock[0].cores[k % 2].queue_op(new_op(OP_RS, set_line(1, sets, set, k), 0));
+  cycles(400);
+  note("link down with far reads waiting on a pinned set");
+  bounce_link("pinned set");
+  sock[1].home.lat_bridge = 4;
+
+  for (int k = 20; k < 36; k++)
+    sock[0].cores[k % 2].queue_op(new_op(OP_RS, set_line(1, sets, set, k), 0));
+  wait_idle_bounded(10000, "set filled");
+  sock[0].snoop_lat = 600;
+  for (int k = 36; k < 40; k++)
+    sock[0].cores[k % 2].queue_op(new_op(OP_RS, set_line(1, sets, set, k), 0));
+  cycles(250);
+  note("link down with far reads waiting behind back-invalidations");
+  bounce_link("victim set");
+  sock[0].snoop_lat = 2;
+  final_checks();
+endtask
+
+// a far WriteBack races a local-home snoop of its line, link down swept across the race
+task automatic test_linkdown_sweep_stale();
+  int span;
+  if (!$value$plusargs("sweep_span=%d", span)) span = 90;
+  wait_link(200);
+  for (int offset = 0; offset <= span; offset++) begin
+    tb_line_t lines[$];
+    take_dirty(0, 1, tb_line_t'('h30000 + offset * 4), 1, lines);
+    sock[0].cores[0].queue_op(new_op(OP_WB, lines[0], 0));
+    sock[1].cores[1].queue_op(new_op(OP_RU, lines[0], 0));
+    cycles(offset);
+    bounce_link($sformatf("stale sweep at offset %0d", offset));
+  end
+  final_checks();
+endtask
+
+// the far socket keeps its credit returns while its home snoops lines socket 0 holds, so the
+// snoop responses of bridge 0 wait past the timeout
+task automatic test_credit_timeout_rsp();
+  tb_line_t lines[$];
+  bit [7:0] tags[$];
+  bit [2:0] gens[$];
+  longint t0;
+  bit ok;
+  int n16;
+  wait_link(200);
+  for (int i = 0; i < 120; i++) begin
+    tb_line_t line = home_line(1, 'h6800 + tb_line_t'(i));
+    sock[0].cores[i % 2].queue_op(new_op(OP_RS, line, 0));
+    lines.push_back(line);
+  end
+  wait_idle_bounded(10000, "shared copies taken");
+  apb_write(0, 12'h004, {8'd0, 8'd8, 16'd32});
+  link.dir[0].log_en = 1;
+  link.dir[1].log_en = 1;
+  link.dir[1].crd_hold_until = 64'h7fff_ffff_ffff_ffff;
+  foreach (lines[i]) sock[1].cores[i % 2].queue_op(new_op(OP_RU, lines[i], 0));
+  t0 = cycle;
+  while (link_en[0] && cycle - t0 < 8000) @(negedge clk);
+  $display("credit_timeout_rsp: bridge 0 holds %0d RSP and %0d SHARED credits, link enable %0d at cycle %0d",
+           link.dir[0].credit_room(T_RSP), link.dir[0].credit_room(T_SHARED), link_en[0], cycle);
+  check(!link_en[0], "bridge 0 kept the link up with its response queue out of credits");
+  link.dir[1].crd_hold_until = 0;
+
+  // snoops that bridge 0 never answered, by snoop-tracker tag and generation
+  foreach (link.dir[1].sent_log[k]) begin
+    tb_msg m = link.dir[1].sent_log[k].msg;
+    bit answered = 0;
+    if (m.is_dat || m.op != L_SNPU) continue;
+    foreach (link.dir[0].sent_log[j]) begin
+      tb_msg d = link.dir[0].sent_log[j].msg;
+      if (((!d.is_dat && d.op[4:3] == 2'd2) || (d.is_dat && d.op[2:0] >= D_SNPDATA_I)) &&
+          d.tag == m.tag && d.gen == m.gen && link.dir[0].sent_log[j].t > link.dir[1].sent_log[k].t)
+        answered = 1;
+    end
+    if (!answered) begin
+      tags.push_back(m.tag);
+      gens.push_back(m.gen);
+    end
+  end
+  wait_idle_bounded(30000, "snoops at the credit timeout");
+  for (int s = 0; s < 2; s++)
+    poll_reg(s, 12'h020, 32'h6, 32'h4, 20000, "drain ends quiesced", ok);
+  drain_log(0);
+  drain_log(1);
+  n16 = count_recs(0, C_CREDIT_TIMEOUT);
+  check(n16 == 1, $sformatf("%0d credit-timeout records, expected 1", n16));
+  foreach (log_recs[0][i])
+    if (log_recs[0][i].cause == C_CREDIT_TIMEOUT) begin
+      tb_logrec r = log_recs[0][i];
+      bit known = 0;
+      foreach (tags[k]) if (int'(tags[k]) == r.tag && int'(gens[k]) == r.gen) known = 1;
+      check(r.cls == 2 && r.op == int'(L_SNPRESP_I) && known, $sformatf(
+            "credit-timeout record %s, expected SnpResp_I of one of %0d unanswered snoops",
+            r.str(), tags.size()));
+    end
+  print_cause_counts(0);
+  final_checks();
+endtask
+
+task automatic run_cover_test(output bit found);
+  found = 1;
+  case (test_name)
+    "credit_zero": test_credit_zero();
+    "pool_overrun": test_pool_overrun();
+    "gen_exhausted": test_gen_exhausted();
+    "credit_timeout": test_credit_timeout();
+    "credit_timeout_rsp": test_credit_timeout_rsp();
+    "linkdown_answer": test_linkdown_answer();
+    "linkdown_poison": test_linkdown_poison();
+    "linkdown_sweep_write": test_linkdown_sweep_write();
+    "linkdown_sweep_cancel": test_linkdown_sweep_cancel();
+    "linkdown_write_data": test_linkdown_write_data();
+    "linkdown_write_send": test_linkdown_write_send();
+    "linkdown_set_full": test_linkdown_set_full();
+    "linkdown_sweep_stale": test_linkdown_sweep_stale();
+    default: found = 0;
+  endcase
+endtask
