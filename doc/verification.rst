@@ -55,7 +55,7 @@ unless it is listed as ``cover:`` and its id, with a reason, in
      - ``cover row`` counts of the contention tests, both bridges
    * - error causes 1 to 16
      - 16
-     - faults logged with the right cause in ``faults``, ``faults_s2`` and ``pool_overrun``, causes with no injected fault from the matcher's list of extra records and from the record counts of ``gen_exhausted`` and ``credit_timeout``, and the causes that ``late_cancel``, ``silent_home`` and ``linkdown_busy`` check
+     - faults logged with the right cause in ``faults``, ``faults_s2`` and ``pool_overrun``, causes with no injected fault from the matcher's list of extra records and from the record counts of ``gen_exhausted``, ``credit_timeout`` and ``credit_timeout_rsp``, and the causes that ``late_cancel``, ``silent_home`` and ``linkdown_busy`` check
    * - flit classification outcomes
      - 13
      - every row of the slot checks and flit checks, from the bad-input test, and the header and data flits sent
