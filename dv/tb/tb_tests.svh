@@ -176,6 +176,8 @@ task automatic test_random(int bp_in, int bp_out, int ncycles, int pct, bit snoo
 endtask
 
 task automatic test_reset_mid();
+  int victim = 1;
+  void'($value$plusargs("reset_socket=%d", victim));
   wait_link(200);
   for (int s = 0; s < 2; s++) begin
     sock[s].bp_in = 20;
@@ -186,8 +188,8 @@ task automatic test_reset_mid();
   gen_on[0] = 1;
   gen_on[1] = 1;
   cycles(3000);
-  note("reset of socket 1 in mid-traffic");
-  reset_socket(1, 10);
+  note($sformatf("reset of socket %0d in mid-traffic", victim));
+  reset_socket(victim, 10);
   cycles(3000);
   gen_on[0] = 0;
   gen_on[1] = 0;
@@ -198,7 +200,7 @@ endtask
 // a request presented in the first cycle after each reset ends
 task automatic test_first_cycle();
   tb_op op[3];
-  op[0] = new_op(OP_RS, {1'b1, 45'h100}, 0);
+  op[0] = new_op(OP_RS, home_line(1, 'h100), 0);
   sock[0].cores[0].queue_op(op[0]);
   cycles(12);
   check(op[0].t_accept == release_edge[0], $sformatf(
@@ -216,7 +218,7 @@ task automatic test_first_cycle();
     rst_cnt[s] = 6;
     sock[s].abandon_bridge();
     @(negedge clk);
-    op[s+1] = new_op(OP_RU, {1'(1 - s), 45'h200 + 45'(s)}, 0);
+    op[s+1] = new_op(OP_RU, home_line(1 - s, 'h200 + tb_line_t'(s)), 0);
     sock[s].cores[1].queue_op(op[s+1]);
     cycles(7);
     check(op[s+1].t_accept == release_edge[s], $sformatf(
@@ -273,7 +275,7 @@ task automatic test_latency();
   link.dir[1].log_en = 1;
   for (int n = 0; n < 8; n++) begin
     int s = n % 2;
-    tb_op op = new_op((n % 4 < 2) ? OP_RS : OP_RU, {1'(1 - s), 45'h400 + 45'(n)}, 0);
+    tb_op op = new_op((n % 4 < 2) ? OP_RS : OP_RU, home_line(1 - s, 'h400 + tb_line_t'(n)), 0);
     longint t_flit;
     longint t_in;
     sock[s].cores[n/4].queue_op(op);
@@ -331,7 +333,7 @@ task automatic test_throughput();
   h0 = 4;
   sock[1].home.lat_bridge = h0;
   sock[1].home.grant_e_pct = 0;
-  one_read_rt({1'b1, 45'h10}, rt0);
+  one_read_rt(home_line(1, 'h10), rt0);
   h = h0 + 100 - int'(rt0);
   if (h < 0) begin
     check(0, $sformatf("throughput: unloaded round trip %0d exceeds 100 with a zero-latency home",
@@ -339,12 +341,12 @@ task automatic test_throughput();
     h = 0;
   end
   sock[1].home.lat_bridge = h;
-  one_read_rt({1'b1, 45'h11}, rt1);
+  one_read_rt(home_line(1, 'h11), rt1);
   $display("throughput: far home latency %0d gives a round trip of %0d cycles", h, rt1);
   check(rt1 == 100, $sformatf("round trip %0d cycles (set to 100)", rt1));
 
   flow_depth = 128;
-  flow_next = {1'b1, 45'h1000};
+  flow_next = home_line(1, 'h1000);
   flow_on = 1;
   cycles(1500);
   d0 = sock[0].n_dat_out;
@@ -506,7 +508,7 @@ task automatic test_faults();
     link.dir[d].check_credits = 1;
     link.dir[d].fault_rate = 100;
     link.dir[d].cut_ok = 1;
-    for (int k = 1; k < NUM_KINDS; k++) link.dir[d].kind_en[k] = 1;
+    for (int k = 1; k < NUM_RANDOM_KINDS; k++) link.dir[d].kind_en[k] = 1;
   end
   max_cycles = longint'(n_cycles) + 100000;
   rf.bound = 2 * timeout + 2000;
@@ -533,7 +535,7 @@ task automatic test_faults();
   matched = match_faults(injected, 0);
   $display("faults: %0d injected, %0d logged with the right cause (%0.2f%%)", injected, matched,
            injected > 0 ? 100.0 * real'(matched) / real'(injected) : 0.0);
-  for (int k = 1; k < NUM_KINDS; k++)
+  for (int k = 1; k < NUM_RANDOM_KINDS; k++)
     check(link.dir[0].kind_count[k] + link.dir[1].kind_count[k] > 0,
           $sformatf("fault kind %s was never injected", kind_name(k)));
   check(injected >= 100, $sformatf("only %0d faults injected", injected));
@@ -642,7 +644,7 @@ task automatic case_command(string w[6], int n, int lineno);
     "idle": wait_idle();
     "req": begin
       tb_op op = new();
-      op.line = tb_line_t'(hexval(w[4]));
+      op.line = case_line(hexval(w[4]));
       case (w[3])
         "rs": op.kind = OP_RS;
         "ru": op.kind = OP_RU;
@@ -652,7 +654,7 @@ task automatic case_command(string w[6], int n, int lineno);
       endcase
       sock[s].cores[c].queue_op(op);
     end
-    "store": sock[s].cores[c].queue_op(new_op(OP_STORE, tb_line_t'(hexval(w[3])), hexval(w[4])));
+    "store": sock[s].cores[c].queue_op(new_op(OP_STORE, case_line(hexval(w[3])), hexval(w[4])));
     "flag": link.dir[s].flag_n += w[2].atoi();
     "flagdat": link.dir[s].flag_dat_at = w[2].atoi();
     "drop", "dup", "hold": begin
@@ -678,7 +680,7 @@ task automatic case_command(string w[6], int n, int lineno);
     end
     "reset": reset_socket(s, 8);
     "expect_err": begin
-      tb_line_t line = tb_line_t'(hexval(w[3]));
+      tb_line_t line = case_line(hexval(w[3]));
       if (!sock[s].cores[c].last_op.exists(line)) begin
         check(0, $sformatf("case line %0d: expect_err names no operation", lineno));
       end else begin
@@ -724,6 +726,10 @@ task automatic run_test(string cases_dir);
     "linkdown_sweep_poison": test_linkdown_sweep_poison();
     "snoop_behind_data": test_snoop_behind_data();
     "cancel_answered": test_cancel_answered();
-    default: run_case($sformatf("%s/%s.case", cases_dir, test_name));
+    default: begin
+      bit found;
+      run_cover_test(found);
+      if (!found) run_case($sformatf("%s/%s.case", cases_dir, test_name));
+    end
   endcase
 endtask

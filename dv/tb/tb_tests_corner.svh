@@ -4,6 +4,10 @@ function automatic void pre_config();
     "faults": cfg_timeout = {8'd0, 8'd16, 16'd128};
     "late_cancel", "cancel_answered": cfg_timeout = {8'd0, 8'd8, 16'd32};
     "silent_home": cfg_timeout = {8'd0, 8'd16, 16'd64};
+    "gen_exhausted", "linkdown_answer", "linkdown_poison", "linkdown_sweep_cancel":
+    cfg_timeout = {8'd0, 8'd8, 16'd32};
+    // TIMEOUT is sampled at link up, and only bridge 0's credit waits are under test
+    "credit_timeout", "credit_timeout_rsp": cfg_timeout_bridge[0] = {8'd0, 8'd8, 16'd32};
     default: ;
   endcase
 endfunction
@@ -40,7 +44,7 @@ endtask
 
 // a far snoop that lands between the data of a read and its CompAck is deferred
 task automatic test_snoop_ack();
-  tb_line_t line = {1'b1, 45'h500};
+  tb_line_t line = home_line(1, 'h500);
   tb_op rd0;
   tb_op rd1;
   longint t_snp;
@@ -72,7 +76,7 @@ endtask
 
 // a late response after the timeout answered, then Cancel clears the generation
 task automatic test_late_cancel();
-  tb_line_t line = {1'b1, 45'h600};
+  tb_line_t line = home_line(1, 'h600);
   tb_op op;
   bit [7:0] tag;
   bit [2:0] gen;
@@ -161,7 +165,7 @@ task automatic test_late_cancel();
 
   // the generation comes back once the CancelAck has cleared it
   flow_depth = 128;
-  flow_next = {1'b1, 45'h8000};
+  flow_next = home_line(1, 'h8000);
   flow_on = 1;
   allocs = 0;
   reused = 0;
@@ -204,7 +208,7 @@ task automatic test_linkdown_busy();
   wait_link(200);
   for (int d = 0; d < 2; d++) link.dir[d].check_credits = 0;
   flow_depth = 200;
-  flow_next = {1'b1, 45'h9000};
+  flow_next = home_line(1, 'h9000);
   flow_on = 1;
   gen_pct = 5;
   gen_on[1] = 1;
@@ -242,7 +246,7 @@ task automatic test_linkdown_busy();
   for (int s = 0; s < 2; s++)
     for (int c = 0; c < 2; c++)
       for (int i = 0; i < 6; i++) begin
-        tb_op op = new_op(i % 2 ? OP_RU : OP_RS, {1'(1 - s), 45'h9800 + 45'(16 * s + 8 * c + i)}, 0);
+        tb_op op = new_op(i % 2 ? OP_RU : OP_RS, home_line(1 - s, 'h9800 + tb_line_t'(16 * s + 8 * c + i)), 0);
         sock[s].cores[c].queue_op(op);
         after.push_back(op);
       end
@@ -262,9 +266,9 @@ task automatic test_class_floor();
   tb_op flood[$];
   bit floor_seen;
   longint t0;
-  tb_line_t b = {1'b1, 45'ha00};
-  tb_line_t c = {1'b1, 45'ha01};
-  tb_line_t d = {1'b1, 45'ha02};
+  tb_line_t b = home_line(1, 'ha00);
+  tb_line_t c = home_line(1, 'ha01);
+  tb_line_t d = home_line(1, 'ha02);
   wait_link(200);
   sock[0].cores[1].queue_op(new_op(OP_RU, c, 0));
   sock[0].cores[0].queue_op(new_op(OP_RU, b, 0));
@@ -280,7 +284,7 @@ task automatic test_class_floor();
 
   // flood from the far socket into the quiesced bridge
   for (int i = 0; i < 160; i++) begin
-    tb_op op = new_op(OP_RS, {1'b0, 45'hb000 + 45'(i)}, 0);
+    tb_op op = new_op(OP_RS, home_line(0, 'hb000 + tb_line_t'(i)), 0);
     sock[1].cores[i % 2].queue_op(op);
     flood.push_back(op);
   end
@@ -312,7 +316,7 @@ endtask
 
 // sixteen requests to one line, far home silent, all answered within one timeout
 task automatic test_silent_home();
-  tb_line_t line = {1'b1, 45'h700};
+  tb_line_t line = home_line(1, 'h700);
   tb_op ops[$];
   tb_op last;
   int timeout;
