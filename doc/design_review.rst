@@ -616,9 +616,13 @@ specification. A fault marked open is in the known-issues list.
        that value. In the heavy-load seed 12 the snoop is never answered, the
        home waits on it with the far read queued behind, and the line hangs.
      - high
-     - Open. The snoop should join the snoop before read and be answered
-       SnpResp_I before the far read goes to the home.
-     - ``race_d20_s22_wide`` (known failure)
+     - The snoop before read had already released its far read and freed,
+       and port B, which learns of that free a cycle late, offered the snoop
+       a join with the entry after it had been allocated to another line. A
+       lookup now offers no join with an entry whose free it is being told
+       of, and the table ignores a join result that names a free entry. The
+       snoop then proceeds as for a far request the home has not answered.
+     - ``race_d20_s22_wide``
    * - C-9
      - A far core's WriteBack waits in the request channel, here at the
        port of a quiesced bridge, while a far snoop of its line takes its

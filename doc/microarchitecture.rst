@@ -712,6 +712,12 @@ applies a link result before a conflict result of the same cycle, and a link
 result reads the joiner link from the updated value. A join made in the cycle
 its entry's result arrives is therefore answered from that result.
 
+Port B learns of a snoop-tracker free a cycle late, and a freed entry can be
+allocated to another line in the next cycle. A lookup therefore offers no join
+with an entry whose free it is being told of, and the table ignores a join
+result that names a free entry. The snoop then proceeds as the table of
+conflict outcomes states for what else it finds.
+
 A far WriteBack check that misses the filter while a back-invalidation of its
 line has not yet passed its conflict lookup is answered as held E. Port B
 holds a back-invalidation only behind a far WriteBack whose own lookup has

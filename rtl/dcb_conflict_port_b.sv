@@ -421,7 +421,8 @@ module dcb_conflict_port_b
       LOOK_HOME_SNP: begin
         q_in      = i_in_valid & ~i_in_snoop & i_in_answered;
         q_st      = i_st_valid & ~i_st_join & i_st_done;
-        q_join    = i_st_valid & i_st_join & i_st_done;
+        // an entry freed a cycle ago may already hold another line in the snoop tracker
+        q_join    = i_st_valid & i_st_join & i_st_done & ~i_st_free;
         q_st_tail = i_st_tail & ~i_st_back_inv & ~i_st_join;
       end
       // A WriteBack still at its own lookup will find the back-invalidation and wait for it,

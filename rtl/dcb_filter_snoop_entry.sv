@@ -278,7 +278,7 @@ module dcb_filter_snoop_entry
         o_ent[i_cfl_res.entry].keep = i_cfl_res.keep_grant;
         o_ent[i_cfl_res.entry].state = ST_FLT_Q;
         j = i_cfl_res.join_entry;
-        if ((i_cfl_res.outcome == CRES_JOIN)
+        if ((i_cfl_res.outcome == CRES_JOIN) && (i_ent[j].state != ST_FREE)
             && ((i_ent[j].kind == KIND_BACK_INVAL) || (i_ent[j].kind == KIND_BEFORE_READ))
             && !o_ent[j].has_joiner) begin
           case (o_ent[j].state)
