@@ -648,10 +648,11 @@ specification. A fault marked open is in the known-issues list.
        of the resent snoop, so the home loses the far core's store and
        grants the old value.
      - high
-     - Open. The late SnpRespData should be taken as the entry's result and
-       answer the local home, as the generations section of the interface
-       specification states.
-     - ``race_d100_s35_hold`` (known failure)
+     - The late SnpRespData of the first generation is taken as the entry's
+       result and answers the local home. The entry then waits for the
+       resent snoop and frees at its answer without passing it on, and a
+       resent snoop that has not yet left is not sent.
+     - ``race_d100_s35_hold``
    * - C-11
      - A far core holds line X in E and dirty. A local-home SnpShared of X
        looks up while the back-invalidation of X is still at its lookup, so

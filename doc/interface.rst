@@ -1536,7 +1536,8 @@ One late message is used rather than dropped. A SnpRespData of a stale
 generation, arriving while the same snoop-tracker entry waits on the snoop it
 resent for that line, is logged as a late response, and its data is taken as
 the entry's result and answers the local home. The entry then frees when the
-resent snoop is answered, and that answer is not passed on. A second expiry
+resent snoop is answered, and that answer is not passed on. A resent snoop
+that has not yet left when the late data arrives is not sent. A second expiry
 still takes the link down, without a further answer to the local home.
 
 Cancel

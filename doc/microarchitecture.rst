@@ -718,6 +718,12 @@ with an entry whose free it is being told of, and the table ignores a join
 result that names a free entry. The snoop then proceeds as the table of
 conflict outcomes states for what else it finds.
 
+An entry that takes the late SnpRespData of its first snoop sets a late bit and
+answers the home from that data. When its answer or write is done it returns
+to the sent state instead of freeing, and the answer of the resent snoop then
+frees it without being passed on. While the bit is set the entry takes no
+joiner, and an expiry or the drain frees it without a further answer.
+
 A far WriteBack check that misses the filter while a back-invalidation of its
 line has not yet passed its conflict lookup is answered as held E. Port B
 holds a back-invalidation only behind a far WriteBack whose own lookup has

@@ -135,7 +135,7 @@ module dcb_filter_snoop
     for (int e = 0; e < DEPTH; e++) begin
       writing[e] = (ent_r[e].state == ST_WB_REQ) || (ent_r[e].state == ST_WB_WAIT)
                    || (ent_r[e].state == ST_WD_DUE);
-      joinable[e] = !ent_r[e].has_joiner
+      joinable[e] = !ent_r[e].has_joiner && !ent_r[e].late
                     && (((ent_r[e].kind == KIND_BACK_INVAL)
                          && ((ent_r[e].state == ST_SEND) || (ent_r[e].state == ST_SENT)
                              || writing[e]))
@@ -283,6 +283,9 @@ module dcb_filter_snoop
   snoop_idx_t             lrsp_idx;
   logic                   lrsp_shared;
   logic                   ldat_take;
+  logic                   ldat_late;
+  logic                   lrsp_done;
+  logic                   ldat_done;
   snoop_idx_t             ldat_idx;
   logic                   ldat_shared;
   poison_t                ldat_poison;
@@ -321,6 +324,9 @@ module dcb_filter_snoop
       .o_rsp_idx      (lrsp_idx),
       .o_rsp_shared   (lrsp_shared),
       .o_dat_take     (ldat_take),
+      .o_dat_late     (ldat_late),
+      .o_rsp_done     (lrsp_done),
+      .o_dat_done     (ldat_done),
       .o_dat_idx      (ldat_idx),
       .o_dat_shared   (ldat_shared),
       .o_dat_poison   (ldat_poison),
@@ -401,8 +407,8 @@ module dcb_filter_snoop
   logic exp_gen_ok;
   gen_t exp_gen;
   assign exp_sent = ent_r[i_expire_idx].state == ST_SENT;
-  assign exp_answered = (lrsp_take && (lrsp_idx == i_expire_idx))
-                        || (ldat_take && (ldat_idx == i_expire_idx));
+  assign exp_answered = ((lrsp_take || lrsp_done) && (lrsp_idx == i_expire_idx))
+                        || ((ldat_take || ldat_done) && (ldat_idx == i_expire_idx));
   assign exp_valid    = i_expire_valid && (ent_r[i_expire_idx].state != ST_FREE) && !i_drain && !exp_answered;
   assign {exp_gen_ok, exp_gen} = gen_after(
       gen_r[i_expire_idx], stale_r[i_expire_idx] | (NUM_GEN'(1) << gen_r[i_expire_idx])
@@ -469,6 +475,9 @@ module dcb_filter_snoop
       .i_lrsp_shared  (lrsp_shared),
       .i_lrsp         (i_lrsp),
       .i_ldat_take    (ldat_take),
+      .i_ldat_late    (ldat_late),
+      .i_lrsp_done    (lrsp_done),
+      .i_ldat_done    (ldat_done),
       .i_ldat_idx     (ldat_idx),
       .i_ldat_shared  (ldat_shared),
       .i_ldat_poison  (ldat_poison),

@@ -65,9 +65,12 @@ module dcb_filter_snoop_entry
     input rx_msg_t    i_lrsp,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic       i_ldat_take,
+    input logic       i_ldat_late,
     input snoop_idx_t i_ldat_idx,
     input logic       i_ldat_shared,
     input poison_t    i_ldat_poison,
+    input logic       i_lrsp_done,
+    input logic       i_ldat_done,
 
     // conflict and home results
     input logic       i_cfl_res_valid,
@@ -251,6 +254,8 @@ module dcb_filter_snoop_entry
       o_ent[i_ldat_idx].res_shared = i_ldat_shared;
       o_ent[i_ldat_idx].res_data = 1'b1;
       o_ent[i_ldat_idx].res_poison = i_ldat_poison;
+      // late data of the first snoop answers now, and the entry then waits for the resent one
+      if (i_ldat_late) o_ent[i_ldat_idx].late = i_ent[i_ldat_idx].state == ST_SENT;
       if ((i_ent[i_ldat_idx].kind == KIND_HOME) || !o_ent[i_ldat_idx].has_joiner) begin
         if (i_ent[i_ldat_idx].kind == KIND_HOME) begin
           o_ent[i_ldat_idx].state = i_ent[i_ldat_idx].keep ? ST_DAT_DUE : ST_UPD_Q;
@@ -270,6 +275,16 @@ module dcb_filter_snoop_entry
       end
     end
 
+    // the resent snoop answered after the late data, which is not passed on
+    if (i_lrsp_done) begin
+      o_ent[i_lrsp_idx].late = 1'b0;
+      if (i_ent[i_lrsp_idx].state == ST_SENT) o_ent[i_lrsp_idx].state = ST_FREE;
+    end
+    if (i_ldat_done) begin
+      o_ent[i_ldat_idx].late = 1'b0;
+      if (i_ent[i_ldat_idx].state == ST_SENT) o_ent[i_ldat_idx].state = ST_FREE;
+    end
+
     // conflict results
     if (i_cfl_res_valid && (i_ent[i_cfl_res.entry].state == ST_CFL_WAIT)) begin
       if (i_ent[i_cfl_res.entry].kind != KIND_HOME) begin
@@ -278,7 +293,7 @@ module dcb_filter_snoop_entry
         o_ent[i_cfl_res.entry].keep = i_cfl_res.keep_grant;
         o_ent[i_cfl_res.entry].state = ST_FLT_Q;
         j = i_cfl_res.join_entry;
-        if ((i_cfl_res.outcome == CRES_JOIN) && (i_ent[j].state != ST_FREE)
+        if ((i_cfl_res.outcome == CRES_JOIN) && (i_ent[j].state != ST_FREE) && !i_ent[j].late
             && ((i_ent[j].kind == KIND_BACK_INVAL) || (i_ent[j].kind == KIND_BEFORE_READ))
             && !o_ent[j].has_joiner) begin
           case (o_ent[j].state)
@@ -329,6 +344,7 @@ module dcb_filter_snoop_entry
       o_stale[i_expire_idx][i_gen[i_expire_idx]]  = 1'b1;
       o_cancel[i_expire_idx][i_gen[i_expire_idx]] = 1'b1;
       o_gen[i_expire_idx]                         = i_exp_gen;
+      o_ent[i_expire_idx].first_gen               = i_gen[i_expire_idx];
       o_ent[i_expire_idx].expired                 = 1'b1;
       o_ent[i_expire_idx].state                   = ST_SEND;
       o_restart[i_expire_idx]                     = 1'b1;
@@ -338,7 +354,7 @@ module dcb_filter_snoop_entry
         o_cancel[i_expire_idx][i_gen[i_expire_idx]] = 1'b1;
       end
       lost_ent = o_ent[i_expire_idx];
-      if ((lost_ent.kind != KIND_HOME) && lost_ent.has_joiner) begin
+      if ((lost_ent.kind != KIND_HOME) && lost_ent.has_joiner && !lost_ent.late) begin
         o_ent[lost_ent.joiner] =
             lost_joiner(lost_ent.held_e, o_ent[lost_ent.joiner], lost_ent.joiner);
       end
@@ -353,7 +369,7 @@ module dcb_filter_snoop_entry
       for (int e = 0; e < DEPTH; e++) begin
         if ((o_ent[e].state == ST_SEND) || (o_ent[e].state == ST_SENT)) begin
           lost_ent = o_ent[e];
-          if ((lost_ent.kind != KIND_HOME) && lost_ent.has_joiner) begin
+          if ((lost_ent.kind != KIND_HOME) && lost_ent.has_joiner && !lost_ent.late) begin
             o_ent[lost_ent.joiner] =
                 lost_joiner(lost_ent.held_e, o_ent[lost_ent.joiner], lost_ent.joiner);
           end
@@ -377,6 +393,7 @@ module dcb_filter_snoop_entry
       if (!o_ent[e].hold && o_ent[e].has_joiner && (o_ent[e].state == ST_WB_REQ)) begin
         o_ent[e].state = (o_ent[e].kind == KIND_BEFORE_READ) ? ST_GO_DUE : ST_FREE;
       end
+      if (o_ent[e].late && (o_ent[e].state == ST_FREE)) o_ent[e].state = ST_SENT;
       if (o_ent[e].state == ST_FREE) begin
         o_ent[e].pin        = 1'b0;
         o_ent[e].has_joiner = 1'b0;

@@ -35,9 +35,12 @@ module dcb_filter_snoop_link
     input  rx_dat_t    i_ldat,
     output logic       o_rsp_take,
     output logic       o_rsp_ack,
+    output logic       o_rsp_done,
     output snoop_idx_t o_rsp_idx,
     output logic       o_rsp_shared,
     output logic       o_dat_take,
+    output logic       o_dat_late,
+    output logic       o_dat_done,
     output snoop_idx_t o_dat_idx,
     output logic       o_dat_shared,
     output poison_t    o_dat_poison,
@@ -168,6 +171,7 @@ module dcb_filter_snoop_link
   logic       lrsp_cancel_ack;
   logic       lrsp_take;
   logic       lrsp_ack;
+  logic       lrsp_done;
   err_cause_e lrsp_cause;
 
   assign o_lrsp_ready = i_rst_n && !held_valid_r;
@@ -183,12 +187,15 @@ module dcb_filter_snoop_link
   always_comb begin
     lrsp_take  = 1'b0;
     lrsp_ack   = 1'b0;
+    lrsp_done  = 1'b0;
     lrsp_cause = ERR_NONE;
     if (!lrsp_range) begin
       lrsp_cause = ERR_ORPHAN_RESPONSE;
     end else if (lrsp_stale) begin
       if (lrsp_cancel_ack) lrsp_ack = 1'b1;
       else lrsp_cause = ERR_LATE_RESPONSE;
+    end else if (lrsp_live && !lrsp_cancel_ack && i_ent[o_rsp_idx].late) begin
+      lrsp_done = 1'b1;
     end else if (lrsp_live && !lrsp_cancel_ack && (i_ent[o_rsp_idx].state == ST_SENT)) begin
       if (o_rsp_shared && i_ent[o_rsp_idx].unique_snoop) lrsp_cause = ERR_ILLEGAL_SNOOP_RESULT;
       else lrsp_take = 1'b1;
@@ -201,6 +208,7 @@ module dcb_filter_snoop_link
 
   assign o_rsp_take = lrsp_fire && lrsp_take;
   assign o_rsp_ack  = lrsp_fire && lrsp_ack;
+  assign o_rsp_done = lrsp_fire && lrsp_done;
 
   // far snoop data
   logic       ldat_fire;
@@ -209,6 +217,8 @@ module dcb_filter_snoop_link
   logic       ldat_live;
   logic       ldat_known;
   logic       ldat_take;
+  logic       ldat_late;
+  logic       ldat_done;
   err_cause_e ldat_cause;
 
   assign o_ldat_ready = i_rst_n && !held_valid_r;
@@ -223,11 +233,20 @@ module dcb_filter_snoop_link
 
   always_comb begin
     ldat_take  = 1'b0;
+    ldat_late  = 1'b0;
+    ldat_done  = 1'b0;
     ldat_cause = ERR_NONE;
     if (!ldat_range || !ldat_known) begin
       ldat_cause = ERR_ORPHAN_RESPONSE;
     end else if (ldat_stale) begin
       ldat_cause = ERR_LATE_RESPONSE;
+      // data of the first snoop of a resent one is still the line's only copy
+      ldat_late = ((i_ent[o_dat_idx].state == ST_SEND) || (i_ent[o_dat_idx].state == ST_SENT))
+                  && i_ent[o_dat_idx].expired && !i_ent[o_dat_idx].late
+                  && (i_ent[o_dat_idx].first_gen == ldat.hdr.gen) && i_ent[o_dat_idx].held_e
+                  && !(o_dat_shared && i_ent[o_dat_idx].unique_snoop);
+    end else if (ldat_live && i_ent[o_dat_idx].late) begin
+      ldat_done = 1'b1;
     end else if (ldat_live && (i_ent[o_dat_idx].state == ST_SENT)) begin
       if ((o_dat_shared && i_ent[o_dat_idx].unique_snoop) || !i_ent[o_dat_idx].held_e) begin
         ldat_cause = ERR_ILLEGAL_SNOOP_RESULT;
@@ -241,7 +260,9 @@ module dcb_filter_snoop_link
     end
   end
 
-  assign o_dat_take   = ldat_fire && ldat_take;
+  assign o_dat_take   = ldat_fire && (ldat_take || ldat_late);
+  assign o_dat_late   = ldat_fire && ldat_late;
+  assign o_dat_done   = ldat_fire && ldat_done;
   assign o_dat_poison = ldat.hdr.poison;
   assign o_dat_line   = ldat.data;
 
@@ -278,8 +299,8 @@ module dcb_filter_snoop_link
   assign err_push = {
     exh_any && !err_full[3],
     i_exp_err_valid,
-    ldat_fire && !ldat_take,
-    lrsp_fire && !lrsp_take && !lrsp_ack
+    ldat_fire && !ldat_take && !ldat_done,
+    lrsp_fire && !lrsp_take && !lrsp_ack && !lrsp_done
   };
 
   assign err_push_data[0] = '{

@@ -51,6 +51,8 @@ package dcb_filter_snoop_pkg;
     logic cfl;
     logic behind;
     snoop_idx_t ahead;
+    logic late;
+    gen_t first_gen;
   } snoop_entry_t;
 
   // next generation after gen that is not stale, with a found bit on top
@@ -88,6 +90,12 @@ package dcb_filter_snoop_pkg;
         y.state = x.held_e ? ST_WB_REQ : ST_GO_DUE;
       end
     endcase
+    // the late data of the first snoop has already answered for the line
+    if (x.late) begin
+      y       = x;
+      y.late  = 1'b0;
+      y.state = ST_FREE;
+    end
     return y;
   endfunction
 
