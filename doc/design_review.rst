@@ -663,7 +663,8 @@ specification. A fault marked open is in the known-issues list.
        and then answers the back-invalidation's WriteBack Comp, because it
        ordered its own snoop first, so the far core's store is lost.
      - high
-     - Open. This is the case of the two snoops of one line in the
-       known-issues list, and it breaks the data value.
-     - ``race_d1_s27_wide`` (known failure)
+     - Fixed by the change of R3-8. The back-invalidation now finds the
+       snoop sent past its lookup and sends its SnpUnique only after that
+       snoop has ended, so the home's snoop takes the dirty data.
+     - ``race_d1_s27_wide``
 
