@@ -616,9 +616,13 @@ specification. A fault marked open is in the known-issues list.
        that value. In the heavy-load seed 12 the snoop is never answered, the
        home waits on it with the far read queued behind, and the line hangs.
      - high
-     - Open. The snoop should join the snoop before read and be answered
-       SnpResp_I before the far read goes to the home.
-     - ``race_d20_s22_wide`` (known failure)
+     - The snoop before read had already released its far read and freed,
+       and port B, which learns of that free a cycle late, offered the snoop
+       a join with the entry after it had been allocated to another line. A
+       lookup now offers no join with an entry whose free it is being told
+       of, and the table ignores a join result that names a free entry. The
+       snoop then proceeds as for a far request the home has not answered.
+     - ``race_d20_s22_wide``
    * - C-9
      - A far core's WriteBack waits in the request channel, here at the
        port of a quiesced bridge, while a far snoop of its line takes its
@@ -644,10 +648,11 @@ specification. A fault marked open is in the known-issues list.
        of the resent snoop, so the home loses the far core's store and
        grants the old value.
      - high
-     - Open. The late SnpRespData should be taken as the entry's result and
-       answer the local home, as the generations section of the interface
-       specification states.
-     - ``race_d100_s35_hold`` (known failure)
+     - The late SnpRespData of the first generation is taken as the entry's
+       result and answers the local home. The entry then waits for the
+       resent snoop and frees at its answer without passing it on, and a
+       resent snoop that has not yet left is not sent.
+     - ``race_d100_s35_hold``
    * - C-11
      - A far core holds line X in E and dirty. A local-home SnpShared of X
        looks up while the back-invalidation of X is still at its lookup, so
@@ -658,9 +663,11 @@ specification. A fault marked open is in the known-issues list.
        and then answers the back-invalidation's WriteBack Comp, because it
        ordered its own snoop first, so the far core's store is lost.
      - high
-     - Open. This is the case of the two snoops of one line in the
-       known-issues list, and it breaks the data value.
-     - ``race_d1_s27_wide`` (known failure)
+     - Fixed by the change of R3-8. The back-invalidation now finds the
+       snoop sent past its lookup and sends its SnpUnique only after that
+       snoop has ended, so the home's snoop takes the dirty data.
+     - ``race_d1_s27_wide``
+
    * - C-12
      - A far WriteBack is taken as held E and waits at the home, and a
        local-home SnpShared of its line proceeds past it. The far socket
