@@ -193,8 +193,12 @@ module tb_conflict;
       LOOK_HOME_SNP: begin
         for (int j = 0; j < n_sts; j++)
         if (j != e && st_st[j] == E_DONE && st_ad[j] == a) begin
-          if (st_join[j]) join_idx = j;
-          else blocked = 1;
+          // an entry whose free is reported in this cycle is already free in the snoop tracker
+          if (st_join[j]) begin
+            if (!st_free[j]) join_idx = j;
+          end else begin
+            blocked = 1;
+          end
         end
         for (int j = 0; j < n_sts; j++)
         if (j != e && !st_q[e] && st_q[j] && !st_bi[j] && !st_join[j] && st_ad[j] == a) blocked = 1;
@@ -212,10 +216,11 @@ module tb_conflict;
     return blocked ? OUTCOME_WAIT : OUTCOME_PROCEED;
   endfunction
 
-  // a home snoop keeps the filter grant of a far request the home has not answered
+  // a home snoop keeps the filter grant of a far read the home has not answered
   function automatic bit expect_keep(input addr_t a);
     for (int i = 0; i < n_depth; i++)
-    if (!in_snp[i] && in_st[i] != E_FREE && in_st[i] != E_MARK && in_ad[i] == a) return 1;
+    if (!in_snp[i] && !in_wb[i] && in_st[i] != E_FREE && in_st[i] != E_MARK && in_ad[i] == a)
+      return 1;
     return 0;
   endfunction
 

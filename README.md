@@ -22,6 +22,11 @@ far socket as untrusted input.
                         dcb_regs (APB: configuration, status, log, counters)
 ```
 
+The top level joins three blocks: `dcb_link` (link receive and transmit),
+`dcb_local` (the fabric input and output stages around `dcb_trackers`, which
+holds both trackers, the conflict unit and `dcb_remote`) and `dcb_control`
+(containment and the registers).
+
 The specification is `doc/interface.rst`. The internal structure is in
 `doc/microarchitecture.rst`, the review of the plan and of later changes with
 their covering tests is in `doc/design_review.rst`, and coverage and the test
@@ -59,18 +64,20 @@ through `sw/dcb_regs.h`.
 Parameters tested across their range: TRACKER_DEPTH 32 to 256, FILTER_SETS 256
 to 4,096, PA_WIDTH 44 to 52. `make lint` builds all three corners, and the
 filter unit testbench runs at 256, 2,048 and 4,096 sets. `make test-corners`
-runs a reduced two-socket list at each corner, outside CI (see Known issues).
+runs a reduced two-socket list at the small corner (32, 256, 44) and the large
+corner (256, 4,096, 52), outside CI (see Known issues).
 
 ## Running
 
     make lint elab test
 
 `.ci/run` installs what it needs and runs `make lint elab test`, then
-`make formal` and `make coverage`. Other targets, run outside CI:
-`make mutants` (the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a
-copy of `rtl/`), `make soak` (a long contention run), `make test-corners`,
-`make model` (rumur protocol models), `make synth` (stock OpenROAD flow
-synthesis at the default size, then slow-corner timing), `make pnr` and
+`make formal`, `make coverage` and `make mutants` (the deliberate test bugs of
+`dv/mutants/mutants.tsv`, armed in one copy of `rtl/` and selected one at a
+time at run time, never in `rtl/` itself). Other targets, run outside CI:
+`make soak` (a long contention run), `make test-corners`, `make model` (rumur
+protocol models), `make synth` (stock OpenROAD flow synthesis at the default
+size with the units kept as modules, then slow-corner timing), `make pnr` and
 `make pnr-check` (unit-by-unit layout at reduced sizes), `make gl-x` and
 `make gl-test` (gate level), and `make formal-sim` (the formal properties as
 concurrent assertions in Verilator).
@@ -95,10 +102,10 @@ concurrent assertions in Verilator).
 |---|---|
 | unit testbenches | link receive pools (every consumer stalled in turn), remote filter (three sizes, with the eviction races), conflict unit (waiter order) |
 | register header | `sw/dcb_regs.h` against the register block |
-| two-socket testbench | directed cases in `dv/tests/cases/`, random traffic with backpressure, random contention on hot lines of both homes at link delays of 1, 20 and 100 cycles with a heavy-load seed and a link-down seed, the bad-input stream with the fault matcher, registers over APB, latency and throughput, with the formal properties bound as concurrent assertions |
-| formal | SymbiYosys at small sizes: entries freed once (outbound tracker and CompAck table to depth 10, inbound tracker to depth 9), one transaction per line per direction (conflict unit, depth 9), transmit credits (k-induction), receive credit room and both pools (link receive depth 8, header pool depth 5), answer within the timeout bound (depth 27). The snoop-tracker proof (depth 5) runs by hand, outside `make formal`. |
+| two-socket testbench | directed cases in `dv/tests/cases/`, random traffic with backpressure, random contention on hot lines of both homes at link delays of 1, 20 and 100 cycles (with one-set, paired-WriteBack, held-snoop and imprecise-home variants, a heavy-load seed and a link-down seed), directed cover-point tests (pool overrun, credits at zero, exhausted generations, link down in chosen tracker states, each bridge reset alone), the bad-input stream with the fault matcher, registers over APB, latency and throughput, with the formal properties bound as concurrent assertions |
+| formal | SymbiYosys at small sizes: entries freed once (outbound tracker and CompAck table to depth 10, inbound tracker to depth 9), one transaction per line per direction (conflict unit, depth 9), transmit credits (k-induction), receive credit room and both pools (link receive depth 8, header pool depth 5), answer within the timeout bound (outbound tracker with its timers, depth 27), snoop tracker freed once (12 entries, depth 8). |
 | coverage | line and branch coverage of `rtl/` and the cover points of `doc/verification.rst` |
-| mutants | `make mutants`, outside CI (see Known issues) |
+| mutants | `make mutants`: the 30 rows of `dv/mutants/mutants.tsv` against the test named in each row |
 | protocol models | `make model`: message-level and pipeline-level rumur models |
 
 ## Known issues
