@@ -164,9 +164,9 @@ wall time. Its speed on an idle machine has not been measured.
 Results
 -------
 
-One ``make coverage`` run on this revision, as part of ``.ci/run`` on a clean
-clone, gave the figures below. The 23 missed points are listed with their
-reasons in ``dv/tests/known_failures.list``.
+One ``make coverage`` run on a clean clone of this revision gave the figures
+below. The 8 missed points are listed with their reasons in
+``dv/tests/known_failures.list``.
 
 .. list-table::
    :header-rows: 1
@@ -177,15 +177,14 @@ reasons in ``dv/tests/known_failures.list``.
      - measured
    * - RTL lines
      - 90%
-     - 96.9% (1,684 of 1,737)
+     - 97.3% (1,749 of 1,798)
    * - RTL branches
      - 90%
-     - 95.5% (1,224 of 1,282)
+     - 95.7% (1,260 of 1,316)
    * - cover points
      - all hit
-     - 71 hit, 23 missed
+     - 86 hit, 8 missed
 
-The missed points are conflict rows 4, 5, 11, 13 and 14, error causes 10, 14
-and 16, the SNP, RSP and DAT credit counters falling to zero, the DAT floor,
-four outbound and five inbound tracker states at the start of a link-down
-drain, and bridge 0 reset alone in mid-traffic.
+The missed points are conflict rows 5 and 13, two outbound (WAIT_ANSWERED
+and DROP) and four inbound (POISON, STALE_COMP, REMOVE and REMOVE_WAIT)
+tracker states at the start of a link-down drain.

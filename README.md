@@ -91,8 +91,9 @@ concurrent assertions in Verilator).
 | read data cycles, 128 reads outstanding, 100-cycle round trip, footprint within the far filter | at least 95% | 95.2% (20.0 lines per header flit, 128 reads outstanding) | `make test` (test `throughput`) |
 | read data cycles with the far filter full (every read costs a back-invalidation) | reported only | 43.2% (1.0 line per header flit, one back-invalidation per read) | `make test` (test `throughput_filter_full`) |
 | injected bad messages logged with the right cause | at least 99% | 229 of 229 (seed 1), 239 of 239 (seed 2) | `make test` (tests `faults`, `faults_s2`) |
-| RTL line and branch coverage over the CI test list | at least 90% each | 96.9% of lines (1,684 of 1,737), 95.5% of branches (1,224 of 1,282) | `make coverage` |
-| test plan cover points | every point hit | 71 of 94 hit, 23 listed as known misses | `make coverage` |
+| RTL line and branch coverage over the CI test list | at least 90% each | 97.3% of lines (1,749 of 1,798), 95.7% of branches (1,260 of 1,316) | `make coverage` |
+| test plan cover points | every point hit | 86 of 94 hit, 8 listed as known misses | `make coverage` |
+| mutant rows killed by the test named in their row | every row killed or proved equivalent, at most two waived | 27 of 30 killed, 2 waived, 1 known survivor (M34) | `make mutants` |
 | worst setup slack at 575 MHz, slow corner, after synthesis | 0 ps or more | -1,198 ps, measured before this revision's handshake registers; not measured since | `make synth` |
 | cells after synthesis, default sizes | | 661,205, measured before this revision; not measured since | `make synth` |
 
@@ -111,78 +112,93 @@ concurrent assertions in Verilator).
 ## Known issues
 
 Tests that fail stay in the suite. Each is listed with its reason in
-`dv/tests/known_failures.list`, as are the cover points no test reaches yet;
-they run in CI and do not fail it.
+`dv/tests/known_failures.list`, as are the cover points no test reaches yet and
+the one surviving mutant; they run in CI and do not fail it. Because of the
+first two items below this revision is not releasable.
 
-- Heavy contention still breaks single writer. `race_heavy_s7` (150 hot lines
-  per home, both trackers near full) reports single-writer violations in
-  fault-free traffic from cycle 5,420 on, and the cause is not traced. This is
-  known data corruption, so the block is not releasable. The other seven
-  contention seeds and the directed race cases pass.
-- Review finding R3-7 (a possible three-way wait between a local-home snoop, a
-  back-invalidation and a far WriteBack of one line) is open. The fix of R3-1
-  should prevent it, but no test covers it. The conflict unit still holds a
-  back-invalidation behind any far WriteBack of its line rather than only one
-  taken as held E.
-- When a back-invalidation of a line held E is still at its lookup, a local-home
-  snoop of the line is sent to the far socket on its own, so the far socket can
-  see two snoops of one line (the second answered SnpResp_I). Whether that
-  breaks the one-transaction-per-line rule is not settled.
-- The snoop tracker guards its own error queue with a room assertion instead of
-  a lost-record count. The lost-record tests pass on this revision, but on an
-  earlier one their flood stopped on that assertion, and in the one run at
-  TRACKER_DEPTH 32 and FILTER_SETS 256 it did (`small.lost_records`).
-- A reset of the home-side bridge while the far socket holds its lines E returns
-  the old values unpoisoned (small corner, `reset_mid` and
-  `reset_first_access`). The specification's reset section does not require
-  poisoning here, and this weakness is not resolved.
-- Timing at 575 MHz is not met. The only figure is from the tree before this
-  revision's handshake registers: -1,198 ps worst setup slack at the slow corner
-  after synthesis (`make synth`), with the worst paths from the inbound
-  tracker's service pick through conflict port B back into inbound allocation
-  and through the conflict unit's wake-up logic. Those paths are now registered.
-  `make synth` on this revision ran for two hours without finishing (ABC mapping
-  of the snoop tracker), so the new slack, the worst paths and the cell count
-  per unit are not measured. This is the second attempt, and the miss stands at
-  its best measured figure. Paths that still cross two unit boundaries in one
-  cycle: conflict port A's ready and result depend on the outbound tracker's
-  hold, the inbound tracker's line-read index goes through the conflict unit's
-  address multiplexer back into the tracker, the filter's pin set goes through
-  the inbound tracker's compare back into the filter, containment's hold reaches
-  the fabric input through the outbound tracker's request ready, and the timer
-  start and stop events of the inbound tracker and the filter go through
-  containment back into those units.
-- Layout (`make pnr`) has signed off no unit. It runs unit by unit at
-  TRACKER_DEPTH 32, FILTER_SETS 256 and PA_WIDTH 44. The conflict unit (about
-  65,000 cells), the inbound tracker (about 58,000) and link transmit (about
-  44,000) are over 40,000 cells at their smallest legal sizes and stop after
-  clock tree synthesis, and the snoop tracker (about 191,000 cells before
-  mapping, mostly multiplexers of its entry arrays) is not laid out. On the tree
-  before this revision's timing registers, the outbound tracker reached global
-  routing with -3.9 ps setup slack at the slow corner and the inbound tracker
-  missed by 600 ps on a port-to-port path that is now registered. The minimum
-  input delay of the layout constraints is 250 ps (clock tree insertion plus
-  clock-to-output), an estimate that wants review.
-- The gate-level checks (`make gl-x`, `make gl-test`) have not run: synthesis of
-  the reduced top did not finish in two hours.
-- Mutants are not in CI yet. The last runs, on copies of the tree during this
-  revision, killed every row they ran except M07, M11, M15, M22 and M27, and M23
-  is waived with its reason. Rows M17, M19 and M20 left the table because their
-  lines are gone after the conflict unit was split, and M32 to M34 were drawn in
-  their place and have not run. The whole table has not been run on the final
-  tree, so its CI time is not known.
-- 23 of the 94 cover points are not reached (listed with reasons in
-  `dv/tests/known_failures.list`): conflict rows 4, 5, 11, 13 and 14 in random
-  traffic, error causes 10, 14 and 16, three credit counters at zero, the DAT
-  floor, nine tracker states at the start of a drain, and bridge 0 reset alone.
-- The parameter corners are not in CI. At TRACKER_DEPTH 32 and FILTER_SETS 256
-  the reduced list ran once with the reset and lost-record failures above. The
-  large corner has not run, and PA_WIDTH 44 cannot run because the testbench
-  puts the home socket in line address bit 45.
-- The snoop-tracker proof takes about 19 minutes and is left out of `make
-  formal`. Every other proof is bounded at the depths above.
+- Heavy contention still breaks single writer (review finding C-14, open). A
+  local WriteBack whose data a far snoop takes before the bridge accepts it,
+  while it waits in the fabric behind a full or quiesced outbound tracker, can
+  reach the far home after another local core has read the line E. The far home
+  answers CompDBID, writes the old data and drops the line from its filter. The
+  fabric rules allow this sequence and the bridge cannot tell the stale
+  WriteBack from one of the new owner, so the fix needs a change of the fabric
+  contract (for example a snoop answer that names the WriteBack it cancels).
+  `race_heavy_s7` fails this way, and so do race_heavy seeds 11 and 12 (run by
+  hand). Findings C-12 and C-13 on the same test are fixed. The same
+  fault at the fabric request registers (`race_d1_s25_wide`) is fixed.
+- The home-side bridge does not time out its wait for far WriteData that the
+  link lost after CompDBID (`linkdown_poison`), so the local home waits for that
+  write until the link goes down. In `credit_timeout` and `credit_timeout_rsp`
+  the credit-wait timeout now fires and takes the link down, but the drain
+  then never reports quiesced, which is a hang of the drain.
+- A reset of a bridge alone, without a drain first, loses the lines of its
+  socket that the far socket holds E. They read back later with the home's older
+  value, unpoisoned. The specification's reset section states this and requires
+  software to clear `CTRL.LINK_EN` and wait for `STATUS.QUIESCED` before such a
+  reset, so that the drain poisons those lines. `reset_mid` and
+  `reset_first_access` reset without a drain and expect the loss.
+- No test yet has a back-invalidation or a snoop before read use late
+  SnpRespData of a resent snoop, and conflict row 13 is not reached. Whether
+  the join index carried through the filter pipeline can name an entry that
+  frees and is allocated again between lookup and result has not been checked.
+- Timing at 575 MHz is not met, and after two real attempts the miss stands at
+  its best measured figure: -1,198 ps worst setup slack at the slow corner after
+  synthesis (`make synth`, on an older tree). `make synth` now keeps the units as
+  modules so that ABC maps one at a time, but on this revision it did not finish
+  within two hours on a loaded machine (ABC was still mapping the snoop tracker
+  after an hour), so the slack, the worst paths and the cell count per unit are
+  not measured. The snoop tracker's drain no longer reads and writes its entry
+  array through a variable index, which halves it to about 96,000 generic cells
+  before mapping (unit alone, yosys `synth -noabc` with the RAM macros). The
+  inbound tracker's line reads and containment's quiesce hold are now
+  registered. Paths that still cross two unit boundaries in one cycle: conflict
+  port A's result depends on the outbound tracker's hold (registering it
+  measured 94.8% read throughput, below the target), the filter's pin set goes
+  through the inbound tracker's compare and back, the timer start and stop
+  events of the inbound tracker and the filter go through containment and back,
+  and link enable and port A's ready reach the fabric input through the
+  outbound tracker's request ready.
+- Layout (`make pnr`) runs unit by unit at reduced sizes (TRACKER_DEPTH 32,
+  FILTER_SETS 256, PA_WIDTH 44 where the unit has them). The conflict unit, the
+  inbound tracker and link transmit are laid out as their submodules, and the
+  logic in their own top files is not laid out. Port delays are measured from a
+  clock pin of the unit, because clock insertion delay grows from about 60 ps
+  to 170 ps at the fast corner with unit size. The minimum input delay of 15 ps
+  (clock-to-output only) is an estimate. Link receive credits (2,274 cells) and
+  link receive errors (4,806 cells) sign off at both corners with every net
+  routed and no DRC violation, laid out under an earlier constraint set and
+  re-timed under the committed one. The outbound tracker (31,064
+  cells) missed by 2.1 ps after global routing on `o_look_free`, a same-cycle
+  output, and its detailed routing had not finished when this revision was
+  made. No other unit has finished, and
+  the remote filter with its macros has not run.
+- The gate-level checks (`make gl-x`, `make gl-test`) have not run. Synthesis of
+  the reduced top stopped after an hour in ABC on the snoop tracker, and the
+  area-script mapping now in the recipe has not been tried.
+- Mutant M34 (a far snoop lookup that misses an outbound entry allocated on
+  port A in the same cycle) survives. It matters only if an outbound entry is
+  answered one cycle after allocation, which the tracker cannot do, and no
+  constrained proof has been written. M07 and M23 are waived with their reasons
+  in `dv/mutants/waivers.tsv`. The whole table took 651 s
+  with four workers on this 8-core machine (`make mutants`).
+- 8 of the 94 cover points are not reached (listed with reasons in
+  `dv/tests/known_failures.list`): conflict rows 5 and 13, and six tracker
+  states at the start of a link-down drain. Two of those states
+  (WAIT_ANSWERED and REMOVE_WAIT) were caught by random traffic on an earlier
+  revision and are not on this one.
+- The parameter corners are not in CI. `make test-corners` now runs PA_WIDTH 44
+  at the small corner. Its last full run, before this revision's last fixes,
+  passed 37 tests with `reset_mid` and `reset_first_access` failing on the
+  reset behaviour that the specification now states, and those two and
+  `lost_records` pass there since. At the large corner 35 tests passed,
+  `random_s1` and `random_bp_s1` were cut off by the 600 s limit of the test
+  runner, and `throughput_filter_full` did not finish.
+- `link_rx_hdr_pool:bmc` and the outbound tracker's timeout proof take 340 to
+  510 s against the 540 s limit of each proof task on a loaded machine and can
+  time out there.
 - The message-level rumur model checks only its configuration without faults and
   timeouts within five minutes, and the pipeline model does not include the
   per-line waiter queues or the registered readies of the conflict unit.
-- `dcb_top.sv` is 979 lines of wiring, past the 600-line guide, and the RTL is
-  about 18,000 lines against the requirements' guide of 7,000 to 9,000.
+- The RTL is about 21,000 lines against the requirements' guide of 7,000 to
+  9,000. Every file is within about 600 lines of logic.
