@@ -707,9 +707,11 @@ specification. A fault marked open is in the known-issues list.
        CompDBID, so the old data is written and the far filter drops the line
        that the new owner holds.
      - high
-     - Open. The bridge cannot tell this WriteBack from one of the new owner,
-       because neither the fabric ids nor the snoop answers name a core. The
-       fabric rules allow the sequence, so closing it needs a change of the
-       fabric contract or of the WriteBack protocol.
-     - ``race_heavy_s7`` (known failure, lines 0x81276, 0x808cb, 0x80049
-       and 0x80238 from cycle 4,991)
+     - The fabric contract gains WriteDataCancel (data opcode 6, compact
+       link opcode 6). The caching agent, which alone knows that a snoop took
+       its data, answers the later CompDBID with WriteDataCancel. The bridge
+       forwards it on the link, and the far bridge sends it to its home, frees
+       the entry and leaves the filter entry as it is. The home keeps its
+       memory and its record of the owner.
+     - ``race_heavy_s7`` (lines 0x81276, 0x808cb, 0x80049 and 0x80238 from
+       cycle 4,991 before the fix)

@@ -490,8 +490,8 @@ Fabric channels
      - 0, 1, 2, 3, 4, 5
      - Comp, CompDBID, ErrResp, CompAck, SnpResp_I, SnpResp_S
    * - data
-     - 1, 2, 3, 4, 5
-     - CompData_S, CompData_E, WriteData, SnpRespData_I, SnpRespData_S
+     - 1, 2, 3, 4, 5, 6
+     - CompData_S, CompData_E, WriteData, SnpRespData_I, SnpRespData_S, WriteDataCancel
 
 Values not listed are never sent by the bridge and must not be sent to it.
 
@@ -507,7 +507,7 @@ name the unit and bits [7:0] the entry within it.
      - used on
    * - 0
      - outbound tracker
-     - ``o_rsp_out_idx`` of CompDBID, then ``i_dat_in_id`` of the requester's WriteData
+     - ``o_rsp_out_idx`` of CompDBID, then ``i_dat_in_id`` of the requester's WriteData or WriteDataCancel
    * - 1
      - CompAck table
      - ``o_dat_out_idx`` of CompData, then ``i_rsp_in_id`` of the requester's CompAck
@@ -544,7 +544,7 @@ These flows serve a local request for a line homed in the far socket.
      - after CompData, CompAck (id = that idx)
    * - WriteBack
      - response CompDBID (id = requester id, idx = bridge id of unit 0), or Comp, or ErrResp
-     - after CompDBID, data WriteData (id = that idx)
+     - after CompDBID, data WriteData or WriteDataCancel (id = that idx)
    * - Evict
      - response Comp, at once and without a link message
      - nothing
@@ -560,6 +560,11 @@ the WriteBack was accepted at the request port and while it still waits for a
 tracker entry or on its conflict lookup. A WriteBack waits for a tracker entry
 while the tracker is full or quiesced. After Comp or ErrResp to a WriteBack
 the requester drops its write.
+
+WriteDataCancel answers a CompDBID in place of WriteData, as stated under
+`Fabric rules`_. The bridge sends it on the link as WriteDataCancel with zero
+data and poison bits, and the entry frees when it leaves, as it does for
+WriteData.
 
 A far home snoops the lines of this socket's caches through the bridge.
 
@@ -621,9 +626,9 @@ filter and what the request leaves in it.
      - SnpUnique, then CompData_E
      - A
    * - WriteBack
-     - E, then absent
-     - request WriteBack, then data WriteData (id = home's idx from CompDBID)
-     - CompDBID, then the far socket's WriteData is taken
+     - E, then absent (E after WriteDataCancel)
+     - request WriteBack, then data WriteData or WriteDataCancel (id = home's idx from CompDBID)
+     - CompDBID, then the far socket's WriteData or WriteDataCancel is taken
      - B
    * - WriteBack
      - absent or S, unchanged
@@ -651,6 +656,13 @@ the bridge sends Comp on the link and leaves the filter entry as it is. The
 home answers Comp only when it no longer records the bridge as owner, which
 follows a snoop of the bridge that it ordered ahead of the WriteBack, and the
 result of that snoop has already set the entry.
+
+When the far socket answers the CompDBID with WriteDataCancel, the bridge
+sends WriteDataCancel to the home (id = the home's index) with zero data and
+poison bits. The entry frees when the home accepts it, and the filter entry is
+left as it is, because the far home can have granted the line to another of
+its cores after the snoop that took the data. Timeouts, the drain and Cancel
+treat a far WriteDataCancel as the WriteData it replaces.
 
 A local home snoops the far socket through the bridge.
 
@@ -694,10 +706,16 @@ behavioural agents implement them.
   requester of a line it has granted until it has that requester's CompAck.
 - A caching agent with a WriteBack outstanding neither reads nor writes that
   line again until the WriteBack has completed. It gives the data only to a
-  snoop of that line, and drops the write when the home answers Comp instead
-  of CompDBID.
+  snoop of that line, and drops the write when the home answers Comp or
+  ErrResp instead of CompDBID.
+- A caching agent whose WriteBack is outstanding and that has given the line's
+  data to a snoop answers a later CompDBID with WriteDataCancel instead of
+  WriteData. Its data and poison bits are zero and are ignored.
 - A home answers Comp to a WriteBack from a requester it no longer records as
   owner.
+- A home that receives WriteDataCancel keeps its memory value and its record
+  of the line's owner unchanged, and completes the WriteBack. The owner it
+  records can be another requester that it granted the line after the snoop.
 - Local caching agents report every eviction of a remote line held E with
   WriteBack, and may drop S lines silently or with Evict.
 - The fabric never makes acceptance of a response or data transfer depend on a
@@ -803,8 +821,11 @@ Every other 5-bit value is an unknown opcode.
    * - 5
      - SnpRespData_S
      - from the snoop
+   * - 6
+     - WriteDataCancel
+     - from the WriteBack
 
-Values 0, 6 and 7 are unknown opcodes. There is no CompAck on the link, and
+Values 0 and 7 are unknown opcodes. There is no CompAck on the link, and
 Evict is never sent on the link. Requests and snoops carry their line address.
 Every other full-slot message carries address zero, and the receiver ignores
 its address field.
@@ -1139,7 +1160,7 @@ it.
      - CompData_S, CompData_E
      - outbound tracker
    * - data
-     - WriteData
+     - WriteData, WriteDataCancel
      - inbound tracker
    * - data
      - SnpRespData_I, SnpRespData_S
@@ -1532,10 +1553,10 @@ follows, in this order.
      - orphan response
 
 A CancelAck or SnpCancelAck is expected only for a stale generation. Far
-WriteData is judged against the reverse map of far request tags. It is an
-orphan response when no live entry has its tag and generation, and a duplicate
-response when that entry is not waiting for its data. Every response that is
-not taken is dropped without stalling its class.
+WriteData and WriteDataCancel are judged against the reverse map of far
+request tags. Either is an orphan response when no live entry has its tag and
+generation, and a duplicate response when that entry is not waiting for its
+data. Every response that is not taken is dropped without stalling its class.
 
 One late message is used rather than dropped. A SnpRespData of a stale
 generation, arriving while the same snoop-tracker entry waits on the snoop it
@@ -1631,8 +1652,8 @@ The drain runs these steps:
    are released by their consumers.
 3. Outbound ReadShared and ReadUnique entries answer ErrResp. An outbound
    WriteBack entry that has not given CompDBID answers Comp, and one that has
-   takes the requester's WriteData and drops it. CompAck-table entries
-   complete at the local CompAck as usual.
+   takes the requester's WriteData or WriteDataCancel and drops it.
+   CompAck-table entries complete at the local CompAck as usual.
 4. Inbound entries finish their local side, writing poisoned lines where far
    data was due.
 5. The filter is swept one set per cycle. A poisoned WriteBack is issued for
@@ -1712,7 +1733,7 @@ record never reaches the log.
      - from the slot as received
    * - 4
      - orphan response
-     - a response, CompData, SnpRespData or WriteData names no transaction, as judged under `Generations`_, or a WriteData finds no live reverse-map entry
+     - a response, CompData, SnpRespData or WriteData names no transaction, as judged under `Generations`_, or a WriteData or WriteDataCancel finds no live reverse-map entry
      - from the message
    * - 5
      - duplicate response

@@ -99,7 +99,7 @@ every record dropped from their own queues.
      - ``dcb_fab_in``
      - ``dcb_filter``
      - ``fab_snp_t``
-   * - CompAck, WriteData (units 0, 1)
+   * - CompAck, WriteData, WriteDataCancel (units 0, 1)
      - ``dcb_fab_in``
      - ``dcb_out_tracker``
      - ``fab_rsp_t``, ``fab_dat_t``
@@ -127,7 +127,7 @@ every record dropped from their own queues.
      - ``dcb_link_rx``
      - ``dcb_out_tracker``
      - ``rx_dat_t``
-   * - WriteData
+   * - WriteData, WriteDataCancel
      - ``dcb_link_rx``
      - ``dcb_in_tracker``
      - ``rx_dat_t``
@@ -152,7 +152,7 @@ every record dropped from their own queues.
      - ``dcb_in_tracker``
      - ``dcb_link_tx``
      - ``msg_hdr_t``
-   * - WriteData lines
+   * - WriteData and WriteDataCancel lines
      - ``dcb_out_tracker``
      - ``dcb_link_tx``
      - ``tx_dat_t`` with a handle naming the entry
@@ -291,8 +291,8 @@ its credit counted for return, in the cycle its consumer accepts it.
 The data pool has 128 lines in a 1R1W RAM, with each line's header, flit
 number and sequence number in flops beside it. A data flit takes an index from
 the free list and joins the queue of its opcode: CompData to the outbound
-tracker, WriteData to the inbound tracker and SnpRespData to the snoop
-tracker. A poisoned line of a burst cut short can arrive in the same cycle,
+tracker, WriteData and WriteDataCancel to the inbound tracker and SnpRespData
+to the snoop tracker. A poisoned line of a burst cut short can arrive in the same cycle,
 so the free list hands out two indices per cycle. Each consumer has an output
 queue two lines deep. One RAM read per cycle is given round-robin among the
 queues whose output queue has room, and the index goes back to the free list
@@ -346,7 +346,8 @@ Link transmit
 Each class has a send queue eight messages deep. The RSP queue and the DAT
 header queue share one sequence number so that an RSP message is never placed
 behind a DAT message enqueued after it. The DAT arbiter alternates between the
-outbound tracker (WriteData) and the inbound tracker (CompData, SnpRespData)
+outbound tracker (WriteData, WriteDataCancel) and the inbound tracker
+(CompData, SnpRespData)
 and writes each line into the transmit data buffer, 32 lines in a 1R1W RAM,
 with its header in a flop queue. Each source has a one-line holding register,
 and its ready is low only while that register is full. A line that loses the
@@ -491,7 +492,8 @@ update requests, which the top module applies in a fixed order.
      - home and cache answers, the link data queue, data flits sent, CompAck
        to the home
    * - ``dcb_in_tracker_write``
-     - far WriteData, the service register for poisoned writes, CancelAck and
+     - far WriteData and WriteDataCancel, the service register for poisoned
+       writes, CancelAck and
        stale Comp, the write data queue to the home, the link response queue
    * - ``dcb_in_tracker_map``, ``dcb_in_tracker_queue``
      - reverse map, and a queue that takes several pushes per cycle
@@ -529,7 +531,10 @@ free. In that cycle the entry reads as answered, so that a local-home snoop
 that meets it is deferred and at once woken. The free picker cannot offer the
 entry again before the announcement. The service picker feeds a register, and
 the entry it holds is masked from the picker until its state moves. Far write
-data written in a cycle goes ahead of a poisoned write. A Cancel or SnpCancel
+data written in a cycle goes ahead of a poisoned write. A far WriteDataCancel
+takes the path of far WriteData, and its slot in the write data queue carries
+a mark, so the entry frees when the home accepts it and skips the filter
+removal. A Cancel or SnpCancel
 that meets the last step of its transaction in the same cycle (a home answer,
 a data flit sent, a write taken by the home, or a service) is answered at
 once, behind the message of that step.
