@@ -72,16 +72,19 @@ module dcb_in_tracker_write
 
   typedef struct packed {
     logic [ENTRY_W-1:0] entry;
+    logic keep_filter;
     fab_dat_t dat;
   } fdat_slot_t;
 
   function automatic fdat_slot_t home_write(input logic [ENTRY_W-1:0] entry, input fab_id_t home,
-                                            input poison_t poison, input line_data_t data);
+                                            input logic cancel, input poison_t poison,
+                                            input line_data_t data);
     return
     '{
         entry: entry,
+        keep_filter: cancel,
         dat: '{
-            opcode: DAT_WRITE_DATA,
+            opcode: cancel ? DAT_WRITE_DATA_CANCEL : DAT_WRITE_DATA,
             id: home,
             idx: bridge_id(BID_IN, BID_ENTRY_W'(entry)),
             poison: poison,
@@ -162,17 +165,20 @@ module dcb_in_tracker_write
           addr: '0
       };
 
-  // far write data
+  // far write data or its cancel
   logic ldat_room_r;
   logic ldat_fire;
+  logic ldat_cancel;
+  logic ldat_known;
   logic ldat_live;
   logic ldat_take;
 
   assign o_ldat_ready = i_rst_n && ldat_room_r;
   assign ldat_fire = i_ldat_valid && o_ldat_ready;
+  assign ldat_cancel = i_ldat.hdr.opcode == DAT_WRITE_DATA_CANCEL;
+  assign ldat_known = (i_ldat.hdr.opcode == DAT_WRITE_DATA) || ldat_cancel;
   assign ldat_live = i_wdat_live && (i_wdat_gen == i_ldat.hdr.gen);
-  assign ldat_take    = (i_ldat.hdr.opcode == DAT_WRITE_DATA) && ldat_live
-                        && (i_state[i_wdat_entry] == ST_WDATA);
+  assign ldat_take = ldat_known && ldat_live && (i_state[i_wdat_entry] == ST_WDATA);
   assign o_ldat_upd = ldat_fire && ldat_take;
 
   // far data that is overdue is replaced by poison, unless it arrives in that cycle
@@ -188,10 +194,13 @@ module dcb_in_tracker_write
   logic       [FDAT_CNT_W-1:0] fdat_count_nxt;
 
   assign fdat_push = o_ldat_upd || o_svc_poison;
+  // a cancel goes to the home with zero content, even when its flit arrived poisoned
   assign fdat_push_data = o_svc_poison ? home_write(
-      svc_idx_r, i_home[svc_idx_r], '1, '0
+      svc_idx_r, i_home[svc_idx_r], 1'b0, '1, '0
+  ) : ldat_cancel ? home_write(
+      i_wdat_entry, i_home[i_wdat_entry], 1'b1, '0, '0
   ) : home_write(
-      i_wdat_entry, i_home[i_wdat_entry], i_ldat.hdr.poison, i_ldat.data
+      i_wdat_entry, i_home[i_wdat_entry], 1'b0, i_ldat.hdr.poison, i_ldat.data
   );
 
   dcb_fifo #(
@@ -216,9 +225,11 @@ module dcb_in_tracker_write
   assign o_fdat_clear   = o_fdat_upd && !i_cancel[o_fdat_idx] && i_mapped[o_fdat_idx];
   assign fdat_count_nxt = fdat_count + FDAT_CNT_W'(fdat_push) - FDAT_CNT_W'(o_fdat_upd);
 
+  // The far socket still holds a line whose write was cancelled, for the core
+  // its home granted it to after the snoop, so the filter entry stays.
   always_comb begin
     if (i_cancel[o_fdat_idx]) o_fdat_next = ST_CANCEL_ACK;
-    else if (i_held[o_fdat_idx]) o_fdat_next = ST_REMOVE;
+    else if (i_held[o_fdat_idx] && !fdat_head.keep_filter) o_fdat_next = ST_REMOVE;
     else o_fdat_next = ST_FREE;
   end
 
@@ -270,7 +281,7 @@ module dcb_in_tracker_write
   err_cause_e ldat_cause;
 
   always_comb begin
-    if (i_ldat.hdr.opcode != DAT_WRITE_DATA) ldat_cause = ERR_UNKNOWN_OPCODE;
+    if (!ldat_known) ldat_cause = ERR_UNKNOWN_OPCODE;
     else if (!ldat_live) ldat_cause = ERR_ORPHAN_RESPONSE;
     else ldat_cause = ERR_DUPLICATE_RESPONSE;
   end

@@ -79,7 +79,7 @@ module dcb_link_rx_dat_pool
   function automatic logic [Q_W-1:0] line_queue(input dat_op_e opcode);
     case (opcode)
       DAT_COMP_DATA_S, DAT_COMP_DATA_E: return Q_W'(Q_OUT);
-      DAT_WRITE_DATA: return Q_W'(Q_IN);
+      DAT_WRITE_DATA, DAT_WRITE_DATA_CANCEL: return Q_W'(Q_IN);
       default: return Q_W'(Q_SNP);
     endcase
   endfunction

@@ -27,8 +27,8 @@ module dcb_out_tracker_send
     input  logic     i_tx_req_ready,
     output msg_hdr_t o_tx_req,
 
-    // local write data, taken and dropped during a drain; its opcode and idx
-    // carry nothing here
+    // local write data or its cancel, taken and dropped during a drain; its
+    // idx carries nothing here
     input  logic                            i_wdat_valid,
     output logic                            o_wdat_ready,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -126,6 +126,7 @@ module dcb_out_tracker_send
   // write data for an entry given CompDBID
   logic                wdat_ready;
   logic                wdat_fire;
+  logic                wdat_cancel;
   logic    [IDX_W-1:0] wdat_idx;
   tx_dat_t             wdat_line;
 
@@ -138,14 +139,16 @@ module dcb_out_tracker_send
   assign o_wdat_forward = wdat_fire && o_wdat_expected && !i_drain;
   assign o_wdat_drop = wdat_fire && o_wdat_expected && i_drain;
   assign o_wdat_idx = wdat_idx;
+  assign wdat_cancel = i_wdat.opcode == DAT_WRITE_DATA_CANCEL;
 
+  // a cancel leaves with zero content, whatever the requester drove
   always_comb begin
-    wdat_line.hdr.opcode = DAT_WRITE_DATA;
+    wdat_line.hdr.opcode = wdat_cancel ? DAT_WRITE_DATA_CANCEL : DAT_WRITE_DATA;
     wdat_line.hdr.tag    = LTAG_W'(wdat_idx);
     wdat_line.hdr.gen    = i_gen[wdat_idx];
-    wdat_line.hdr.poison = i_wdat.poison;
+    wdat_line.hdr.poison = wdat_cancel ? '0 : i_wdat.poison;
     wdat_line.handle     = HANDLE_W'(wdat_idx);
-    wdat_line.data       = i_wdat.data;
+    wdat_line.data       = wdat_cancel ? '0 : i_wdat.data;
   end
 
   dcb_skid #(

@@ -101,7 +101,8 @@ package dcb_pkg;
     DAT_COMP_DATA_E = 3'd2,
     DAT_WRITE_DATA = 3'd3,
     DAT_SNP_DATA_I = 3'd4,
-    DAT_SNP_DATA_S = 3'd5
+    DAT_SNP_DATA_S = 3'd5,
+    DAT_WRITE_DATA_CANCEL = 3'd6
   } dat_op_e;
 
   localparam int unsigned FAB_REQ_OP_W = $bits(fab_req_op_e);
@@ -351,7 +352,7 @@ package dcb_pkg;
   endfunction
 
   function automatic logic dat_op_known(input logic [DAT_OP_W-1:0] opcode);
-    return (opcode >= DAT_COMP_DATA_S) && (opcode <= DAT_SNP_DATA_S);
+    return (opcode >= DAT_COMP_DATA_S) && (opcode <= DAT_WRITE_DATA_CANCEL);
   endfunction
 
   // decoded messages between units
