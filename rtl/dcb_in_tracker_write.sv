@@ -225,8 +225,8 @@ module dcb_in_tracker_write
   assign o_fdat_clear   = o_fdat_upd && !i_cancel[o_fdat_idx] && i_mapped[o_fdat_idx];
   assign fdat_count_nxt = fdat_count + FDAT_CNT_W'(fdat_push) - FDAT_CNT_W'(o_fdat_upd);
 
-  // The far socket still holds a line whose write was cancelled, for the core
-  // its home granted it to after the snoop, so the filter entry stays.
+  // A cancelled write keeps its filter entry, because the far home can have
+  // granted the line to another of its cores since the snoop.
   always_comb begin
     if (i_cancel[o_fdat_idx]) o_fdat_next = ST_CANCEL_ACK;
     else if (i_held[o_fdat_idx] && !fdat_head.keep_filter) o_fdat_next = ST_REMOVE;
