@@ -172,7 +172,7 @@ package tb_cover_pkg;
             k = find_tag(x.far_req, m.tag, m.gen);
             if (k >= 0) far_req_end(b, k);
           end
-          D_WRITEDATA: begin
+          D_WRITEDATA, D_WRITEDATACANCEL: begin
             k = find_tag(x.outbound, m.tag, m.gen);
             if (k >= 0) x.outbound.delete(k);
           end
@@ -246,7 +246,7 @@ package tb_cover_pkg;
             if (k >= 0 && x.outbound[k].state == OS_SENT) x.outbound[k].state = OS_ARRIVED;
           end
           // far WriteData: its entry lives until the local home takes the data
-          D_WRITEDATA: ;
+          D_WRITEDATA, D_WRITEDATACANCEL: ;
           default: begin
             k = find_tag(x.snoop, m.tag, m.gen);
             if (k >= 0) begin
@@ -454,7 +454,7 @@ package tb_cover_pkg;
               break;
             end
         end
-        D_WRITEDATA: begin
+        D_WRITEDATA, D_WRITEDATACANCEL: begin
           foreach (x.far_req[i])
             if (x.far_req[i].dbid && x.far_req[i].ack_id == id) begin
               far_req_end(b, i);

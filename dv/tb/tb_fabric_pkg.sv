@@ -73,6 +73,8 @@ package tb_fabric_pkg;
     int n_lost;
     int n_data_checked;
     int n_data_unchecked;
+    int n_cancel_sent;
+    int n_cancel_taken;
     int lock_cnt[tb_line_t];
     longint lock_until[tb_line_t];
     int lock_gap;
@@ -105,6 +107,8 @@ package tb_fabric_pkg;
       n_lost = 0;
       n_data_checked = 0;
       n_data_unchecked = 0;
+      n_cancel_sent = 0;
+      n_cancel_taken = 0;
       lock_gap = 100;
       bound = 20000;
       remote_bound = 0;
@@ -301,6 +305,7 @@ package tb_fabric_pkg;
     tb_flit_t data[tb_line_t];
     bit [1:0] poison[tb_line_t];
     bit dirty[tb_line_t];
+    bit wb_taken[tb_line_t];
     tb_op pend_q[$];
     tb_op out_ops[int];
     int busy[tb_line_t];
@@ -347,6 +352,7 @@ package tb_fabric_pkg;
       op.t_done = now;
       if (op.issued && busy.exists(op.line)) busy[op.line]--;
       if (op.issued) out_ops.delete(int'(op.tag));
+      if (op.sent == F_WB) wb_taken.delete(op.line);
       rf.on_done(op);
     endfunction
 
@@ -457,6 +463,7 @@ package tb_fabric_pkg;
         has = 1;
         d = data[line];
         p = poison[line];
+        wb_taken[line] = 1;
         set_state(line, ST_I);
       end else if (cur == ST_E) begin
         if (dirty.exists(line) && dirty[line]) begin
@@ -475,6 +482,14 @@ package tb_fabric_pkg;
         else kept = 1;
       end
       return has;
+    endfunction
+
+    // a WriteBack whose data a snoop took answers CompDBID with WriteDataCancel
+    function bit cancels_write(tb_line_t line);
+      if (!wb_taken.exists(line)) return 0;
+      rf.n_cancel_sent++;
+      rf.trace(line, $sformatf("s%0dc%0d cancels its WriteBack", s, c));
+      return 1;
     endfunction
 
     function void step();
@@ -497,7 +512,8 @@ package tb_fabric_pkg;
               home.compack(e.hidx);
             end
             EV_COMPDBID: begin
-              home.writedata(e.hidx, data[op.line], poison[op.line]);
+              if (cancels_write(op.line)) home.write_cancel(e.hidx);
+              else home.writedata(e.hidx, data[op.line], poison[op.line]);
               if (state(op.line) == ST_WB) set_state(op.line, ST_I);
               finish(op, OUT_OK);
             end
@@ -783,6 +799,21 @@ package tb_fabric_pkg;
       mem[t.line] = d;
       mem_poison[t.line] = p;
       if (own(t.line) == t.src) owner[t.line] = -1;
+      done(t);
+    endfunction
+
+    // memory and the owner on record stay, because that owner can be a requester granted the
+    // line after the snoop
+    function void write_cancel(bit [9:0] hidx);
+      tb_txn t;
+      if (!by_idx.exists(int'(hidx)) || by_idx[int'(hidx)].state != TX_WAIT_WD) begin
+        check(0, $sformatf("s%0d home: WriteDataCancel for index %0d with no write waiting", s,
+                           hidx));
+        return;
+      end
+      t = by_idx[int'(hidx)];
+      rf.trace(t.line, $sformatf("home s%0d takes WriteDataCancel of source %0d", s, t.src));
+      rf.n_cancel_taken++;
       done(t);
     endfunction
 
@@ -1128,6 +1159,7 @@ package tb_fabric_pkg;
             end
           end
           D_WRITEDATA: home.writedata(o_dat_out_id, o_dat_out_data, o_dat_out_poison);
+          D_WRITEDATACANCEL: home.write_cancel(o_dat_out_id);
           D_SNPDATA_I, D_SNPDATA_S:
           home.bridge_snoop_resp(o_dat_out_id, o_dat_out_opcode == D_SNPDATA_S, 1,
                                  o_dat_out_data, o_dat_out_poison);
@@ -1141,7 +1173,8 @@ package tb_fabric_pkg;
       case (opc)
         R_COMPDBID: begin
           check(op.sent == F_WB, $sformatf("s%0d CompDBID to a non-WriteBack", s));
-          push_dat(D_WRITEDATA, idx, 0, c.data[op.line], c.poison[op.line], 0);
+          if (c.cancels_write(op.line)) push_dat(D_WRITEDATACANCEL, idx, 0, '0, 2'b00, 0);
+          else push_dat(D_WRITEDATA, idx, 0, c.data[op.line], c.poison[op.line], 0);
           if (c.state(op.line) == ST_WB) c.set_state(op.line, ST_I);
           c.finish(op, OUT_OK);
         end

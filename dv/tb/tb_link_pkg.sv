@@ -484,7 +484,7 @@ package tb_link_pkg;
           bit [2:0] op;
           int form = (k == K_UNK_GROUP) ? rnd_range(3) : 0;
           op = (k == K_BAD_GROUP) ? 3'(1 + rnd_range(5)) : (rnd_range(3) == 0 ? 3'd0 :
-                                                             3'(6 + rnd_range(2)));
+                                                             (rnd_range(2) == 0 ? 3'd0 : 3'd7));
           f = new(k, (k == K_BAD_GROUP) ? C_BAD_HEADER : C_UNKNOWN_OP);
           f.cls = 3;
           if (form == 2) begin
@@ -654,7 +654,7 @@ package tb_link_pkg;
           end
           if (h.fmt[i] == 2'd2) begin
             check(h.gcount[i] >= 1 && h.gcount[i] <= 5, $sformatf("tx%0d group count", src));
-            check(h.gop[i] >= 1 && h.gop[i] <= 5, $sformatf("tx%0d group opcode", src));
+            check(h.gop[i] >= 1 && h.gop[i] <= 6, $sformatf("tx%0d group opcode", src));
           end
         end
         if (h.has_group) check(h.group_ok, $sformatf("tx%0d group crc", src));
@@ -1096,8 +1096,9 @@ package tb_link_pkg;
         snp_gen[m.tag] = m.gen;
       end
       // a snoop answer: remember whether it answers a live SnpUnique, then retire it
-      if (peer != null && ((!m.is_dat && (m.op == L_SNPRESP_I || m.op == L_SNPRESP_S)) ||
-                           (m.is_dat && m.op[2:0] >= D_SNPDATA_I))) begin
+      if (peer != null &&
+          ((!m.is_dat && (m.op == L_SNPRESP_I || m.op == L_SNPRESP_S)) ||
+           (m.is_dat && (m.op[2:0] == D_SNPDATA_I || m.op[2:0] == D_SNPDATA_S)))) begin
         snpu_hit = peer.snp_op[m.tag] == L_SNPU && peer.snp_gen[m.tag] == m.gen;
         peer.snp_op[m.tag] = 0;
       end

@@ -31,7 +31,7 @@ package tb_pkg;
 
   // data opcodes, fabric and compact headers alike
   localparam bit [2:0] D_COMPDATA_S = 3'd1, D_COMPDATA_E = 3'd2, D_WRITEDATA = 3'd3;
-  localparam bit [2:0] D_SNPDATA_I = 3'd4, D_SNPDATA_S = 3'd5;
+  localparam bit [2:0] D_SNPDATA_I = 3'd4, D_SNPDATA_S = 3'd5, D_WRITEDATACANCEL = 3'd6;
 
   // fabric opcodes
   localparam bit [1:0] F_RS = 2'd0, F_RU = 2'd1, F_WB = 2'd2, F_EV = 2'd3;

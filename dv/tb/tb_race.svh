@@ -248,6 +248,13 @@ task automatic race_report();
            race_ops, cov.races(), n, rf.n_grant_checked);
   $display("race: highest occupancy read from OCC_TRACKER: outbound %0d, %0d; inbound %0d, %0d",
            race_max_out[0], race_max_out[1], race_max_in[0], race_max_in[1]);
+  $display("race: %0d WriteBacks answered CompDBID with WriteDataCancel, %0d cancels reached the homes",
+           rf.n_cancel_sent, rf.n_cancel_taken);
+  // a cancel lost to containment reaches the home as a poisoned write instead
+  if (rf.n_err == 0 && rf.n_poison == 0)
+    check(rf.n_cancel_taken == rf.n_cancel_sent, $sformatf(
+          "%0d WriteDataCancel sent by the caches, %0d taken by the homes", rf.n_cancel_sent,
+          rf.n_cancel_taken));
   cov.print();
   // a held snoop expires once and its old answer arrives late
   if (race_hold > 0) print_err_counts(1, 17'(1 << 6 | 1 << 13));

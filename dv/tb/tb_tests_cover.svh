@@ -622,7 +622,8 @@ task automatic test_credit_timeout_rsp();
     if (m.is_dat || m.op != L_SNPU) continue;
     foreach (link.dir[0].sent_log[j]) begin
       tb_msg d = link.dir[0].sent_log[j].msg;
-      if (((!d.is_dat && d.op[4:3] == 2'd2) || (d.is_dat && d.op[2:0] >= D_SNPDATA_I)) &&
+      if (((!d.is_dat && d.op[4:3] == 2'd2) ||
+           (d.is_dat && (d.op[2:0] == D_SNPDATA_I || d.op[2:0] == D_SNPDATA_S))) &&
           d.tag == m.tag && d.gen == m.gen && link.dir[0].sent_log[j].t > link.dir[1].sent_log[k].t)
         answered = 1;
     end

@@ -309,7 +309,7 @@ module tb_link_rx;
     for (int i = 0; i < 4; i++) begin
       if (s[i].kind == 2'(K_FULL) && op_known(s[i].op)) sent_count[full_type(s[i])]++;
       if (s[i].kind == 2'(K_COMPACT) && s[i].count >= 1 && s[i].count <= 5 && s[i].dop >= 1
-          && s[i].dop <= 5)
+          && s[i].dop <= 6)
         sent_count[T_DAT] += int'(s[i].count);
     end
   endfunction
@@ -391,7 +391,7 @@ module tb_link_rx;
     d = '{op: op, tag: tag, gen: gen, pois: pois, data: data, fn: 16'(fn), stream: stream};
     case (op)
       3'd1, 3'd2: q_dat_out.push_back(d);
-      3'd3: q_dat_in.push_back(d);
+      3'd3, 3'd6: q_dat_in.push_back(d);
       default: q_dat_snp.push_back(d);
     endcase
   endfunction
@@ -723,7 +723,7 @@ module tb_link_rx;
     for (int i = 0; i < 4; i++) begin
       if (s[i].kind == 2'(K_FULL) && !s[i].bad_crc && op_known(s[i].op)) ret_exp[full_type(s[i])]++;
       if (s[i].kind == 2'(K_COMPACT) && s[i].count >= 1 && s[i].count <= 5 && s[i].dop >= 1
-          && s[i].dop <= 5)
+          && s[i].dop <= 6)
         ret_exp[T_DAT] += int'(s[i].count);
     end
   endfunction
@@ -995,7 +995,7 @@ module tb_link_rx;
     expect_err(ERR_UNKNOWN_OPCODE, fn, 1'b1, 8'd6, 3'd6);
     expect_err(ERR_UNKNOWN_OPCODE, fn, 1'b0, 8'd7, 3'd7);
 
-    s[0] = grp_slot(3'd6, 2, 8'd10);
+    s[0] = grp_slot(3'd7, 2, 8'd10);
     s[1] = grp_slot(3'd1, 2, 8'd20);
     s[2] = grp_slot(3'd3, 6, 8'd30);
     s[3] = full_slot(5'h11, 1'b0, 8'd40, 3'd0);
