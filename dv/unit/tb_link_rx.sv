@@ -778,7 +778,7 @@ module tb_link_rx;
     for (int n = 0; n < 12; n++) begin
       for (int i = 0; i < 4; i++) begin
         if (i == 0 || (n % 4) >= i)
-          s[i] = grp_slot(3'(1 + (n + i) % 5), 1 + (n + i) % 5, 8'(n * 20 + i * 5));
+          s[i] = grp_slot(3'(1 + (n + i) % 6), 1 + (n + i) % 5, 8'(n * 20 + i * 5));
         else s[i] = empty_slot();
       end
       if (n % 3 == 1) s[3] = rand_full(200 + n);
