@@ -1022,6 +1022,13 @@ module tb_link_rx;
     fn   = send_hdr(s, no_opt(), 1'b0, 1'b1);
     expect_err(ERR_UNKNOWN_OPCODE, fn, 1'b1, 8'd0, 3'd0);
 
+    // compact opcode 6 is WriteDataCancel, for the inbound tracker
+    s[0] = grp_slot(3'd6, 2, 8'd54);
+    fn   = send_hdr(s, no_opt(), 1'b0, 1'b1);
+    count_lines_parsed(s);
+    credit_released(s);
+    send_lines(s, fn, 1'b1);
+
     // bad group crc drops every group but the data flits are still consumed
     s[0] = grp_slot(3'd1, 2, 8'd60);
     s[1] = full_slot(5'h01, 1'b0, 8'd61, 3'd1);
@@ -1208,7 +1215,7 @@ module tb_link_rx;
       for (int i = 0; i < 4; i++) begin
         case ($urandom % 4)
           0: s[i] = empty_slot();
-          1: s[i] = grp_slot(3'(1 + $urandom % 5), 1 + $urandom % 5, 8'($urandom));
+          1: s[i] = grp_slot(3'(1 + $urandom % 6), 1 + $urandom % 5, 8'($urandom));
           default: s[i] = full_slot(OPS[$urandom%14], 1'b0, 8'($urandom), 3'($urandom));
         endcase
       end
