@@ -143,6 +143,13 @@ the bridge wrong. A local-home snoop meets another snoop-tracker
 entry of its line only after that entry has answered the home early from a
 late SnpRespData, which needs ``race_hold``.
 
+A core whose WriteBack is outstanding gives the line's data to a snoop like
+any other holder and answers a later CompDBID with WriteDataCancel. The home
+that takes the cancel keeps its memory and its owner record. The report line of a contention test gives the number
+of cancels sent by the cores and taken by the homes. The two must be equal
+when the test saw no error response and no poisoned line, because a cancel
+lost to containment reaches the home as a poisoned write.
+
 Mutants
 -------
 
