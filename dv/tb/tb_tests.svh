@@ -696,40 +696,131 @@ task automatic case_command(string w[6], int n, int lineno);
   endcase
 endtask
 
+// Every test is called inside a fork of its own, because Verilator inlines module tasks and
+// emits each fork branch as a separate C++ function. Called directly, all tests end up in one
+// function of about 130,000 lines, which gcc compiles alone for most of the build.
 task automatic run_test(string cases_dir);
   case (test_name)
-    "codec": test_codec();
-    "random": test_random(0, 0, 20000, 10);
-    "random_bp": test_random(30, 30, 20000, 10);
-    "reset_mid": test_reset_mid();
-    "first_cycle": test_first_cycle();
-    "latency": test_latency();
-    "throughput": test_throughput();
-    "faults": test_faults();
-    "regs": test_regs();
-    "snoop_ack": test_snoop_ack();
-    "late_cancel": test_late_cancel();
-    "linkdown_busy": test_linkdown_busy();
-    "class_floor": test_class_floor();
-    "silent_home": test_silent_home();
-    "reset_first_access": test_reset_first_access();
-    "flit_fields": test_flit_fields();
-    "race": test_race(12, 8, 30, 30, 20000);
-    "race_heavy": test_race(150, 160, 100, 10, 20000);
-    "waiters": test_waiters();
-    "race_linkdown": test_race_linkdown(12, 4000);
-    "filter_wb_race": test_filter_wb_race();
-    "filter_set_full": test_filter_set_full();
-    "throughput_filter_full": test_throughput_filter_full();
-    "lost_records": test_lost_records(0);
-    "lost_records_outbound": test_lost_records(1);
-    "linkdown_sweep_poison": test_linkdown_sweep_poison();
-    "snoop_behind_data": test_snoop_behind_data();
-    "cancel_answered": test_cancel_answered();
+    "codec":
+    fork
+      test_codec();
+    join
+    "random":
+    fork
+      test_random(0, 0, 20000, 10);
+    join
+    "random_bp":
+    fork
+      test_random(30, 30, 20000, 10);
+    join
+    "reset_mid":
+    fork
+      test_reset_mid();
+    join
+    "first_cycle":
+    fork
+      test_first_cycle();
+    join
+    "latency":
+    fork
+      test_latency();
+    join
+    "throughput":
+    fork
+      test_throughput();
+    join
+    "faults":
+    fork
+      test_faults();
+    join
+    "regs":
+    fork
+      test_regs();
+    join
+    "snoop_ack":
+    fork
+      test_snoop_ack();
+    join
+    "late_cancel":
+    fork
+      test_late_cancel();
+    join
+    "linkdown_busy":
+    fork
+      test_linkdown_busy();
+    join
+    "class_floor":
+    fork
+      test_class_floor();
+    join
+    "silent_home":
+    fork
+      test_silent_home();
+    join
+    "reset_first_access":
+    fork
+      test_reset_first_access();
+    join
+    "flit_fields":
+    fork
+      test_flit_fields();
+    join
+    "race":
+    fork
+      test_race(12, 8, 30, 30, 20000);
+    join
+    "race_heavy":
+    fork
+      test_race(150, 160, 100, 10, 20000);
+    join
+    "waiters":
+    fork
+      test_waiters();
+    join
+    "race_linkdown":
+    fork
+      test_race_linkdown(12, 4000);
+    join
+    "filter_wb_race":
+    fork
+      test_filter_wb_race();
+    join
+    "filter_set_full":
+    fork
+      test_filter_set_full();
+    join
+    "throughput_filter_full":
+    fork
+      test_throughput_filter_full();
+    join
+    "lost_records":
+    fork
+      test_lost_records(0);
+    join
+    "lost_records_outbound":
+    fork
+      test_lost_records(1);
+    join
+    "linkdown_sweep_poison":
+    fork
+      test_linkdown_sweep_poison();
+    join
+    "snoop_behind_data":
+    fork
+      test_snoop_behind_data();
+    join
+    "cancel_answered":
+    fork
+      test_cancel_answered();
+    join
     default: begin
       bit found;
       run_cover_test(found);
-      if (!found) run_case($sformatf("%s/%s.case", cases_dir, test_name));
+      if (!found) begin
+        fork
+          run_case($sformatf("%s/%s.case", cases_dir, test_name));
+        join
+      end
     end
   endcase
 endtask

@@ -654,19 +654,58 @@ endtask
 task automatic run_cover_test(output bit found);
   found = 1;
   case (test_name)
-    "credit_zero": test_credit_zero();
-    "pool_overrun": test_pool_overrun();
-    "gen_exhausted": test_gen_exhausted();
-    "credit_timeout": test_credit_timeout();
-    "credit_timeout_rsp": test_credit_timeout_rsp();
-    "linkdown_answer": test_linkdown_answer();
-    "linkdown_poison": test_linkdown_poison();
-    "linkdown_sweep_write": test_linkdown_sweep_write();
-    "linkdown_sweep_cancel": test_linkdown_sweep_cancel();
-    "linkdown_write_data": test_linkdown_write_data();
-    "linkdown_write_send": test_linkdown_write_send();
-    "linkdown_set_full": test_linkdown_set_full();
-    "linkdown_sweep_stale": test_linkdown_sweep_stale();
+    "credit_zero":
+    fork
+      test_credit_zero();
+    join
+    "pool_overrun":
+    fork
+      test_pool_overrun();
+    join
+    "gen_exhausted":
+    fork
+      test_gen_exhausted();
+    join
+    "credit_timeout":
+    fork
+      test_credit_timeout();
+    join
+    "credit_timeout_rsp":
+    fork
+      test_credit_timeout_rsp();
+    join
+    "linkdown_answer":
+    fork
+      test_linkdown_answer();
+    join
+    "linkdown_poison":
+    fork
+      test_linkdown_poison();
+    join
+    "linkdown_sweep_write":
+    fork
+      test_linkdown_sweep_write();
+    join
+    "linkdown_sweep_cancel":
+    fork
+      test_linkdown_sweep_cancel();
+    join
+    "linkdown_write_data":
+    fork
+      test_linkdown_write_data();
+    join
+    "linkdown_write_send":
+    fork
+      test_linkdown_write_send();
+    join
+    "linkdown_set_full":
+    fork
+      test_linkdown_set_full();
+    join
+    "linkdown_sweep_stale":
+    fork
+      test_linkdown_sweep_stale();
+    join
     default: found = 0;
   endcase
 endtask
