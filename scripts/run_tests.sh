@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # usage: run_tests.sh SIM TEST_LIST
 # each list line: NAME PLUSARGS...; a test named in dv/tests/known_failures.list may fail without failing the run
+# TEST_LIMIT sets the seconds each test may run and TEST_JOBS the tests run at once
 set -uo pipefail
 sim=$1
 list=$2
@@ -11,21 +12,26 @@ mkdir -p "$logdir"
 run_one() {
   local name=$1
   shift
-  if timeout 600 "$SIM" "$@" >"$LOGDIR/$name.log" 2>&1; then
-    echo "$name PASS"
-  else
-    echo "$name FAIL"
-  fi
+  local start=$SECONDS
+  local verdict=PASS
+  timeout "$LIMIT" "$SIM" "$@" >"$LOGDIR/$name.log" 2>&1
+  case $? in
+    0) ;;
+    124) verdict=TIMEOUT ;;
+    *) verdict=FAIL ;;
+  esac
+  echo "$name $verdict $((SECONDS - start))"
 }
 export -f run_one
-export SIM=$sim LOGDIR=$logdir
+export SIM=$sim LOGDIR=$logdir LIMIT=${TEST_LIMIT:-600}
 
-results=$(grep -v -e '^#' -e '^\s*$' "$list" | xargs -P "$(nproc)" -L 1 bash -c 'run_one "$@"' _)
+results=$(grep -v -e '^#' -e '^\s*$' "$list" | xargs -P "${TEST_JOBS:-$(nproc)}" -L 1 bash -c 'run_one "$@"' _)
+echo "$results" >"$logdir/results.txt"
 
 passed=0
 failed=0
 known_failed=0
-while read -r name verdict; do
+while read -r name verdict seconds; do
   if [ "$verdict" = PASS ]; then
     passed=$((passed + 1))
   elif grep -q "^$name " "$known" 2>/dev/null; then
@@ -34,7 +40,11 @@ while read -r name verdict; do
     tail -n 3 "$logdir/$name.log"
   else
     failed=$((failed + 1))
-    echo "FAILED: $name (log $logdir/$name.log)"
+    if [ "$verdict" = TIMEOUT ]; then
+      echo "FAILED: $name, cut off after $seconds s (log $logdir/$name.log)"
+    else
+      echo "FAILED: $name (log $logdir/$name.log)"
+    fi
     tail -n 20 "$logdir/$name.log"
   fi
 done <<<"$results"

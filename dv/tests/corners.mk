@@ -22,6 +22,11 @@ CORNER_TESTS_small := $(CORNER_TESTS_COMMON) lost_records lost_records_outbound
 CORNER_TESTS_large := $(CORNER_TESTS_COMMON) throughput throughput_filter_full linkdown_busy \
   class_floor
 
+# The large corner's random and throughput tests run past the ten minutes that suit the default
+# size, so each corner has its own limit per test.
+CORNER_LIMIT_small ?= 600
+CORNER_LIMIT_large ?= 3600
+
 .PHONY: test-corners
 
 test-corners: $(foreach c,$(CORNERS),corner-$(c))
@@ -36,6 +41,7 @@ corner-%:
 	  $(VERILATOR) --binary --timing $(VFLAGS) -Wno-fatal -j $(JOBS) -Idv/tb --top-module tb_top \
 	    $(CORNER_GEN_$*) -Mdir $$dir -f rtl/dcb_top.f $(TB_FILES) > $$dir/build.log; \
 	  built=$$SECONDS; \
-	  status=0; scripts/run_tests.sh $$dir/Vtb_top $$dir/tests.list || status=$$?; \
+	  status=0; TEST_LIMIT=$(CORNER_LIMIT_$*) TEST_JOBS=$(JOBS) scripts/run_tests.sh $$dir/Vtb_top $$dir/tests.list \
+	    || status=$$?; \
 	  echo "corner $*: build $$((built - start)) s, run $$((SECONDS - built)) s"; \
 	  exit $$status
