@@ -154,12 +154,23 @@ a kill are in ``dv/mutants/README.md``. The run fails on a survivor that is not
 waived, on a row that could not be built, placed or run, on a test that fails
 with no row active, and on more than two waivers.
 
-One ``make mutants`` run on this revision (``MUTANT_WORKERS=3``, ``JOBS=2``, on
-a shared machine under heavy load) killed 27 of the 30 rows. M07 and M23 are
-waived, and M34 survives as a known survivor with its reason in
-``dv/tests/known_failures.list``. The run took 1,910 s of wall time and 1,686 s
-of processor time, of which the build of the top-level testbench took 753 s of
-wall time. Its speed on an idle machine has not been measured.
+M34 is proved equivalent instead of tested. It changes how port B of the
+conflict unit flags an outbound entry allocated on port A in the same cycle,
+and that flag matters only if the entry's response has arrived by the next
+cycle. The outbound tracker clears the arrived mark of the entry it allocates
+in the cycle it offers the lookup, so the mark is always low then.
+``formal/conflict_port_b_equiv.sby`` compares port B with the fault against
+port B without it under that rule, at 32 tracker entries and without a depth
+bound, and fails without the rule.
+
+One ``make mutants`` run on the previous revision (``MUTANT_WORKERS=3``,
+``JOBS=2``, on a shared machine under heavy load) killed 27 of the 30 rows, with
+M07 and M23 waived and M34 then a known survivor. The run took 1,910 s of wall
+time and 1,686 s of processor time, of which the build of the top-level
+testbench took 753 s of wall time. Its speed on an idle machine has not been
+measured. On this revision only M34 has been run (``scripts/mutants.py run
+M34``), which proved it equivalent in 82 s of wall time, and the whole table
+has not been run again.
 
 Results
 -------

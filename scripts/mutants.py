@@ -5,6 +5,8 @@ draw UNIT COUNT TEST   append COUNT rows for UNIT to the table, lines drawn with
 run [ID|UNIT ...]      build each testbench once with every row armed, then run each row's test
                        with only that row active
 run --copies [...]     apply each row to its own copy of the tree instead, and build it there
+                       (a row whose test is equiv:SBY:TASK is proved equivalent by that sby task,
+                       with the faulty file in formal/mutant/ of a copy)
 locate                 print where each row's old text is found now
 apply ID DIR           copy the tree to DIR with the row applied, to try other tests on it
 """
@@ -553,8 +555,58 @@ def apply(row, work):
     return "applied", f"{path}:{number}"
 
 
+def run_equiv(row):
+    """Prove the row equivalent to the design with the sby task named in its row.
+
+    The copy keeps the original tree, and the file with the row's fault is placed in its
+    formal/mutant/ folder, where the task reads it next to the original.
+    """
+    ident = row[0]
+    work = os.path.abspath(os.path.join(WORK, ident))
+    log = os.path.abspath(os.path.join(WORK, f"{ident}.log"))
+    start = time.time()
+    place = locate(row)
+    if place is None:
+        return ident, "gone", "", 0
+    if place == "ambiguous":
+        return ident, "ambiguous", "", 0
+    path, number = place
+    copy_tree(work)
+    with open(path) as source:
+        lines = source.read().split("\n")
+    text = lines[number - 1]
+    lines[number - 1] = fault_line(row, text)
+    if lines[number - 1] == text:
+        return ident, "not-applied", f"{path}:{number}", 0
+    os.makedirs(os.path.join(work, "formal", "mutant"))
+    with open(os.path.join(work, "formal", "mutant", os.path.basename(path)), "w") as faulty:
+        faulty.write("\n".join(lines))
+    _, name, task = row[7].split(":")
+    with open(log, "w") as out:
+        try:
+            subprocess.run(["sby", "-f", "-d", os.path.join(work, "proof"), f"{name}.sby", task],
+                           cwd=os.path.join(work, "formal"), stdout=out, stderr=subprocess.STDOUT,
+                           timeout=TIME_LIMIT)
+        except subprocess.TimeoutExpired:
+            return ident, "timeout", f"{path}:{number}", time.time() - start
+    with open(log, errors="replace") as out:
+        status = re.findall(r"DONE \((\w+)", out.read())
+    # a failed proof leaves the row a survivor, and an undecided one is no verdict
+    verdict = {"PASS": "equivalent", "FAIL": "survived", "TIMEOUT": "timeout"}.get(
+        status[-1] if status else "", "crash")
+    if verdict == "equivalent":
+        shutil.rmtree(work, ignore_errors=True)
+    return ident, verdict, f"{path}:{number}", time.time() - start
+
+
+def is_equiv(row):
+    return row[7].startswith("equiv:") and row[7].count(":") == 2
+
+
 def run_one(row):
     ident, test = row[0], row[7]
+    if is_equiv(row):
+        return run_equiv(row)
     work = os.path.join(WORK, ident)
     log = os.path.join(WORK, f"{ident}.log")
     start = time.time()
@@ -578,7 +630,11 @@ def run(selection):
     if copies:
         results = run_copies(rows, workers)
     else:
-        results = run_armed(rows, workers)
+        tested = [row for row in rows if not is_equiv(row)]
+        proved = [row for row in rows if is_equiv(row)]
+        done = {result[0]: result for result in (run_armed(tested, workers) if tested else [])}
+        done.update({row[0]: run_equiv(row) for row in proved})
+        results = [done[row[0]] for row in rows]
     return report(rows, results, workers, time.time() - start)
 
 
@@ -603,11 +659,13 @@ def report(rows, results, workers, wall):
     # a survivor listed as mutant:ID in the known failures still needs a test; it is
     # reported with its reason and does not fail the run
     known = known_with_prefix("mutant")
-    counts = {"killed": 0, "survived": 0, "waived": 0, "known": 0, "failed": 0}
+    counts = {"killed": 0, "equivalent": 0, "survived": 0, "waived": 0, "known": 0, "failed": 0}
     for (ident, verdict, place, seconds), row in zip(results, rows):
         note = ""
         if verdict == "killed":
             counts["killed"] += 1
+        elif verdict == "equivalent":
+            counts["equivalent"] += 1
         elif verdict == "survived" and ident in waived:
             counts["waived"] += 1
             note = f" waived: {waived[ident]}"
@@ -619,7 +677,8 @@ def report(rows, results, workers, wall):
         else:
             counts["failed"] += 1
         print(f"{ident} {row[1]} {verdict} at {place or '-'} ({row[7]}, {seconds:.0f} s){note}")
-    print(f"mutants: {len(rows)} rows, {counts['killed']} killed, {counts['survived']} survived, "
+    print(f"mutants: {len(rows)} rows, {counts['killed']} killed, "
+          f"{counts['equivalent']} proved equivalent, {counts['survived']} survived, "
           f"{counts['waived']} waived, {counts['known']} known survivors, {counts['failed']} not run")
     print(f"mutants: {wall:.0f} s wall time with {workers} workers")
     ok = counts["survived"] == 0 and counts["failed"] == 0 and len(waived) <= MAX_WAIVED

@@ -24,12 +24,22 @@ lines. Where the same text occurs more than once, the neighbouring lines kept
 in `anchors.tsv` pick the place, then the drawn file and line. A row whose old
 text is gone or cannot be placed fails the run.
 
+A row whose test reads `equiv:` with an sby file and task (for example
+`equiv:conflict_port_b_equiv:prove`) is proved equivalent instead of run. The
+script copies the tree to `build/mutants/<id>/`, writes the row's file with the
+fault in place to `formal/mutant/` of the copy, and runs that task there, which
+reads the design from `rtl/` and the faulty file beside it. The proof states the
+context under which the two agree, and its sby file gives the reason for each
+assumption. Only a proof that passes counts. A failed proof leaves the row a
+survivor, and one that times out or stops with an error is not run.
+
 Builds and simulations run in parallel (`MUTANT_WORKERS`, by default half the
 cores), each build with `JOBS` jobs.
 
 | verdict | meaning |
 |---|---|
 | killed | the test failed with a check, an assertion or its cycle watchdog |
+| equivalent | the row's equivalence proof passed |
 | survived | the test passed |
 | crash | the test stopped without a failed check, not a kill |
 | no-build, timeout | the testbench did not build, or the run passed the wall-clock limit, not a kill |
