@@ -50,6 +50,8 @@ module dcb_filter_snoop_harness
     output logic [      SNOOP_IDX_W-1:0] o_alloc_fabric_idx,
     output logic [      SNOOP_IDX_W-1:0] o_alloc_new_idx,
     output logic                         o_join_back_inval,
+    output logic                         o_joined,
+    output logic                         o_joined_lost,
     output logic [            DEPTH-1:0] o_freeing
 );
 
@@ -133,6 +135,8 @@ module dcb_filter_snoop_harness
     o_alloc_fabric_idx = u_dut.high_idx;
     o_alloc_new_idx    = u_dut.low_idx;
     o_join_back_inval  = u_dut.ent_r[res_msg.join_idx].kind == 2'd1;
+    o_joined           = u_dut.joined_new != '0;
+    o_joined_lost      = (u_dut.joined_new & ~u_dut.joined_kept) != '0;
     for (int e = 0; e < DEPTH; e++) begin
       o_freeing[e] = (u_dut.ent_r[e].state != '0) && (u_dut.ent_nxt[e].state == '0);
     end

@@ -51,6 +51,8 @@ module dcb_filter_snoop_props
   logic [      SNOOP_IDX_W-1:0] alloc_fabric_idx;
   logic [      SNOOP_IDX_W-1:0] alloc_new_idx;
   logic                         join_back_inval;
+  logic                         joined;
+  logic                         joined_lost;
   logic [            DEPTH-1:0] freeing;
 
   dcb_filter_snoop_harness u_harness (
@@ -97,6 +99,8 @@ module dcb_filter_snoop_props
       .o_alloc_fabric_idx(alloc_fabric_idx),
       .o_alloc_new_idx   (alloc_new_idx),
       .o_join_back_inval (join_back_inval),
+      .o_joined          (joined),
+      .o_joined_lost     (joined_lost),
       .o_freeing         (freeing)
   );
 
@@ -224,6 +228,8 @@ module dcb_filter_snoop_props
   assert property (@(posedge i_clk) disable iff (!checking_r || !i_rst_n) count_ok);
   a_freed_held :
   assert property (@(posedge i_clk) disable iff (!checking_r || !i_rst_n) freed_held);
+  a_joined_kept :
+  assert property (@(posedge i_clk) disable iff (!checking_r || !i_rst_n) !joined_lost);
 `else
   always_comb assume (env_ok);
 
@@ -233,10 +239,12 @@ module dcb_filter_snoop_props
       a_free_live : assert (free_ok);
       a_count : assert (count_ok);
       a_freed_held : assert (freed_held);
+      a_joined_kept : assert (!joined_lost);
       c_free : cover (freeing != '0);
       c_freed : cover (freed != '0);
       c_two_allocations : cover (alloc_fabric && i_new_valid);
       c_realloc : cover (realloc);
+      c_joined : cover (joined);
     end
   end
 `endif

@@ -3,6 +3,10 @@
 # Cover reaches two allocations in one cycle in step 2, a free in step 4, and a free reported to
 # the conflict unit and a freed entry allocated again in step 5, so depth 8 checks every free
 # up to two steps past the first reuse of an entry.
+# A local-home snoop first joins another entry by a conflict result in step 5 (cover c_joined),
+# so a_joined_kept checks such joins, with any entry named, for three steps. A join found by the
+# filter pipeline needs more steps than this depth and is checked only by the tracker's own
+# assertions in simulation.
 # At 32 entries the abc engine spent most of its time in writing the AIG of the entry registers,
 # so both tasks run smtbmc on the word-level model.
 [tasks]

@@ -684,6 +684,66 @@ module dcb_filter_snoop
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_freed[e] |-> freed_vec[e]);
   end
 
+  // A join names an entry allocated for the joining snoop's line. The conflict unit finds
+  // its join at stage 2, a cycle before the result arrives. An entry that frees in that cycle
+  // is skipped when the result is applied, so a join taken here must name an entry that was
+  // already allocated then and had handed over its own lookup.
+  logic       [DEPTH-1:0] live_last_r;
+  logic       [DEPTH-1:0] handed_r;
+  snoop_idx_t             cfl_join_idx;
+  logic                   cfl_join;
+  logic                   res_join;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_last_r <= '0;
+      handed_r    <= '0;
+    end else begin
+      live_last_r <= ~free_vec;
+      handed_r    <= handed_r & ~alloc_vec;
+      if (o_cfl_req_valid && i_cfl_req_ready) handed_r[o_cfl_req.entry] <= 1'b1;
+    end
+  end
+
+  assign cfl_join_idx = i_cfl_res.join_entry;
+  assign cfl_join = i_cfl_res_valid && (i_cfl_res.outcome == CRES_JOIN)
+      && (ent_r[i_cfl_res.entry].state == ST_CFL_WAIT) && (ent_r[i_cfl_res.entry].kind == KIND_HOME)
+      && ((ent_r[cfl_join_idx].kind == KIND_BACK_INVAL)
+          || (ent_r[cfl_join_idx].kind == KIND_BEFORE_READ))
+      && (ent_r[cfl_join_idx].state != ST_FREE) && (ent_r[cfl_join_idx].state != ST_HOLD);
+  assign res_join = i_res_valid && i_res.join_found && (ent_r[i_res.entry].state == ST_FLT_WAIT);
+
+  property p_cfl_join_same_line;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      cfl_join |-> live_last_r[cfl_join_idx] && handed_r[cfl_join_idx]
+                   && (line_r[cfl_join_idx] == line_r[i_cfl_res.entry]);
+  endproperty
+
+  property p_res_join_same_line;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      res_join |-> (ent_r[i_res.join_idx].state != ST_FREE)
+                   && (line_r[i_res.join_idx] == line_r[i_res.entry]);
+  endproperty
+
+  // a snoop that has just joined is the joiner of an entry that stays allocated
+  logic [DEPTH-1:0] joined_new;
+  logic [DEPTH-1:0] joined_kept;
+
+  always_comb begin
+    for (int e = 0; e < DEPTH; e++) begin
+      joined_new[e]  = (ent_nxt[e].state == ST_JOINED) && (ent_r[e].state != ST_JOINED);
+      joined_kept[e] = 1'b0;
+      for (int j = 0; j < DEPTH; j++) begin
+        if (ent_nxt[j].has_joiner && (32'(ent_nxt[j].joiner) == e) && (ent_nxt[j].state != ST_FREE))
+          joined_kept[e] = 1'b1;
+      end
+    end
+  end
+
+  property p_joined_kept;
+    @(posedge i_clk) disable iff (!i_rst_n) (joined_new & ~joined_kept) == '0;
+  endproperty
+
   assume_fsnp_stable :
   assume property (p_fsnp_stable);
   a_cfl_stable :
@@ -698,5 +758,11 @@ module dcb_filter_snoop
   assert property (p_gen_left);
   a_joiner_waits :
   assert property (p_joiner_waits);
+  a_cfl_join_same_line :
+  assert property (p_cfl_join_same_line);
+  a_res_join_same_line :
+  assert property (p_res_join_same_line);
+  a_joined_kept :
+  assert property (p_joined_kept);
 
 endmodule
