@@ -8,7 +8,7 @@ FORMAL_PROOFS := link_rx_hdr_pool:bmc link_rx:bmc link_rx:long_reset link_rx:cov
 FORMAL_SIMS := link_rx_hdr_pool link_rx link_tx out_tracker in_tracker conflict \
   out_tracker:OUT_TIMEOUT
 
-.PHONY: formal formal-sim
+.PHONY: formal formal-one formal-sim
 
 # at most JOBS proofs at once
 formal:
@@ -30,6 +30,13 @@ formal:
 	    else fail=1; fi; \
 	  fi; \
 	done; exit $$fail
+
+# one proof by name, for example make formal-one PROOF=link_rx_hdr_pool:bmc
+formal-one:
+	@mkdir -p $(FORMAL_BUILD)
+	@f=$(firstword $(subst :, ,$(PROOF))); t=$(lastword $(subst :, ,$(PROOF))); \
+	  cd formal && sby -f -d $(FORMAL_BUILD)/$${f}_$$t $$f.sby $$t > $(FORMAL_BUILD)/$${f}_$$t.log 2>&1; \
+	  rc=$$?; grep -E 'DONE|Elapsed clock' $(FORMAL_BUILD)/$${f}_$$t.log | tail -2; exit $$rc
 
 # the same properties as concurrent assertions, in Verilator under random stimulus
 formal-sim:

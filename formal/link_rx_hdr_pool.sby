@@ -1,5 +1,7 @@
 # The harness pool has 8 entries and takes four messages a cycle, so it can fill in two cycles
 # and five steps leave room for a full pool, an overrun of it and a release.
+# The bit-level abc engine spent about three times as long on the last step as smtbmc with
+# bitwuzla on the word-level model, so the task runs smtbmc.
 [tasks]
 bmc
 
@@ -9,7 +11,7 @@ bmc: depth 5
 timeout 540
 
 [engines]
-bmc: abc bmc3
+bmc: smtbmc bitwuzla
 
 [script]
 read_slang --ignore-assertions -f rtl/dcb_top.f dcb_link_rx_hdr_pool_harness.sv --top dcb_link_rx_hdr_pool_harness
