@@ -1749,7 +1749,7 @@ record never reaches the log.
    * - 13
      - timeout
      - an entry expires
-     - class and opcode of its link message, its own tag and generation
+     - class and opcode of its link message, its own tag and generation (for a far-request entry waiting for WriteData, RSP and CompDBID with the far tag and generation)
    * - 14
      - generations exhausted
      - an entry frees with every generation stale

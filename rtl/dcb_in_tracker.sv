@@ -110,7 +110,7 @@ module dcb_in_tracker
 
   localparam int unsigned ERR_DEPTH = 8;
   localparam int unsigned NUM_CLEARS = 4;
-  localparam int unsigned NUM_ERR_SRC = 5;
+  localparam int unsigned NUM_ERR_SRC = 6;
   localparam int unsigned ERR_CNT_W = $clog2(ERR_DEPTH + 1);
 
   // entry table
@@ -576,9 +576,20 @@ module dcb_in_tracker
   logic     [NUM_ERR_SRC-1:0] err_drop;
   logic     [  ERR_CNT_W-1:0] err_count;
   logic                       err_empty;
+  err_rec_t                   expire_err;
 
-  assign err_push      = {home_err_valid, write_err_valid, alloc_err_valid};
-  assign err_push_data = {home_err, write_err, alloc_err};
+  // overdue far write data is logged against the CompDBID that asked for it
+  assign expire_err = '{
+          cause: ERR_TIMEOUT,
+          cls: CLS_RSP,
+          opcode: LOP_COMP_DBID,
+          tag: tag_r[i_expire_idx],
+          gen: gen_r[i_expire_idx],
+          flit_num: '0
+      };
+
+  assign err_push      = {expire_upd, home_err_valid, write_err_valid, alloc_err_valid};
+  assign err_push_data = {expire_err, home_err, write_err, alloc_err};
 
   dcb_in_tracker_queue #(
       .DEPTH (ERR_DEPTH),
