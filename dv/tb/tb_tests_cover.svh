@@ -267,6 +267,9 @@ task automatic test_credit_timeout();
     report_state();
     finish_test();
   end
+  // Hold the link down until both drains are seen quiesced, because software enables
+  // it again as soon as a drain ends and quiesced then falls.
+  link.force_down = 1;
   link.dir[1].crd_hold_until = 0;
 
   // reads whose data never left bridge 0, by far tag and generation
@@ -289,6 +292,7 @@ task automatic test_credit_timeout();
   foreach (reads[k]) if (reads[k].outcome == OUT_ERR) reads[k].expect_err = 1;
   for (int s = 0; s < 2; s++)
     poll_reg(s, 12'h020, 32'h6, 32'h4, 20000, "drain ends quiesced", ok);
+  link.force_down = 0;
   drain_log(0);
   drain_log(1);
   n16 = count_recs(0, C_CREDIT_TIMEOUT);
@@ -613,6 +617,9 @@ task automatic test_credit_timeout_rsp();
   $display("credit_timeout_rsp: bridge 0 holds %0d RSP and %0d SHARED credits, link enable %0d at cycle %0d",
            link.dir[0].credit_room(T_RSP), link.dir[0].credit_room(T_SHARED), link_en[0], cycle);
   check(!link_en[0], "bridge 0 kept the link up with its response queue out of credits");
+  // Hold the link down until both drains are seen quiesced, because software enables
+  // it again as soon as a drain ends and quiesced then falls.
+  link.force_down = 1;
   link.dir[1].crd_hold_until = 0;
 
   // snoops that bridge 0 never answered, by snoop-tracker tag and generation
@@ -634,6 +641,7 @@ task automatic test_credit_timeout_rsp();
   wait_idle_bounded(30000, "snoops at the credit timeout");
   for (int s = 0; s < 2; s++)
     poll_reg(s, 12'h020, 32'h6, 32'h4, 20000, "drain ends quiesced", ok);
+  link.force_down = 0;
   drain_log(0);
   drain_log(1);
   n16 = count_recs(0, C_CREDIT_TIMEOUT);
