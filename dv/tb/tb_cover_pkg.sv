@@ -245,7 +245,7 @@ package tb_cover_pkg;
             k = find_tag(x.outbound, m.tag, m.gen);
             if (k >= 0 && x.outbound[k].state == OS_SENT) x.outbound[k].state = OS_ARRIVED;
           end
-          // far WriteData: its entry lives until the local home takes the data
+          // far WriteData or WriteDataCancel: its entry lives until the local home takes it
           D_WRITEDATA, D_WRITEDATACANCEL: ;
           default: begin
             k = find_tag(x.snoop, m.tag, m.gen);
