@@ -714,4 +714,5 @@ specification. A fault marked open is in the known-issues list.
        the entry and leaves the filter entry as it is. The home keeps its
        memory and its record of the owner.
      - ``race_heavy_s7`` (lines 0x81276, 0x808cb, 0x80049 and 0x80238 from
-       cycle 4,991 before the fix)
+       cycle 4,991 before the fix), and the message model with ``WBFABRIC``
+       set, which reaches the fault when WriteData replaces WriteDataCancel

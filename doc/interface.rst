@@ -2121,7 +2121,11 @@ socket 0. Bridge 0 acts only as home side and bridge 1 only as requester side.
 Each link class is an ordered queue two messages deep, generations are 2 bits
 wide, and a back-invalidation is an eviction that may occur in any state. The
 model contains the conflict outcomes with deferral and the snoop before read.
-A message that a state does not expect is an error. It checks single writer,
+A core whose outstanding WriteBack gave its data to a snoop answers a later
+CompDBID with WriteDataCancel. With ``WBFABRIC`` set, a far snoop can also
+miss the WriteBack of core 0 of socket 1 that waits on its lookup, as it would
+miss one still waiting in the fabric, and that WriteBack then goes on to the
+far home. A message that a state does not expect is an error. It checks single writer,
 data value and one transaction per line in each direction as invariants,
 freedom from deadlock, and as a liveness property that every request
 completes.
@@ -2157,6 +2161,18 @@ names a live blocker, and freedom from deadlock.
      - 161 s
      - 11.1 million rules fired. Every invariant holds, no deadlock, every
        request completes.
+   * - messages
+     - ``WBFABRIC`` set, no link faults, no timeouts
+     - 4,521,264
+     - 885 s
+     - 18.1 million rules fired. Every invariant holds, no deadlock, every
+       request completes. Past the limit of ``make model``, so run by hand.
+   * - messages
+     - ``WBFABRIC`` set, WriteData sent where WriteDataCancel is due
+     - 1,412,792
+     - 50 s
+     - counterexample of review finding C-14. A far ReadUnique of core 1
+       snoops the line from core 0, whose WriteBack then gets CompDBID.
    * - messages
      - timeouts, Cancel and SnpCancel, link down with drain and flush
      - over 13.7 million

@@ -12,6 +12,7 @@ const
   MAXFAULT : 0;
   TIMEOUTS : 0;
   LINKDOWN : 1;
+  WBFABRIC : 0;
 
 type
   SockId : 0..1;
@@ -32,7 +33,7 @@ type
   LOp  : enum { L_RS, L_RU, L_WB, L_CANCEL,
                 L_SNPS, L_SNPU, L_SNPCANCEL,
                 L_COMP, L_CDBID, L_ERR, L_SRI, L_SRS, L_CACK, L_SCACK,
-                L_CDS, L_CDE, L_WDATA, L_SRDI, L_SRDS };
+                L_CDS, L_CDE, L_WDATA, L_WDCANCEL, L_SRDI, L_SRDS };
   Cls  : enum { Q_REQ, Q_SNP, Q_RSP, Q_DAT };
   Msg  : record op : LOp; tag : Tag; gen : GenT; d : Data; end;
   Queue : record n : 0..QLEN; m : array [0..QLEN-1] of Msg; end;
@@ -50,6 +51,7 @@ type
     rd   : Data;
     sv   : boolean;
     sk   : SnpK;
+    gave : boolean;
   end;
 
   HPhase : enum { HP_IDLE, HP_SNOOP, HP_ACK, HP_WDATA };
@@ -304,6 +306,13 @@ begin
   HomeIdle();
 end;
 
+-- memory and owner stay, because the owner can be one granted after the snoop
+procedure HomeWCancel();
+begin
+  assert home.ph = HP_WDATA "write cancel when home not waiting";
+  HomeIdle();
+end;
+
 function PoisonData() : Data;
 var d : Data;
 begin
@@ -322,7 +331,10 @@ begin
   for x : 0..QLEN-1 do
     if x < q[1][Q_REQ].n then if q[1][Q_REQ].m[x].tag = e then return false; end; end;
     if x < q[1][Q_DAT].n then
-      if q[1][Q_DAT].m[x].op = L_WDATA & q[1][Q_DAT].m[x].tag = e then return false; end;
+      if (q[1][Q_DAT].m[x].op = L_WDATA | q[1][Q_DAT].m[x].op = L_WDCANCEL)
+         & q[1][Q_DAT].m[x].tag = e then
+        return false;
+      end;
     end;
     if x < q[0][Q_RSP].n then if q[0][Q_RSP].m[x].tag = e then return false; end; end;
     if x < q[0][Q_DAT].n then if q[0][Q_DAT].m[x].tag = e then return false; end; end;
@@ -340,7 +352,10 @@ begin
     if x < q[0][Q_SNP].n then if q[0][Q_SNP].m[x].tag = j then return false; end; end;
     if x < q[1][Q_RSP].n then if q[1][Q_RSP].m[x].tag = j then return false; end; end;
     if x < q[1][Q_DAT].n then
-      if q[1][Q_DAT].m[x].op != L_WDATA & q[1][Q_DAT].m[x].tag = j then return false; end;
+      if q[1][Q_DAT].m[x].op != L_WDATA & q[1][Q_DAT].m[x].op != L_WDCANCEL
+         & q[1][Q_DAT].m[x].tag = j then
+        return false;
+      end;
     end;
   end;
   if isn.st != IS_FREE then if isn.tag = j then return false; end; end;
@@ -418,7 +433,7 @@ begin
       Log(E_ORPHAN);
       keep := false;
     end;
-  elsif dr = 1 & (c = Q_RSP | c = Q_DAT) & m.op != L_WDATA then
+  elsif dr = 1 & (c = Q_RSP | c = Q_DAT) & m.op != L_WDATA & m.op != L_WDCANCEL then
     -- snoop responses to the snoop tracker of socket 0
     if m.op = L_SCACK then
       keep := false;
@@ -720,6 +735,7 @@ begin
       undefine core[s][c].rd;
       core[s][c].sv := false;
       undefine core[s][c].sk;
+      core[s][c].gave := false;
     end;
   end;
   home.mem.v := 0;
@@ -842,7 +858,11 @@ ruleset s : SockId; c : CoreId do
       if s = 0 then HomeAck(); else CackDone(c); end;
     case F_CDBID:
       assert me.busy & me.op = OP_WB "CompDBID without WriteBack";
-      assert me.st = C_E "CompDBID after a snoop took the data";
+      if me.gave then
+        assert s = 1 & me.st = C_I "write cancel in the home socket";
+      else
+        assert me.st = C_E "CompDBID after a snoop took the data";
+      end;
       if s = 0 then
         HomeWData(me.d);
       else
@@ -850,7 +870,11 @@ ruleset s : SockId; c : CoreId do
           if ob[e].st = OE_WDATA & ob[e].core = c then
             if link = LK_UP then
               assert Space(1, Q_DAT) "no credit for WriteData";
-              Send(1, Q_DAT, L_WDATA, e, ob[e].gen, me.d);
+              if me.gave then
+                Send(1, Q_DAT, L_WDCANCEL, e, ob[e].gen, NoData());
+              else
+                Send(1, Q_DAT, L_WDATA, e, ob[e].gen, me.d);
+              end;
             end;
             OutFreed(e, false, c);
           end;
@@ -860,12 +884,14 @@ ruleset s : SockId; c : CoreId do
       undefine me.d;
       me.busy := false;
       undefine me.op;
+      me.gave := false;
     case F_COMP:
       assert me.busy & me.op = OP_WB "Comp without WriteBack";
       me.st := C_I;
       undefine me.d;
       me.busy := false;
       undefine me.op;
+      me.gave := false;
     case F_ERR:
       assert me.busy "ErrResp without request";
       if me.op = OP_WB then
@@ -874,14 +900,21 @@ ruleset s : SockId; c : CoreId do
       end;
       me.busy := false;
       undefine me.op;
+      me.gave := false;
     end;
     me.rv := false;
     undefine me.rk;
     undefine me.rd;
   end;
 
+  -- A writeback that has not yet left is either found by the bridge and
+  -- answered Comp, or, with WBFABRIC, taken as one still waiting in the fabric,
+  -- which goes on and is cancelled at its CompDBID. Only core 0 of socket 1
+  -- takes that path, because the cores are symmetric.
+  ruleset found : boolean do
   rule "core takes snoop"
     me.sv & (s = 0 | Space(1, Q_DAT))
+    & (found | (WBFABRIC = 1 & s = 1 & c = 0 & me.busy & me.op = OP_WB & me.st = C_E))
   ==>
     var sh : boolean;
         dv : boolean;
@@ -917,8 +950,9 @@ ruleset s : SockId; c : CoreId do
         isn.pend[c] := false;
         -- the snoop took the data of a writeback still waiting to leave
         if dv & me.busy & me.op = OP_WB then
+          me.gave := true;
           for e : OutId do
-            if ob[e].st = OE_WAIT & ob[e].core = c then
+            if found & ob[e].st = OE_WAIT & ob[e].core = c then
               CoreResp(1, c, F_COMP, NoData());
               OutFreed(e, false, c);
             end;
@@ -931,6 +965,7 @@ ruleset s : SockId; c : CoreId do
         end;
         if !isn.pend[0] & !isn.pend[1] then isn.st := IS_DONE; end;
       end;
+  end;
   end;
 
   end;
@@ -1238,12 +1273,17 @@ rule "socket 0 takes write data or snoop data"
   begin
     m := q[1][Q_DAT].m[0];
     QPop(1, Q_DAT);
-    if m.op = L_WDATA then
+    if m.op = L_WDATA | m.op = L_WDCANCEL then
       found := false;
       for i : InId do
         if ib[i].st = IE_WDATA & ib[i].tag = m.tag & ib[i].gen = m.gen then
-          HomeWData(m.d);
-          filt := FI;
+          -- a cancel leaves the filter to the far socket's new owner
+          if m.op = L_WDATA then
+            HomeWData(m.d);
+            filt := FI;
+          else
+            HomeWCancel();
+          end;
           FreeIn(i);
           found := true;
         end;
