@@ -161,6 +161,89 @@ waived, and M34 survives as a known survivor with its reason in
 of processor time, of which the build of the top-level testbench took 753 s of
 wall time. Its speed on an idle machine has not been measured.
 
+Parameter corners
+-----------------
+
+``make test-corners`` builds the two-socket testbench at the small corner
+(TRACKER_DEPTH 32, FILTER_SETS 256, PA_WIDTH 44) and at the large corner (256,
+4,096 and 52) and runs the list of ``dv/tests/corners.mk`` on each build,
+``JOBS`` tests at a time. A test may run for ``CORNER_LIMIT_small`` (600 s)
+or ``CORNER_LIMIT_large`` (1,800 s) of wall time, and one that is cut off
+fails. The corners run outside CI.
+
+One ``make corner-large JOBS=2`` run on this revision, on a shared machine
+under a load of about 20 on 8 cores, passed all 41 tests. The build took
+1,393 s and the tests 983 s. The slowest tests and the two random runs are
+listed below, and every other test took at most 61 s. With the far filter
+full (65,536 lines) read data takes 43.2% of the cycles, with one
+back-invalidation per read, and ``throughput`` measures 95.2%. The small
+corner was not run on this revision.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - test
+     - result
+     - wall time
+     - processor time
+   * - ``throughput_filter_full``
+     - pass
+     - 359 s
+     - 174 s
+   * - ``case_snoop_unanswered``
+     - pass
+     - 312 s
+     - 101 s
+   * - ``case_credit_starvation``
+     - pass
+     - 126 s
+     - 51 s
+   * - ``tb_flag_data``
+     - pass
+     - 113 s
+     - 33 s
+   * - ``tb_drop_data``
+     - pass
+     - 109 s
+     - 35 s
+   * - ``random_bp_s1``
+     - pass
+     - 65 s
+     - 34 s
+   * - ``random_s1``
+     - pass
+     - 63 s
+     - 35 s
+
+Build time
+----------
+
+Verilator inlines the tasks of a module into their callers. Called directly
+from the dispatch, the tests compile to one C++ function of about 130,000
+lines, which gcc builds alone for about 20 minutes of processor time. Every
+test is therefore called inside a fork of its own, which Verilator emits as a
+separate function, and the model compiles in ``JOBS`` groups of similar size.
+Both builds give the same output on the seven tests compared (``latency``,
+``regs``, ``race_d20_s2``, ``random_bp_s1``, ``tb_remote_read``,
+``credit_zero`` and ``faults``), at the same simulation speed within 5%. The
+build of ``make top-one`` was measured at ``JOBS=2`` on a shared machine
+under a load of about 20 on 8 cores.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - build
+     - wall time
+     - largest compile, processor time
+   * - tests called directly
+     - 1,596 s
+     - over 1,140 s
+   * - tests called in forks
+     - 976 s
+     - 395 s
+
 Results
 -------
 

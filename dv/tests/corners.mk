@@ -22,10 +22,11 @@ CORNER_TESTS_small := $(CORNER_TESTS_COMMON) lost_records lost_records_outbound
 CORNER_TESTS_large := $(CORNER_TESTS_COMMON) throughput throughput_filter_full linkdown_busy \
   class_floor
 
-# The large corner's random and throughput tests run past the ten minutes that suit the default
-# size, so each corner has its own limit per test.
+# Each test is cut off after this many seconds of wall time. The large corner's filter-full
+# throughput test alone takes about three minutes of processor time, which a loaded machine can
+# stretch several times.
 CORNER_LIMIT_small ?= 600
-CORNER_LIMIT_large ?= 3600
+CORNER_LIMIT_large ?= 1800
 
 .PHONY: test-corners
 
