@@ -226,23 +226,31 @@ test is therefore called inside a fork of its own, which Verilator emits as a
 separate function, and the model compiles in ``JOBS`` groups of similar size.
 Both builds give the same output on the seven tests compared (``latency``,
 ``regs``, ``race_d20_s2``, ``random_bp_s1``, ``tb_remote_read``,
-``credit_zero`` and ``faults``), at the same simulation speed within 5%. The
-build of ``make top-one`` was measured at ``JOBS=2`` on a shared machine
-under a load of about 20 on 8 cores.
+``credit_zero`` and ``faults``), and run at the same speed within 6%. The
+builds below were measured at ``JOBS=2`` on a shared machine under a load of
+10 to 27 on 8 cores. The build with the tests called directly was not
+measured for ``make coverage-build``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 40 20 20 20
 
    * - build
      - wall time
-     - largest compile, processor time
-   * - tests called directly
+     - processor time
+     - largest compile
+   * - ``make top-one``, tests called directly
      - 1,596 s
+     - not recorded
      - over 1,140 s
-   * - tests called in forks
+   * - ``make top-one``, tests called in forks
      - 976 s
-     - 395 s
+     - 843 s
+     - 398 s
+   * - ``make coverage-build``, tests called in forks
+     - 1,266 s
+     - 1,249 s
+     - 613 s
 
 Results
 -------
