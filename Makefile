@@ -114,15 +114,16 @@ clean:
 
 # full-size synthesis with the stock OpenROAD flow, then slow-corner timing of the netlist
 SYNTH_WORK := $(CURDIR)/$(BUILD)/synth
+SYNTH_NETLIST := $(SYNTH_WORK)/results/asap7/dcb/base/1_2_yosys.v
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(SYNTH_WORK)
 	TERM=xterm TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  WORK_HOME=$(SYNTH_WORK) FLOW_VARIANT=base synth
-	NETLIST=$(SYNTH_WORK)/results/asap7/dcb/base/1_synth.v SDC_FILE=$(CURDIR)/syn/constraint.sdc \
+	  WORK_HOME=$(SYNTH_WORK) FLOW_VARIANT=base $(SYNTH_NETLIST)
+	NETLIST=$(SYNTH_NETLIST) SDC_FILE=$(CURDIR)/syn/constraint.sdc \
 	  PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 sta -no_init -exit syn/sta.tcl \
 	  | tee $(SYNTH_WORK)/sta.log
-	grep -A2 "^Cell type report" $(SYNTH_WORK)/reports/asap7/dcb/base/synth_stat.txt | tail -1 || true
+	grep -A5 "^=== design hierarchy ===" $(SYNTH_WORK)/reports/asap7/dcb/base/synth_stat.txt | tail -1
 
 include formal/formal.mk
 include syn/pnr.mk

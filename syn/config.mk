@@ -12,6 +12,9 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 # Units are kept as modules, so ABC maps one at a time. Flat, it did not finish in two hours.
 export SYNTH_HIERARCHICAL ?= 1
+# The area script maps each module once. The speed script spent over an hour on
+# the snoop tracker alone.
+export ABC_AREA ?= 1
 export VERILOG_TOP_PARAMS ?=
 export SDC_FILE = $(SYN_DIR)/constraint.sdc
 

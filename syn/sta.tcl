@@ -25,3 +25,22 @@ foreach path [find_timing_paths -path_delay max -group_path_count 200 -endpoint_
             [get_full_name [get_property $path startpoint]] \
             [get_full_name [get_property $path endpoint]]]
 }
+
+# units along the ten worst paths, taken from the instance path of every pin
+puts "worst ten paths: slack start end units"
+foreach path [find_timing_paths -path_delay max -group_path_count 10 -endpoint_path_count 1 \
+                  -sort_by_slack] {
+  set units {}
+  foreach point [get_property $path points] {
+    set unit [join [lrange [split [get_full_name [get_property $point pin]] /] 0 end-2] /]
+    if {$unit eq ""} {
+      set unit dcb_top
+    }
+    if {[lindex $units end] ne $unit} {
+      lappend units $unit
+    }
+  }
+  puts [format "%.1f %s %s %s" [get_property $path slack] \
+            [get_full_name [get_property $path startpoint]] \
+            [get_full_name [get_property $path endpoint]] [join $units " > "]]
+}
