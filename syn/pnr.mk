@@ -82,10 +82,12 @@ gl-x: gl-netlist
 	@grep -q "^gl-x: pass" $(BUILD)/gl/reset.log
 
 # Verilator takes no UDP tables, so the flops come from the platform's plain
-# models. The netlist has no parameters, so the sizes the testbench passes are
-# ignored, and the property binds, which look inside the RTL, are left out.
+# models, and dv/gl/dffhq.sv adds the DFFHQx4 that the mapping picks and the
+# platform leaves out. The netlist has no parameters, so the sizes the
+# testbench passes are ignored, and the property binds, which look inside the
+# RTL, are left out.
 GL_SIM_CELLS = $(filter-out %_SEQ_RVT_TT_220101.v,$(GL_CELLS)) \
-  $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/,dff.v empty.v)
+  $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/,dff.v empty.v) dv/gl/dffhq.sv
 GL_TB_PARAMS := -GTRACKER_DEPTH=32 -GFILTER_SETS=256 -GPA_WIDTH=52
 
 gl-test: gl-netlist

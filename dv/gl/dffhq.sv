@@ -1,0 +1,9 @@
+module DFFHQx4_ASAP7_75t_R (
+    output logic Q,
+    input  logic D,
+    input  logic CLK
+);
+
+  always_ff @(posedge CLK) Q <= D;
+
+endmodule
