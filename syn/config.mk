@@ -12,8 +12,8 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 # Units are kept as modules, so ABC maps one at a time. Flat, it did not finish in two hours.
 export SYNTH_HIERARCHICAL ?= 1
-# The area script maps each module once. The speed script spent over an hour on
-# the snoop tracker alone.
+# The area script maps in one pass. The speed script repeats its mapping five
+# times and spent over an hour on the snoop tracker's entry array alone.
 export ABC_AREA ?= 1
 export VERILOG_TOP_PARAMS ?=
 export SDC_FILE = $(SYN_DIR)/constraint.sdc
