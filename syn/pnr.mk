@@ -37,7 +37,7 @@ PNR_CORES ?= 4
 pnr_flow = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk NUM_CORES=$(PNR_CORES) \
   WORK_HOME=$(PNR_WORK) UNIT=dcb_$(1) SIZE=$(call pnr_size,$(1)) PARAMS="$(PNR_PARAMS_$(1))"
 
-.PHONY: pnr pnr-check gl-netlist gl-x gl-test $(addprefix pnr-,$(PNR_UNITS))
+.PHONY: pnr pnr-check gl-netlist gl-sta gl-x gl-test $(addprefix pnr-,$(PNR_UNITS))
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 	python3 scripts/pnr_check.py $(PNR_WORK) $(foreach u,$(PNR_UNITS),$(u):$(call pnr_size,$(u)))
@@ -71,6 +71,12 @@ gl-netlist:
 	TERM=xterm TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
 	  WORK_HOME=$(PNR_WORK) UNIT=dcb_top SIZE=$(GL_SIZE) PARAMS="$(GL_PARAMS)" \
 	  SYNTH_HIERARCHICAL=1 ABC_AREA=1 $(GL_NETLIST)
+
+# slow-corner timing of the reduced top, with the same script as make synth
+gl-sta: gl-netlist
+	@mkdir -p $(BUILD)/gl
+	NETLIST=$(GL_NETLIST) SDC_FILE=$(CURDIR)/syn/constraint.sdc PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 \
+	  sta -no_init -exit syn/sta.tcl | tee $(BUILD)/gl/sta.log
 
 # icarus starts every flop and RAM word at X; a port width mismatch fails the run
 gl-x: gl-netlist
