@@ -682,9 +682,8 @@ specification. A fault marked open is in the known-issues list.
        proceeds past a far WriteBack sets the filter from its own result, as
        it does when no far read of the line is live.
      - ``race_heavy_s7`` (line 0x81276 at cycle 5,420 before the fix). The
-       test still fails from C-14. The stale WriteBack needs a request held
-       in the fabric while the tracker is full, which the directed cases
-       cannot drive.
+       stale WriteBack needs a request held in the fabric while the tracker
+       is full, which the directed cases cannot drive.
    * - C-13
      - A local WriteBack is accepted at the request port while the outbound
        tracker is full, and a far snoop takes its data from the local caches
@@ -696,8 +695,7 @@ specification. A fault marked open is in the known-issues list.
      - The compare also covers WriteBacks held in the request registers,
        and a marked WriteBack is answered Comp from its allocation.
      - ``race_heavy_s7`` (line 0x200000080d6f at cycle 5,650 before the
-       fix). The test still fails from C-14. A full outbound tracker is
-       beyond the directed cases.
+       fix). A full outbound tracker is beyond the directed cases.
    * - C-14
      - A local core issues a WriteBack, and a far snoop takes the line's data
        from it before the bridge accepts the WriteBack, which waits in the
