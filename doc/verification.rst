@@ -141,7 +141,10 @@ local-home snoop deferred behind an answered far request is therefore reached
 only with ``race_snoop_all``, or after a fault has left the home's record of
 the bridge wrong. A local-home snoop meets another snoop-tracker
 entry of its line only after that entry has answered the home early from a
-late SnpRespData, which needs ``race_hold``.
+late SnpRespData, which needs ``race_hold`` or the directed test
+``late_home``. A far request or snoop finds its tag live under the same
+generation only when the far side repeats a message, which ``dup_far_tag``
+does with the link model's duplication.
 
 Mutants
 -------

@@ -729,6 +729,7 @@ task automatic run_test(string cases_dir);
     default: begin
       bit found;
       run_cover_test(found);
+      if (!found) run_late_test(found);
       if (!found) run_case($sformatf("%s/%s.case", cases_dir, test_name));
     end
   endcase

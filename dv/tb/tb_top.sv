@@ -685,6 +685,7 @@ module tb_top #(
   `include "tb_tests_mutants.svh"
   `include "tb_tests_filter.svh"
   `include "tb_tests_cover.svh"
+  `include "tb_tests_late.svh"
 
   initial begin
     string cases_dir;
