@@ -818,6 +818,11 @@ task automatic run_test(string cases_dir);
       run_cover_test(found);
       if (!found) begin
         fork
+          run_late_test(found);
+        join
+      end
+      if (!found) begin
+        fork
           run_case($sformatf("%s/%s.case", cases_dir, test_name));
         join
       end
