@@ -1652,8 +1652,11 @@ The drain runs these steps:
    are released by their consumers.
 3. Outbound ReadShared and ReadUnique entries answer ErrResp. An outbound
    WriteBack entry that has not given CompDBID answers Comp, and one that has
-   takes the requester's WriteData or WriteDataCancel and drops it.
-   CompAck-table entries complete at the local CompAck as usual.
+   takes the requester's WriteData or WriteDataCancel and drops it. The
+   drain waits for that data, because a requester given CompDBID must send it
+   whatever the link state, and an entry freed before it would take it for a
+   later WriteBack. CompAck-table entries complete at the local CompAck as
+   usual.
 4. Inbound entries finish their local side, writing poisoned lines where far
    data was due.
 5. The filter is swept one set per cycle. A poisoned WriteBack is issued for
