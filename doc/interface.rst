@@ -1566,6 +1566,16 @@ resent snoop is answered, and that answer is not passed on. A resent snoop
 that has not yet left when the late data arrives is not sent. A second expiry
 still takes the link down, without a further answer to the local home.
 
+The far transmitter can hold the first snoop's SnpRespData behind the resent
+snoop's SnpResp while DAT lacks credits, but its SnpCancelAck for the old
+generation always follows that data. When the filter held the line E and the
+resent snoop is answered without data while the old generation is still marked
+stale, the entry keeps that answer and waits. Late SnpRespData of the old
+generation is then used as above, and the line is written to the home once. A
+SnpCancelAck for the old generation lets the dataless answer stand. The entry
+timer keeps running while it waits, and a second expiry is handled as under
+`Unanswered snoops`_.
+
 Cancel
 ~~~~~~
 

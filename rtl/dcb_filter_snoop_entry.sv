@@ -105,6 +105,9 @@ module dcb_filter_snoop_entry
     logic         [DEPTH-1:0] drain_to_joiner;
     logic                     drain_joined;
     logic                     drain_held_e;
+    logic                     rsp_wait;
+    logic                     rsp_release;
+    logic                     rsp_shared;
     j               = '0;
     lost_ent        = i_ent[0];
     drain_ent       = i_ent;
@@ -222,14 +225,29 @@ module dcb_filter_snoop_entry
       end
     end
 
+    // dataless answer kept for late data
+    // The far bridge can hold the first snoop's SnpRespData behind the resent snoop's dataless
+    // answer. That answer is kept until the first SnpCancel is acknowledged or the data arrives.
+    rsp_wait    = i_lrsp_take && i_ent[i_lrsp_idx].expired && i_ent[i_lrsp_idx].held_e
+                  && !i_ent[i_lrsp_idx].late && (i_ent[i_lrsp_idx].first_gen != i_gen[i_lrsp_idx])
+                  && i_stale[i_lrsp_idx][i_ent[i_lrsp_idx].first_gen];
+    rsp_release = i_lrsp_ack && i_ent[i_lrsp_idx].answered
+                  && (i_lrsp.hdr.gen == i_ent[i_lrsp_idx].first_gen);
+    rsp_shared = rsp_release ? i_ent[i_lrsp_idx].res_shared : i_lrsp_shared;
+    if (rsp_wait) begin
+      o_ent[i_lrsp_idx].answered   = 1'b1;
+      o_ent[i_lrsp_idx].res_shared = i_lrsp_shared;
+    end
+
     // far snoop response without data
     // Link results are applied ahead of conflict results and read the joiner from the next
     // state, so a snoop that joins in the cycle its entry's result arrives is still answered.
-    if (i_lrsp_take) begin
+    if ((i_lrsp_take && !rsp_wait) || rsp_release) begin
       j = o_ent[i_lrsp_idx].joiner;
+      o_ent[i_lrsp_idx].answered = 1'b0;
       case (i_ent[i_lrsp_idx].kind)
         KIND_HOME: begin
-          o_ent[i_lrsp_idx].res_shared = i_lrsp_shared;
+          o_ent[i_lrsp_idx].res_shared = rsp_shared;
           o_ent[i_lrsp_idx].res_data   = 1'b0;
           o_ent[i_lrsp_idx].state      = i_ent[i_lrsp_idx].keep ? ST_RSP_DUE : ST_UPD_Q;
         end
@@ -262,8 +280,14 @@ module dcb_filter_snoop_entry
       o_ent[i_ldat_idx].res_shared = i_ldat_shared;
       o_ent[i_ldat_idx].res_data = 1'b1;
       o_ent[i_ldat_idx].res_poison = i_ldat_poison;
-      // late data of the first snoop answers now, and the entry then waits for the resent one
-      if (i_ldat_late) o_ent[i_ldat_idx].late = i_ent[i_ldat_idx].state == ST_SENT;
+      // Late data of the first snoop answers now, and the entry then waits for the resent one,
+      // also when it leaves in this cycle. A resent snoop already answered is not waited for.
+      if (i_ldat_late) begin
+        o_ent[i_ldat_idx].late = ((i_ent[i_ldat_idx].state == ST_SENT)
+                                  || (i_send && (i_send_idx == i_ldat_idx)))
+                                 && !i_ent[i_ldat_idx].answered;
+      end
+      o_ent[i_ldat_idx].answered = 1'b0;
       if ((i_ent[i_ldat_idx].kind == KIND_HOME) || !o_ent[i_ldat_idx].has_joiner) begin
         if (i_ent[i_ldat_idx].kind == KIND_HOME) begin
           o_ent[i_ldat_idx].state = i_ent[i_ldat_idx].keep ? ST_DAT_DUE : ST_UPD_Q;
@@ -416,6 +440,7 @@ module dcb_filter_snoop_entry
         o_ent[e].state = (o_ent[e].kind == KIND_BEFORE_READ) ? ST_GO_DUE : ST_FREE;
       end
       if (o_ent[e].late && (o_ent[e].state == ST_FREE)) o_ent[e].state = ST_SENT;
+      if (o_ent[e].state != ST_SENT) o_ent[e].answered = 1'b0;
       if (o_ent[e].state == ST_FREE) begin
         o_ent[e].pin        = 1'b0;
         o_ent[e].has_joiner = 1'b0;

@@ -196,7 +196,8 @@ module dcb_filter_snoop_link
       else lrsp_cause = ERR_LATE_RESPONSE;
     end else if (lrsp_live && !lrsp_cancel_ack && i_ent[o_rsp_idx].late) begin
       lrsp_done = 1'b1;
-    end else if (lrsp_live && !lrsp_cancel_ack && (i_ent[o_rsp_idx].state == ST_SENT)) begin
+    end else if (lrsp_live && !lrsp_cancel_ack && (i_ent[o_rsp_idx].state == ST_SENT)
+                 && !i_ent[o_rsp_idx].answered) begin
       if (o_rsp_shared && i_ent[o_rsp_idx].unique_snoop) lrsp_cause = ERR_ILLEGAL_SNOOP_RESULT;
       else lrsp_take = 1'b1;
     end else if (lrsp_live || (i_gen[o_rsp_idx] == i_lrsp.hdr.gen)) begin
@@ -247,7 +248,7 @@ module dcb_filter_snoop_link
                   && !(o_dat_shared && i_ent[o_dat_idx].unique_snoop);
     end else if (ldat_live && i_ent[o_dat_idx].late) begin
       ldat_done = 1'b1;
-    end else if (ldat_live && (i_ent[o_dat_idx].state == ST_SENT)) begin
+    end else if (ldat_live && (i_ent[o_dat_idx].state == ST_SENT) && !i_ent[o_dat_idx].answered) begin
       if ((o_dat_shared && i_ent[o_dat_idx].unique_snoop) || !i_ent[o_dat_idx].held_e) begin
         ldat_cause = ERR_ILLEGAL_SNOOP_RESULT;
       end else begin

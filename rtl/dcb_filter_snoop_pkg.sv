@@ -52,6 +52,7 @@ package dcb_filter_snoop_pkg;
     logic behind;
     snoop_idx_t ahead;
     logic late;
+    logic answered;
     gen_t first_gen;
   } snoop_entry_t;
 
