@@ -170,6 +170,11 @@ package tb_link_pkg;
     int rate_corrupt;
     tb_msg hold_q[$];
     tb_msg inject_q[$];
+
+    // held messages leave in arrival order and later ones wait behind them, as when the far
+    // transmitter holds them before packing
+    bit hold_in_order;
+    tb_msg hold_data_wait[$];
     tb_raw raw_q[$];
     int faults_injected;
     bit out_err[$];
@@ -241,6 +246,7 @@ package tb_link_pkg;
       log_en = 0;
       keep_events = 0;
       crd_hold_until = 0;
+      hold_in_order = 0;
       for (int c = 0; c < 4; c++) begin
         n_cls[c] = 0;
         drop_n[c] = 0;
@@ -261,6 +267,7 @@ package tb_link_pkg;
       crd_val.delete();
       crd_time.delete();
       hold_q.delete();
+      hold_data_wait.delete();
       inject_q.delete();
       raw_q.delete();
       out_err.delete();
@@ -607,6 +614,15 @@ package tb_link_pkg;
       return f;
     endfunction
 
+    function bit held_ahead();
+      return hold_in_order && (hold_q.size() > 0 || inject_q.size() > 0);
+    endfunction
+
+    function bit data_due(tb_msg m);
+      foreach (hold_data_wait[k]) if (hold_data_wait[k] == m) return 1;
+      return 0;
+    endfunction
+
     function int pick_action(int cls);
       if (drop_n[cls] > 0) begin
         drop_n[cls]--;
@@ -690,12 +706,13 @@ package tb_link_pkg;
             sent_log.push_back(e);
           end
           act = pick_action(m.cls());
+          if (act != ACT_DROP && act != ACT_HOLD && held_ahead()) act = ACT_HOLD;
           m.act = act;
           if (act == ACT_DROP) begin
             fwd_cnt[m.crd_type()]++;
             modified = 1;
           end else if (act == ACT_HOLD) begin
-            m.t_release = hold_until[m.cls()];
+            m.t_release = (hold_until[m.cls()] > now) ? hold_until[m.cls()] : now;
             m.counted = 1;
             hold_q.push_back(m);
             modified = 1;
@@ -764,7 +781,18 @@ package tb_link_pkg;
           end
           if (k != 0) kind_count[k]++;
         end
-        if (m.act == ACT_HOLD) m.t_release = hold_until[3];
+        if (m.act != ACT_DROP && m.act != ACT_HOLD && held_ahead()) begin
+          m.act = ACT_HOLD;
+          m.fault = 0;
+        end
+        if (m.act == ACT_HOLD) begin
+          m.t_release = (hold_until[3] > now) ? hold_until[3] : now;
+          if (hold_in_order) begin
+            m.counted = 1;
+            hold_q.push_back(m);
+            hold_data_wait.push_back(m);
+          end
+        end
         in_expect.push_back(m);
         if (m.act == ACT_DROP) fwd_cnt[T_DAT]++;
         if (m.act == ACT_DROP || m.act == ACT_HOLD) modified = 1;
@@ -850,7 +878,15 @@ package tb_link_pkg;
         ACT_DROP: ;
         ACT_HOLD: begin
           m.counted = 1;
-          hold_q.push_back(m);
+          if (hold_in_order) begin
+            for (int k = 0; k < hold_data_wait.size(); k++)
+              if (hold_data_wait[k] == m) begin
+                hold_data_wait.delete(k);
+                break;
+              end
+          end else begin
+            hold_q.push_back(m);
+          end
         end
         default: begin
           one.push_back(m);
@@ -912,11 +948,16 @@ package tb_link_pkg;
       tb_msg rest[$];
       tb_msg q[$];
       // held messages whose time has come
-      foreach (hold_q[k]) begin
-        if (hold_q[k].t_release <= now) ready.push_back(hold_q[k]);
-        else rest.push_back(hold_q[k]);
+      if (hold_in_order) begin
+        while (hold_q.size() > 0 && hold_q[0].t_release <= now && !data_due(hold_q[0]))
+          ready.push_back(hold_q.pop_front());
+      end else begin
+        foreach (hold_q[k]) begin
+          if (hold_q[k].t_release <= now) ready.push_back(hold_q[k]);
+          else rest.push_back(hold_q[k]);
+        end
+        hold_q = rest;
       end
-      hold_q = rest;
       foreach (ready[k]) inject_q.push_back(ready[k]);
       if (out_pending != 0) return;
       while (raw_q.size() > 0 && (rcv_expect == 0 || raw_q[0].is_data)) begin
