@@ -162,6 +162,14 @@ task automatic test_late_snoop_data(int kind);
       hold_far_answers(0, 0);
       sock[1].snoop_lat = resend_at + offset;
       release_at = t_first + longint'(link_delay + resend_at + offset);
+      fork
+        automatic int taken = sock[1].n_far_snoops;
+        automatic longint give_up = release_at;
+        begin
+          while (sock[1].n_far_snoops == taken && cycle < give_up) @(negedge clk);
+          sock[1].snoop_lat = 2;
+        end
+      join_none
     end
 
     // a second home snoop of the line, once the late data has had time to answer the first
