@@ -570,37 +570,47 @@ task automatic test_linkdown_held_delivery();
 endtask
 
 // the requester holds back the WriteData of a WriteBack given CompDBID through one drain, and
-// the link goes down a second time before it sends it
+// the link goes down again while the same requester holds the data of a second WriteBack
 task automatic test_linkdown_write_data_twice();
   tb_line_t lines[$];
   bit [7:0] tag;
   bit [2:0] gen;
   longint t;
   bit ok;
+  bit [31:0] status;
   tb_op wb;
   wait_link(200);
-  take_dirty(0, 1, 'h7d200, 1, lines);
   link.dir[1].log_en = 1;
-  wb = new_op(OP_WB, lines[0], 0);
-  sock[0].cores[0].queue_op(wb);
-  wait_sent(1, L_COMPDBID, '0, 1000, tag, gen, t);
-  check(t != 0, "CompDBID never left the home bridge");
-  sock[0].bp_in = 100;
-  cycles(100);
-  note("first link down with WriteData held by the requester");
-  link.force_down = 1;
-  for (int s = 0; s < 2; s++)
-    poll_reg(s, 12'h020, 32'h6, 32'h4, 5000, "first drain ends quiesced", ok);
-  link.force_down = 0;
-  enable_link(0);
-  enable_link(1);
-  wait_link(100);
-  note("second link down with WriteData still held");
-  link.force_down = 1;
-  cycles(30);
-  sock[0].bp_in = 0;
-  wait_done(wb, 3000, "WriteBack whose data was held");
-  link.force_down = 0;
+
+  // the first drain flushes every remote line, so each round takes its own line after it
+  for (int round = 0; round < 2; round++) begin
+    take_dirty(0, 1, 'h7d200 + tb_line_t'(round), 1, lines);
+    link.dir[1].sent_log.delete();
+    wb = new_op(OP_WB, lines[0], 0);
+    sock[0].cores[0].queue_op(wb);
+    wait_sent(1, L_COMPDBID, '0, 1000, tag, gen, t);
+    check(t != 0, $sformatf("CompDBID of WriteBack %0d never left the home bridge", round));
+    sock[0].bp_in = 100;
+    cycles(100);
+    note($sformatf("link down %0d with WriteData held by the requester", round));
+    link.force_down = 1;
+
+    // the drain must not end while the data is held
+    cycles(1000);
+    rd(0, 12'h020, status);
+    check(status[2] == 0, $sformatf(
+          "link down %0d: bridge 0 quiesced with the WriteData of a WriteBack given CompDBID held",
+          round));
+    sock[0].bp_in = 0;
+    wait_done(wb, 3000, $sformatf("WriteBack %0d whose data was held", round));
+    for (int s = 0; s < 2; s++)
+      poll_reg(s, 12'h020, 32'h6, 32'h4, 5000, $sformatf("drain %0d ends quiesced", round), ok);
+    link.force_down = 0;
+    enable_link(0);
+    enable_link(1);
+    wait_link(100);
+  end
+
   bounce_link("write data twice");
   final_checks();
 endtask
