@@ -173,14 +173,13 @@ in the cycle it offers the lookup, so the mark is always low then.
 port B without it under that rule, at 32 tracker entries and without a depth
 bound, and fails without the rule.
 
-One ``make mutants`` run on the previous revision (``MUTANT_WORKERS=3``,
-``JOBS=2``, on a shared machine under heavy load) killed 27 of the 30 rows, with
-M07 and M23 waived and M34 then a known survivor. The run took 1,910 s of wall
-time and 1,686 s of processor time, of which the build of the top-level
-testbench took 753 s of wall time. Its speed on an idle machine has not been
-measured. On this revision only M34 has been run (``scripts/mutants.py run
-M34``), which proved it equivalent in 82 s of wall time, and the whole table
-has not been run again.
+One ``make mutants`` run on a clean clone of this revision (four workers,
+on a shared machine) killed 26 of the 30 rows, proved M34 equivalent and
+waived M07 and M23, in 498 s of wall time. M12 survived. It moves the mark of
+WriteBacks waiting on their lookup to every other state, and since
+WriteDataCancel a WriteBack whose data a far snoop took is then sent and its
+cache cancels the data, so no check fails. It is listed as a known survivor
+until a test checks that such a WriteBack leaves no link message.
 
 Parameter corners
 -----------------
@@ -276,8 +275,9 @@ measured for ``make coverage-build``.
 Results
 -------
 
-One ``make coverage`` run on a clean clone of this revision gave the figures
-below. The 8 missed points are listed with their reasons in
+One ``make coverage`` run on a clean clone of this revision, before the last
+corrections of four directed tests, gave the figures
+below. The 2 missed points are listed with their reasons in
 ``dv/tests/known_failures.list``.
 
 .. list-table::
@@ -289,14 +289,14 @@ below. The 8 missed points are listed with their reasons in
      - measured
    * - RTL lines
      - 90%
-     - 97.3% (1,749 of 1,798)
+     - 97.5% (1,762 of 1,808)
    * - RTL branches
      - 90%
-     - 95.7% (1,260 of 1,316)
+     - 96.8% (1,287 of 1,330)
    * - cover points
      - all hit
-     - 86 hit, 8 missed
+     - 92 hit, 2 missed
 
-The missed points are conflict rows 5 and 13, two outbound (WAIT_ANSWERED
-and DROP) and four inbound (POISON, STALE_COMP, REMOVE and REMOVE_WAIT)
-tracker states at the start of a link-down drain.
+The missed points are the outbound DROP and inbound POISON tracker states at
+the start of a link-down drain. Conflict rows 5 and 13 are hit only by
+directed tests.

@@ -47,7 +47,8 @@ through `sw/dcb_regs.h`.
   credit counters that refuse and log returns above the far pool size, and a
   credit-wait timeout.
 - Outbound tracker with generation tags and stale marks, CompAck table, and
-  every local request flow. Inbound tracker with reverse tag maps, a snoop floor
+  every local request flow, including WriteDataCancel from a cache whose
+  WriteBack data a snoop took. Inbound tracker with reverse tag maps, a snoop floor
   and every far request and snoop flow.
 - Conflict unit with two-stage address match on two lookup ports, per-line waits
   served in arrival order, snoop ordering by the response-arrived mark, deferral
@@ -78,9 +79,12 @@ time at run time, never in `rtl/` itself). Other targets, run outside CI:
 `make soak` (a long contention run), `make test-corners`, `make model` (rumur
 protocol models), `make synth` (stock OpenROAD flow synthesis at the default
 size with the units kept as modules, then slow-corner timing), `make pnr` and
-`make pnr-check` (unit-by-unit layout at reduced sizes), `make gl-x` and
-`make gl-test` (gate level), and `make formal-sim` (the formal properties as
-concurrent assertions in Verilator).
+`make pnr-check` (unit-by-unit layout at reduced sizes), `make gl-netlist`,
+`make gl-sta`, `make gl-x` and `make gl-test` (the reduced top at gate level),
+`make formal-one PROOF=<file>:<task>` (one proof) and `make formal-sim` (the
+formal properties as concurrent assertions in Verilator). The test runner
+takes `TEST_LIMIT` (seconds per test, 600 by default) and `TEST_JOBS` (tests
+run at once).
 
 ## Measured results
 
@@ -91,11 +95,14 @@ concurrent assertions in Verilator).
 | read data cycles, 128 reads outstanding, 100-cycle round trip, footprint within the far filter | at least 95% | 95.2% (20.0 lines per header flit, 128 reads outstanding) | `make test` (test `throughput`) |
 | read data cycles with the far filter full (every read costs a back-invalidation) | reported only | 43.2% (1.0 line per header flit, one back-invalidation per read) | `make test` (test `throughput_filter_full`) |
 | injected bad messages logged with the right cause | at least 99% | 229 of 229 (seed 1), 239 of 239 (seed 2) | `make test` (tests `faults`, `faults_s2`) |
-| RTL line and branch coverage over the CI test list | at least 90% each | 97.3% of lines (1,749 of 1,798), 95.7% of branches (1,260 of 1,316) | `make coverage` |
-| test plan cover points | every point hit | 86 of 94 hit, 8 listed as known misses | `make coverage` |
-| mutant rows killed by the test named in their row | every row killed or proved equivalent, at most two waived | 27 of 30 killed, 2 waived, 1 known survivor (M34) | `make mutants` |
-| worst setup slack at 575 MHz, slow corner, after synthesis | 0 ps or more | -1,198 ps, measured before this revision's handshake registers; not measured since | `make synth` |
-| cells after synthesis, default sizes | | 661,205, measured before this revision; not measured since | `make synth` |
+| RTL line and branch coverage over the CI test list | at least 90% each | 97.5% of lines (1,762 of 1,808), 96.8% of branches (1,287 of 1,330) | `make coverage` |
+| test plan cover points | every point hit | 92 of 94 hit, 2 listed as known misses | `make coverage` |
+| mutant rows killed by the test named in their row | every row killed or proved equivalent, at most two waived | 26 of 30 killed, 1 proved equivalent (M34), 2 waived, 1 known survivor (M12) | `make mutants` |
+| worst setup slack at 575 MHz, slow corner, after synthesis | 0 ps or more | -2,911 ps with the ABC area script on this revision's RTL before the late-answer change (best figure -1,198 ps, an older tree mapped with the speed script) | `make synth` |
+| cells after synthesis, default sizes | | 1,192,254 (2.15E+05 µm²), ABC area script, same RTL as the slack above | `make synth` |
+| worst setup slack at 575 MHz, slow corner, reduced top (TRACKER_DEPTH 32, FILTER_SETS 256, PA_WIDTH 52), ABC area script | 0 ps or more | -2,835 ps, on this revision's RTL before the WriteDataCancel and late-answer changes | `make gl-sta` |
+| cells after synthesis, reduced top | | 808,725 | `make gl-netlist` |
+| gate-level reset from X in Icarus, reduced top | every control output known | known after 8 reset cycles | `make gl-x` |
 
 ## Verification
 
@@ -103,102 +110,112 @@ concurrent assertions in Verilator).
 |---|---|
 | unit testbenches | link receive pools (every consumer stalled in turn), remote filter (three sizes, with the eviction races), conflict unit (waiter order) |
 | register header | `sw/dcb_regs.h` against the register block |
-| two-socket testbench | directed cases in `dv/tests/cases/`, random traffic with backpressure, random contention on hot lines of both homes at link delays of 1, 20 and 100 cycles (with one-set, paired-WriteBack, held-snoop and imprecise-home variants, a heavy-load seed and a link-down seed), directed cover-point tests (pool overrun, credits at zero, exhausted generations, link down in chosen tracker states, each bridge reset alone), the bad-input stream with the fault matcher, registers over APB, latency and throughput, with the formal properties bound as concurrent assertions |
-| formal | SymbiYosys at small sizes: entries freed once (outbound tracker and CompAck table to depth 10, inbound tracker to depth 9), one transaction per line per direction (conflict unit, depth 9), transmit credits (k-induction), receive credit room and both pools (link receive depth 8, header pool depth 5), answer within the timeout bound (outbound tracker with its timers, depth 27), snoop tracker freed once (12 entries, depth 8). |
+| two-socket testbench | directed cases in `dv/tests/cases/`, random traffic with backpressure, random contention on hot lines of both homes at link delays of 1, 20 and 100 cycles (with one-set, paired-WriteBack, held-snoop and imprecise-home variants, two heavy-load seeds that make caches cancel WriteBack data, and a link-down seed), directed cover-point tests (pool overrun, credits at zero, exhausted generations, repeated far tags, link down swept across chosen tracker states, each bridge reset alone), late snoop data after a resent snoop, local-home snoops swept across the end of a back-invalidation, the bad-input stream with the fault matcher, registers over APB, latency and throughput, with the formal properties bound as concurrent assertions |
+| formal | SymbiYosys at small sizes: entries freed once (outbound tracker and CompAck table to depth 10, inbound tracker to depth 9), one transaction per line per direction (conflict unit, depth 9), transmit credits (k-induction), receive credit room and both pools (link receive depth 8, header pool depth 5), answer within the timeout bound (outbound tracker with its timers, depth 27), snoop tracker freed once and a joined snoop keeps its entry (12 entries, depth 8), and mutant M34 equivalent to conflict port B under the outbound tracker's arrived rule (abc pdr, unbounded). |
 | coverage | line and branch coverage of `rtl/` and the cover points of `doc/verification.rst` |
-| mutants | `make mutants`: the 30 rows of `dv/mutants/mutants.tsv` against the test named in each row |
+| mutants | `make mutants`: the 30 rows of `dv/mutants/mutants.tsv` against the test or equivalence proof named in each row |
 | protocol models | `make model`: message-level and pipeline-level rumur models |
 
 ## Known issues
 
 Tests that fail stay in the suite. Each is listed with its reason in
-`dv/tests/known_failures.list`, as are the cover points no test reaches yet and
-the one surviving mutant; they run in CI and do not fail it. Because of the
-first two items below this revision is not releasable.
+`dv/tests/known_failures.list`, as are the cover points no test reaches yet;
+they run in CI and do not fail it. This revision is not releasable: timing at
+575 MHz is not met, layout has signed off only three small units, and the
+gate-level test has not run.
 
-- Heavy contention still breaks single writer (review finding C-14, open). A
-  local WriteBack whose data a far snoop takes before the bridge accepts it,
-  while it waits in the fabric behind a full or quiesced outbound tracker, can
-  reach the far home after another local core has read the line E. The far home
-  answers CompDBID, writes the old data and drops the line from its filter. The
-  fabric rules allow this sequence and the bridge cannot tell the stale
-  WriteBack from one of the new owner, so the fix needs a change of the fabric
-  contract (for example a snoop answer that names the WriteBack it cancels).
-  `race_heavy_s7` fails this way, and so do race_heavy seeds 11 and 12 (run by
-  hand). Findings C-12 and C-13 on the same test are fixed. The same
-  fault at the fabric request registers (`race_d1_s25_wide`) is fixed.
-- The home-side bridge does not time out its wait for far WriteData that the
-  link lost after CompDBID (`linkdown_poison`), so the local home waits for that
-  write until the link goes down. In `credit_timeout` and `credit_timeout_rsp`
-  the credit-wait timeout now fires and takes the link down, but the drain
-  then never reports quiesced, which is a hang of the drain.
 - A reset of a bridge alone, without a drain first, loses the lines of its
   socket that the far socket holds E. They read back later with the home's older
   value, unpoisoned. The specification's reset section states this and requires
   software to clear `CTRL.LINK_EN` and wait for `STATUS.QUIESCED` before such a
   reset, so that the drain poisons those lines. `reset_mid` and
   `reset_first_access` reset without a drain and expect the loss.
-- No test yet has a back-invalidation or a snoop before read use late
-  SnpRespData of a resent snoop, and conflict row 13 is not reached. Whether
-  the join index carried through the filter pipeline can name an entry that
-  frees and is allocated again between lookup and result has not been checked.
-- Timing at 575 MHz is not met, and after two real attempts the miss stands at
-  its best measured figure: -1,198 ps worst setup slack at the slow corner after
-  synthesis (`make synth`, on an older tree). `make synth` now keeps the units as
-  modules so that ABC maps one at a time, but on this revision it did not finish
-  within two hours on a loaded machine (ABC was still mapping the snoop tracker
-  after an hour), so the slack, the worst paths and the cell count per unit are
-  not measured. The snoop tracker's drain no longer reads and writes its entry
-  array through a variable index, which halves it to about 96,000 generic cells
-  before mapping (unit alone, yosys `synth -noabc` with the RAM macros). The
-  inbound tracker's line reads and containment's quiesce hold are now
-  registered. Paths that still cross two unit boundaries in one cycle: conflict
-  port A's result depends on the outbound tracker's hold (registering it
-  measured 94.8% read throughput, below the target), the filter's pin set goes
-  through the inbound tracker's compare and back, the timer start and stop
-  events of the inbound tracker and the filter go through containment and back,
-  and link enable and port A's ready reach the fabric input through the
-  outbound tracker's request ready.
+- Timing at 575 MHz is not met, and after two real attempts the miss is listed
+  with its best figure: -1,198 ps worst setup slack at the slow corner after
+  synthesis of the full design (`make synth`, on an older tree). On this
+  revision's RTL before the WriteDataCancel and late-answer changes, the
+  reduced top (TRACKER_DEPTH 32, FILTER_SETS 256, PA_WIDTH 52) mapped with the
+  ABC area script times at -2,835 ps (`make gl-sta`). Its worst paths start at
+  the filter store's write-queue set register and run through the filter's
+  decision logic and the snoop tracker's entry update into the snoop tracker's
+  wake output and its generations-exhausted register, so the filter's lookup
+  result and the snoop tracker's update share one cycle. The full design
+  (`make synth`, ABC area script, 75 minutes, 1,192,254 cells) times at
+  -2,911 ps on the same paths. The area script is what lets the snoop
+  tracker's entry array map at all (the speed script ran for over an hour on
+  it), and it gives slower logic than the speed script that measured -1,198 ps.
+  Paths that also cross two unit boundaries in one cycle: conflict port A's
+  result depends on the outbound tracker's hold (registering it measured 94.8%
+  read throughput, below the target), the filter's pin set goes through the
+  inbound tracker's compare and back, the timer start and stop events of the
+  inbound tracker and the filter go through containment and back, and link
+  enable and port A's ready reach the fabric input through the outbound
+  tracker's request ready.
 - Layout (`make pnr`) runs unit by unit at reduced sizes (TRACKER_DEPTH 32,
   FILTER_SETS 256, PA_WIDTH 44 where the unit has them). The conflict unit, the
   inbound tracker and link transmit are laid out as their submodules, and the
   logic in their own top files is not laid out. Port delays are measured from a
   clock pin of the unit, because clock insertion delay grows from about 60 ps
   to 170 ps at the fast corner with unit size. The minimum input delay of 15 ps
-  (clock-to-output only) is an estimate. Link receive credits (2,274 cells) and
-  link receive errors (4,806 cells) sign off at both corners with every net
-  routed and no DRC violation, laid out under an earlier constraint set and
-  re-timed under the committed one. The outbound tracker (31,064
-  cells) missed by 2.1 ps after global routing on `o_look_free`, a same-cycle
-  output, and its detailed routing had not finished when this revision was
-  made. No other unit has finished, and
-  the remote filter with its macros has not run.
-- The gate-level checks (`make gl-x`, `make gl-test`) have not run. Synthesis of
-  the reduced top stopped after an hour in ABC on the snoop tracker, and the
-  area-script mapping now in the recipe has not been tried.
-- Mutant M34 (a far snoop lookup that misses an outbound entry allocated on
-  port A in the same cycle) survives. It matters only if an outbound entry is
-  answered one cycle after allocation, which the tracker cannot do, and no
-  constrained proof has been written. M07 and M23 are waived with their reasons
-  in `dv/mutants/waivers.tsv`. The whole table took 651 s
-  with four workers on this 8-core machine (`make mutants`).
-- 8 of the 94 cover points are not reached (listed with reasons in
-  `dv/tests/known_failures.list`): conflict rows 5 and 13, and six tracker
-  states at the start of a link-down drain. Two of those states
-  (WAIT_ANSWERED and REMOVE_WAIT) were caught by random traffic on an earlier
-  revision and are not on this one.
-- The parameter corners are not in CI. `make test-corners` now runs PA_WIDTH 44
-  at the small corner. Its last full run, before this revision's last fixes,
-  passed 37 tests with `reset_mid` and `reset_first_access` failing on the
-  reset behaviour that the specification now states, and those two and
-  `lost_records` pass there since. At the large corner 35 tests passed,
-  `random_s1` and `random_bp_s1` were cut off by the 600 s limit of the test
-  runner, and `throughput_filter_full` did not finish.
-- `link_rx_hdr_pool:bmc` and the outbound tracker's timeout proof take 340 to
-  510 s against the 540 s limit of each proof task on a loaded machine and can
-  time out there.
+  (clock-to-output only) is an estimate. Three units sign off at both corners
+  with every net routed and no DRC violation (`make pnr-check`): link receive
+  credits (2,357 cells, 44.0 ps worst setup slack at WC), link receive errors
+  (4,843 cells, 575.3 ps) and link transmit credits (1,828 cells, 476.3 ps).
+  The outbound tracker (32,384 cells at global routing) passes after global
+  routing with 7.3 ps setup slack at WC on `o_look_free` from `i_dat_ready`, a
+  same-cycle path through the link-data skid and the response order in
+  `dcb_out_tracker_recv`. Its detailed routing had run for over an hour
+  without finishing when this revision was made, so it does not sign off. No
+  other unit has run on this revision, and the remote filter
+  with its macros has never run.
+- Gate level: `make gl-netlist` synthesizes the reduced top in about 75
+  minutes (808,725 cells, the header pool alone 186,507) and `make gl-x`
+  passes (every control output known after 8 reset cycles, started from X in
+  Icarus). `make gl-test` has not run: Verilator had not finished building the
+  two-socket testbench around the netlist after 26 minutes and 9 GB.
+- Mutant M12 survives since the WriteDataCancel change (listed in
+  `dv/tests/known_failures.list` with its reason). A WriteBack whose data a
+  far snoop took while it waited on its lookup is then sent, and its cache
+  cancels the data, so the outcome is the same. A killing test must check
+  that such a WriteBack leaves no link message. M07 and M23 are waived with
+  their reasons in `dv/mutants/waivers.tsv`. The whole table took 498 s with
+  four workers (`make mutants`).
+- Two cover points are not reached. `down.in.poison`: the expired WriteData
+  wait leaves POISON within a few cycles because the write buffer to the home
+  has room, and no test fills that buffer at link down. `down.out.drop`: the
+  drain waits for the WriteData of a WriteBack given CompDBID (the
+  specification's drain section), so no link down yet finds an outbound entry
+  still in DROP. Conflict rows 5 and 13 are reached only
+  by directed tests (`dup_far_tag`, `late_home`), not by random traffic,
+  because the contention tests model no faulty far side and no resent snoop.
+- `.ci/run` took 41 minutes on a clean clone on this 8-core machine while a
+  synthesis and a layout run shared it, against an aim of half an hour. The
+  two top-level testbench builds (test and coverage) and the formal proofs
+  take most of it.
+- Tests other than the late snoop tests hold messages in the testbench link
+  and let later messages pass them, which the specification's link never does.
+  Their results stand, but they also exercise orders that cannot occur.
+- The parameter corners are not in CI. At the large corner `make corner-large`
+  passes all 41 tests with 1,800 s per test (`CORNER_LIMIT_large`); the
+  longest is `throughput_filter_full` at 359 s on a loaded machine. The small
+  corner has not been run on this revision.
+- The outbound tracker's timeout proof (depth 27, abc bmc3) takes 240 to 510 s
+  against the 540 s limit of its task and can time out on a loaded machine. No
+  other engine was faster.
 - The message-level rumur model checks only its configuration without faults and
-  timeouts within five minutes, and the pipeline model does not include the
-  per-line waiter queues or the registered readies of the conflict unit.
+  timeouts within five minutes. Its WriteBack-in-fabric variant (`WBFABRIC`,
+  885 s) runs past that limit, is left out of `make model` and was run by
+  hand. The pipeline model does not include the per-line waiter queues or the
+  registered readies of the conflict unit.
+- WriteDataCancel reaches the bridge only from the heavy contention seeds
+  (`race_heavy_s7`, `race_heavy_s11`, 7 to 11 cancels each), because the
+  directed cases cannot hold a WriteBack in the fabric while a snoop takes its
+  data. A far Cancel that names a WriteBack whose WriteDataCancel was already
+  taken still removes the filter entry, which a correct far bridge never
+  causes.
+- `dcb_fab_in` keeps its own copy of the request skid's spare entry to mark
+  WriteBacks whose data a far snoop took, and the outbound tracker table
+  repeats that marking at allocation beside the same marking of live entries.
+  Both are correct but duplicate state and logic.
 - The RTL is about 21,000 lines against the requirements' guide of 7,000 to
   9,000. Every file is within about 600 lines of logic.
