@@ -195,10 +195,12 @@ gate-level test has not run.
 - Tests other than the late snoop tests hold messages in the testbench link
   and let later messages pass them, which the specification's link never does.
   Their results stand, but they also exercise orders that cannot occur.
-- The parameter corners are not in CI. At the large corner `make corner-large`
-  passes all 41 tests with 1,800 s per test (`CORNER_LIMIT_large`); the
-  longest is `throughput_filter_full` at 359 s on a loaded machine. The small
-  corner has not been run on this revision.
+- The parameter corners are not in CI. At the small corner `make corner-small`
+  passes all 39 of its tests on this revision. At the large corner
+  `make corner-large` passed all 41 tests with 1,800 s per test
+  (`CORNER_LIMIT_large`) on this revision's RTL before the WriteDataCancel,
+  timeout-record and late-answer changes, and has not run since; the longest
+  test was `throughput_filter_full` at 359 s on a loaded machine.
 - The outbound tracker's timeout proof (depth 27, abc bmc3) takes 240 to 510 s
   against the 540 s limit of its task and can time out on a loaded machine. No
   other engine was faster.
