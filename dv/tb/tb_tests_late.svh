@@ -615,6 +615,100 @@ task automatic test_linkdown_write_data_twice();
   final_checks();
 endtask
 
+// responses bridge 1 gives its own cores
+typedef struct {
+  longint t;
+  bit [9:0] id;
+  bit [2:0] opcode;
+} tb_core_rsp;
+
+tb_core_rsp core_rsp_log[$];
+
+always @(negedge clk) begin
+  if (started && rst_n[1] && rsp_out_valid[1] && rsp_out_ready[1])
+    core_rsp_log.push_back('{cycle, rsp_out_id[1], 3'(rsp_out_opcode[1])});
+end
+
+// a far core's WriteBack waits on its lookup behind the other core's ReadUnique of the line,
+// whose snoop takes the data, so the WriteBack must end with Comp and never reach the link
+task automatic test_wb_taken_unsent();
+  tb_line_t line = case_line(64'h40);
+  tb_seen snoops[$];
+  tb_op read;
+  tb_op writeback;
+  tb_op last;
+  longint t0;
+  longint t_answer;
+  int n_comp;
+  int n_other;
+  bit data;
+  wait_link(200);
+  link.dir[0].log_en = 1;
+  link.dir[1].log_en = 1;
+
+  // core 1 of the far socket owns the line dirty
+  sock[1].cores[1].queue_op(new_op(OP_RU, line, 0));
+  wait_idle_bounded(20000, "far core takes the line");
+  sock[1].cores[1].queue_op(new_op(OP_STORE, line, 64'hc1));
+  wait_idle_bounded(20000, "far core writes the line");
+  for (int d = 0; d < 2; d++) begin
+    link.dir[d].sent_log.delete();
+    link.dir[d].recv_log.delete();
+  end
+  core_rsp_log.delete();
+  t0 = cycle;
+
+  // ReadUnique from core 0, then the WriteBack from core 1
+  read = new_op(OP_RU, line, 0);
+  writeback = new_op(OP_WB, line, 0);
+  sock[1].cores[0].queue_op(read);
+  sock[1].cores[1].queue_op(writeback);
+  wait_idle_bounded(20000, "ReadUnique and WriteBack end");
+
+  // the scene must have arisen
+  check(snoops_of(0, line, t0, snoops) == 1, $sformatf(
+        "home bridge sent %0d link snoops of line %0h, expected one", snoops.size(), line));
+  t_answer = -1;
+  data = 0;
+  if (snoops.size() > 0) t_answer = answer_arrived(0, snoops[0].msg.tag, snoops[0].msg.gen, data);
+  check(t_answer >= 0 && data, $sformatf(
+        "snoop of line %0h was not answered with data (answer at cycle %0d, data %0d)", line,
+        t_answer, data));
+  check(writeback.done && writeback.t_accept < t_answer, $sformatf(
+        "WriteBack of line %0h accepted at cycle %0d, not before the snoop answer at cycle %0d",
+        line, writeback.t_accept, t_answer));
+
+  // no WriteBack on the link, and Comp to the core
+  check(count_sent(1, L_WB, line, t0) == 0, $sformatf(
+        "requester bridge sent a WriteBack of line %0h at cycle %0d after the snoop took its data",
+        line, first_sent(1, L_WB, line, t0)));
+  n_comp = 0;
+  n_other = 0;
+  foreach (core_rsp_log[k]) begin
+    if (core_rsp_log[k].id != {1'b1, writeback.tag}) continue;
+    if (core_rsp_log[k].t < writeback.t_issue || core_rsp_log[k].t > writeback.t_done) continue;
+    if (core_rsp_log[k].opcode == R_COMP) n_comp++;
+    else n_other++;
+  end
+  check(writeback.outcome == OUT_OK && n_comp == 1 && n_other == 0, $sformatf(
+        "WriteBack of line %0h ended with outcome %0d after %0d Comp and %0d other responses",
+        line, writeback.outcome, n_comp, n_other));
+  check(read.outcome == OUT_OK, $sformatf("ReadUnique of line %0h ended with outcome %0d", line,
+                                          read.outcome));
+  note($sformatf("snoop answered with data at cycle %0d, WriteBack accepted at cycle %0d",
+                 t_answer, writeback.t_accept));
+
+  // the new owner's value reaches the home socket
+  sock[1].cores[0].queue_op(new_op(OP_STORE, line, 64'hc2));
+  wait_idle_bounded(20000, "new owner writes the line");
+  last = new_op(OP_RS, line, 0);
+  sock[0].cores[0].queue_op(last);
+  wait_idle_bounded(20000, "home core reads the line");
+  check(last.outcome == OUT_OK, $sformatf("home read of line %0h ended with outcome %0d", line,
+                                          last.outcome));
+  final_checks();
+endtask
+
 task automatic run_late_test(output bit found);
   found = 1;
   case (test_name)
@@ -627,6 +721,7 @@ task automatic run_late_test(output bit found);
     "linkdown_sweep_remove": test_linkdown_sweep_remove();
     "linkdown_held_delivery": test_linkdown_held_delivery();
     "linkdown_write_data_twice": test_linkdown_write_data_twice();
+    "wb_taken_unsent": test_wb_taken_unsent();
     default: found = 0;
   endcase
 endtask
