@@ -175,11 +175,12 @@ bound, and fails without the rule.
 
 One ``make mutants`` run on a clean clone of this revision (four workers,
 on a shared machine) killed 26 of the 30 rows, proved M34 equivalent and
-waived M07 and M23, in 498 s of wall time. M12 survived. It moves the mark of
-WriteBacks waiting on their lookup to every other state, and since
+waived M07 and M23, in 498 s of wall time. M12 survived it. M12 moves the
+mark of WriteBacks waiting on their lookup to every other state, and since
 WriteDataCancel a WriteBack whose data a far snoop took is then sent and its
-cache cancels the data, so no check fails. It is listed as a known survivor
-until a test checks that such a WriteBack leaves no link message.
+cache cancels the data, so no data check fails. Its row now names
+``wb_taken_unsent``, which checks that such a WriteBack gets Comp and never
+reaches the link, and ``scripts/mutants.py run M12`` kills it.
 
 Parameter corners
 -----------------

@@ -97,7 +97,7 @@ run at once).
 | injected bad messages logged with the right cause | at least 99% | 229 of 229 (seed 1), 239 of 239 (seed 2) | `make test` (tests `faults`, `faults_s2`) |
 | RTL line and branch coverage over the CI test list | at least 90% each | 97.5% of lines (1,762 of 1,808), 96.8% of branches (1,287 of 1,330) | `make coverage` |
 | test plan cover points | every point hit | 92 of 94 hit, 2 listed as known misses | `make coverage` |
-| mutant rows killed by the test named in their row | every row killed or proved equivalent, at most two waived | 26 of 30 killed, 1 proved equivalent (M34), 2 waived, 1 known survivor (M12) | `make mutants` |
+| mutant rows killed by the test named in their row | every row killed or proved equivalent, at most two waived | 27 of 30 killed, 1 proved equivalent (M34), 2 waived (M12 killed by `scripts/mutants.py run M12` after the table's run) | `make mutants` |
 | worst setup slack at 575 MHz, slow corner, after synthesis | 0 ps or more | -2,911 ps with the ABC area script on this revision's RTL before the late-answer change (best figure -1,198 ps, an older tree mapped with the speed script) | `make synth` |
 | cells after synthesis, default sizes | | 1,192,254 (2.15E+05 µm²), ABC area script, same RTL as the slack above | `make synth` |
 | worst setup slack at 575 MHz, slow corner, reduced top (TRACKER_DEPTH 32, FILTER_SETS 256, PA_WIDTH 52), ABC area script | 0 ps or more | -2,835 ps, on this revision's RTL before the WriteDataCancel and late-answer changes | `make gl-sta` |
@@ -173,13 +173,9 @@ gate-level test has not run.
   passes (every control output known after 8 reset cycles, started from X in
   Icarus). `make gl-test` has not run: Verilator had not finished building the
   two-socket testbench around the netlist after 26 minutes and 9 GB.
-- Mutant M12 survives since the WriteDataCancel change (listed in
-  `dv/tests/known_failures.list` with its reason). A WriteBack whose data a
-  far snoop took while it waited on its lookup is then sent, and its cache
-  cancels the data, so the outcome is the same. A killing test must check
-  that such a WriteBack leaves no link message. M07 and M23 are waived with
-  their reasons in `dv/mutants/waivers.tsv`. The whole table took 498 s with
-  four workers (`make mutants`).
+- M07 and M23 are waived with their reasons in `dv/mutants/waivers.tsv`. The
+  last whole-table run (498 s with four workers, `make mutants`) came before
+  `wb_taken_unsent`, the test that now kills M12, which was then run alone.
 - Two cover points are not reached. `down.in.poison`: the expired WriteData
   wait leaves POISON within a few cycles because the write buffer to the home
   has room, and no test fills that buffer at link down. `down.out.drop`: the
