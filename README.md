@@ -164,8 +164,8 @@ gate-level test has not run.
   The outbound tracker (32,384 cells at global routing) passes after global
   routing with 7.3 ps setup slack at WC on `o_look_free` from `i_dat_ready`, a
   same-cycle path through the link-data skid and the response order in
-  `dcb_out_tracker_recv`. Its detailed routing had run for over an hour
-  without finishing when this revision was made, so it does not sign off. No
+  `dcb_out_tracker_recv`. Its detailed routing stopped during pin
+  access without a result, so it does not sign off. No
   other unit has run on this revision, and the remote filter
   with its macros has never run.
 - Gate level: `make gl-netlist` synthesizes the reduced top in about 75
