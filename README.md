@@ -101,8 +101,8 @@ run at once).
 | worst setup slack at 575 MHz, slow corner, after synthesis | 0 ps or more | -2,911 ps with the ABC area script on this revision's RTL before the late-answer change (best figure -1,198 ps, an older tree mapped with the speed script) | `make synth` |
 | cells after synthesis, default sizes | | 1,192,254 (2.15E+05 µm²), ABC area script, same RTL as the slack above | `make synth` |
 | worst setup slack at 575 MHz, slow corner, reduced top (TRACKER_DEPTH 32, FILTER_SETS 256, PA_WIDTH 52), ABC area script | 0 ps or more | -2,835 ps, on this revision's RTL before the WriteDataCancel and late-answer changes | `make gl-sta` |
-| cells after synthesis, reduced top | | 808,725 | `make gl-netlist` |
-| gate-level reset from X in Icarus, reduced top | every control output known | known after 8 reset cycles | `make gl-x` |
+| cells after synthesis, reduced top | | 808,725, same RTL as the slack above | `make gl-netlist` |
+| gate-level reset from X in Icarus, reduced top | every control output known | known after 8 reset cycles, on the RTL before this revision's changes | `make gl-x` |
 
 ## Verification
 
@@ -168,9 +168,9 @@ gate-level test has not run.
   access without a result, so it does not sign off. No
   other unit has run on this revision, and the remote filter
   with its macros has never run.
-- Gate level: `make gl-netlist` synthesizes the reduced top in about 75
-  minutes (808,725 cells, the header pool alone 186,507) and `make gl-x`
-  passes (every control output known after 8 reset cycles, started from X in
+- Gate level: on the RTL before this revision's changes, `make gl-netlist`
+  synthesizes the reduced top in about 75 minutes (808,725 cells, the header
+  pool alone 186,507) and `make gl-x` passes (every control output known after 8 reset cycles, started from X in
   Icarus). `make gl-test` has not run: Verilator had not finished building the
   two-socket testbench around the netlist after 26 minutes and 9 GB.
 - M07 and M23 are waived with their reasons in `dv/mutants/waivers.tsv`. The
