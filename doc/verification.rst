@@ -276,8 +276,8 @@ measured for ``make coverage-build``.
 Results
 -------
 
-One ``make coverage`` run on a clean clone of this revision, before the last
-corrections of four directed tests, gave the figures
+One ``make coverage`` run on a clean clone of this revision, before
+``wb_taken_unsent`` was added, gave the figures
 below. The 2 missed points are listed with their reasons in
 ``dv/tests/known_failures.list``.
 
@@ -293,7 +293,7 @@ below. The 2 missed points are listed with their reasons in
      - 97.5% (1,762 of 1,808)
    * - RTL branches
      - 90%
-     - 96.8% (1,287 of 1,330)
+     - 96.7% (1,286 of 1,330)
    * - cover points
      - all hit
      - 92 hit, 2 missed
