@@ -534,8 +534,12 @@ def run_armed(rows, workers):
     return out
 
 
-def apply(row, work):
-    """Copy the tree to WORK with the row's fault in place, and return a verdict and place."""
+def apply(row, work, beside=False):
+    """Copy the tree to WORK with the row's fault in place, and return a verdict and place.
+
+    With BESIDE the original file stays, and the faulty one goes to formal/mutant/ of the copy,
+    where an equivalence task reads it next to the original.
+    """
     place = locate(row)
     if place is None:
         return "gone", ""
@@ -550,37 +554,23 @@ def apply(row, work):
     lines[number - 1] = fault_line(row, text)
     if lines[number - 1] == text:
         return "not-applied", f"{path}:{number}"
+    if beside:
+        target = os.path.join(work, "formal", "mutant", os.path.basename(path))
+        os.makedirs(os.path.dirname(target))
     with open(target, "w") as source:
         source.write("\n".join(lines))
     return "applied", f"{path}:{number}"
 
 
 def run_equiv(row):
-    """Prove the row equivalent to the design with the sby task named in its row.
-
-    The copy keeps the original tree, and the file with the row's fault is placed in its
-    formal/mutant/ folder, where the task reads it next to the original.
-    """
+    """Prove the row equivalent to the design with the sby task named in its row."""
     ident = row[0]
     work = os.path.abspath(os.path.join(WORK, ident))
     log = os.path.abspath(os.path.join(WORK, f"{ident}.log"))
     start = time.time()
-    place = locate(row)
-    if place is None:
-        return ident, "gone", "", 0
-    if place == "ambiguous":
-        return ident, "ambiguous", "", 0
-    path, number = place
-    copy_tree(work)
-    with open(path) as source:
-        lines = source.read().split("\n")
-    text = lines[number - 1]
-    lines[number - 1] = fault_line(row, text)
-    if lines[number - 1] == text:
-        return ident, "not-applied", f"{path}:{number}", 0
-    os.makedirs(os.path.join(work, "formal", "mutant"))
-    with open(os.path.join(work, "formal", "mutant", os.path.basename(path)), "w") as faulty:
-        faulty.write("\n".join(lines))
+    verdict, place = apply(row, work, beside=True)
+    if verdict != "applied":
+        return ident, verdict, place, 0
     _, name, task = row[7].split(":")
     with open(log, "w") as out:
         try:
@@ -588,7 +578,7 @@ def run_equiv(row):
                            cwd=os.path.join(work, "formal"), stdout=out, stderr=subprocess.STDOUT,
                            timeout=TIME_LIMIT)
         except subprocess.TimeoutExpired:
-            return ident, "timeout", f"{path}:{number}", time.time() - start
+            return ident, "timeout", place, time.time() - start
     with open(log, errors="replace") as out:
         status = re.findall(r"DONE \((\w+)", out.read())
     # a failed proof leaves the row a survivor, and an undecided one is no verdict
@@ -596,7 +586,7 @@ def run_equiv(row):
         status[-1] if status else "", "crash")
     if verdict == "equivalent":
         shutil.rmtree(work, ignore_errors=True)
-    return ident, verdict, f"{path}:{number}", time.time() - start
+    return ident, verdict, place, time.time() - start
 
 
 def is_equiv(row):
