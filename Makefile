@@ -68,11 +68,10 @@ test-regs:
 	  -LDFLAGS $(CURDIR)/$(BUILD)/regs_header/regs_header_check.o > $(BUILD)/regs_header/build.log
 	$(BUILD)/regs_header/Vdcb_regs
 
-test-top:
-	@mkdir -p $(BUILD)/tb
-	$(VERILATOR) --binary --timing $(VFLAGS) -Wno-fatal -j $(JOBS) -Idv/tb --top-module tb_top \
-	  -Mdir $(BUILD)/tb -f rtl/dcb_top.f $(TB_FILES) > $(BUILD)/tb/build.log
-	@scripts/run_tests.sh $(BUILD)/tb/Vtb_top dv/tests/tests.list
+# one build with coverage serves the test results and the coverage figures (dv/coverage/coverage.mk)
+test-top: coverage-build
+	@TEST_LOGS=$(COV_DIR)/logs TEST_COVERAGE=$(COV_DIR)/dat scripts/run_tests.sh $(COV_DIR)/obj/Vtb_top \
+	  dv/tests/tests.list
 
 # one top-level test by name, as listed in dv/tests/tests.list
 top-one:

@@ -1,9 +1,10 @@
 # proofs as sby file:task, each run in its own folder; every one must pass
 FORMAL_BUILD := $(abspath $(BUILD)/formal)
-FORMAL_PROOFS := link_rx_hdr_pool:bmc link_rx:bmc link_rx:long_reset link_rx:cover \
+# the longest proofs come first, so that they never start last
+FORMAL_PROOFS := out_tracker:timeout_bmc filter_snoop:bmc filter_snoop:cover out_tracker:timeout_cover \
+  link_rx_hdr_pool:bmc link_rx:bmc link_rx:long_reset link_rx:cover \
   link_tx_credit:kind link_tx_credit:cover out_tracker:bmc out_tracker:cover \
-  in_tracker:bmc in_tracker:cover conflict:bmc conflict:cover \
-  out_tracker:timeout_bmc out_tracker:timeout_cover filter_snoop:bmc filter_snoop:cover
+  in_tracker:bmc in_tracker:cover conflict:bmc conflict:cover
 # unit, or unit:DEFINE for a second run of the unit's sources with that define set
 FORMAL_SIMS := link_rx_hdr_pool link_rx link_tx out_tracker in_tracker conflict \
   out_tracker:OUT_TIMEOUT

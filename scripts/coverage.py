@@ -109,22 +109,25 @@ def main():
     names = [line.split()[0] for line in open(args.tests)
              if line.strip() and not line.startswith("#")]
     known = set(read_known())
-    exits = {}
-    runs = os.path.join(args.dir, "runs.txt")
+    # the test runner's results, one line per test: name, verdict and seconds
+    verdicts = {}
+    runs = os.path.join(args.dir, "logs", "results.txt")
     if os.path.exists(runs):
         for line in open(runs):
             words = line.split()
-            if len(words) == 3 and words[1] == "exit":
-                exits[words[0]] = int(words[2])
+            if len(words) != 3:
+                failed.append(f"cannot read '{line.strip()}' in {runs}")
+            else:
+                verdicts[words[0]] = words[1]
     for name in names:
-        if name not in exits:
+        if name not in verdicts:
             failed.append(f"test {name} did not run")
-        elif exits[name] != 0 and name not in known:
-            failed.append(f"test {name} failed (exit {exits[name]}), see {args.dir}/logs/{name}.log")
+        elif verdicts[name] != "PASS" and name not in known:
+            failed.append(f"test {name} ended {verdicts[name]}, see {args.dir}/logs/{name}.log")
     dats = [os.path.join(args.dir, "dat", f"{n}.dat") for n in names
             if os.path.exists(os.path.join(args.dir, "dat", f"{n}.dat"))]
     for name in names:
-        if exits.get(name) == 0 and not os.path.exists(os.path.join(args.dir, "dat", f"{name}.dat")):
+        if verdicts.get(name) == "PASS" and not os.path.exists(os.path.join(args.dir, "dat", f"{name}.dat")):
             failed.append(f"test {name} passed but wrote no coverage data")
     if not dats:
         print("coverage: no coverage data")
@@ -221,7 +224,7 @@ def main():
                 failed.append(f"cover point {ident}: no cover property named {key}")
             count = sum(matching)
         elif source == "pass":
-            count = int(exits.get(key) == 0)
+            count = int(verdicts.get(key) == "PASS")
         else:
             failed.append(f"{COVER_POINTS}:{number}: unknown source {source}")
             continue

@@ -2,19 +2,28 @@
 # usage: run_tests.sh SIM TEST_LIST
 # each list line: NAME PLUSARGS...; a test named in dv/tests/known_failures.list may fail without failing the run
 # TEST_LIMIT sets the seconds each test may run and TEST_JOBS the tests run at once
+# TEST_LOGS names the log folder (beside SIM by default), and TEST_COVERAGE a folder for each
+# test's coverage file when SIM was built with coverage
 set -uo pipefail
 sim=$1
 list=$2
 known=dv/tests/known_failures.list
-logdir=$(dirname "$sim")/logs
+logdir=${TEST_LOGS:-$(dirname "$sim")/logs}
 mkdir -p "$logdir"
+if [ -n "${TEST_COVERAGE:-}" ]; then
+  mkdir -p "$TEST_COVERAGE"
+fi
 
 run_one() {
   local name=$1
   shift
   local start=$SECONDS
   local verdict=PASS
-  timeout "$LIMIT" "$SIM" "$@" >"$LOGDIR/$name.log" 2>&1
+  local coverage=()
+  if [ -n "$COVERAGE" ]; then
+    coverage=("+verilator+coverage+file+$COVERAGE/$name.dat")
+  fi
+  timeout "$LIMIT" "$SIM" "$@" "${coverage[@]}" >"$LOGDIR/$name.log" 2>&1
   case $? in
     0) ;;
     124) verdict=TIMEOUT ;;
@@ -23,7 +32,7 @@ run_one() {
   echo "$name $verdict $((SECONDS - start))"
 }
 export -f run_one
-export SIM=$sim LOGDIR=$logdir LIMIT=${TEST_LIMIT:-600}
+export SIM=$sim LOGDIR=$logdir LIMIT=${TEST_LIMIT:-600} COVERAGE=${TEST_COVERAGE:-}
 
 results=$(grep -v -e '^#' -e '^\s*$' "$list" | xargs -P "${TEST_JOBS:-$(nproc)}" -L 1 bash -c 'run_one "$@"' _)
 echo "$results" >"$logdir/results.txt"
@@ -49,6 +58,7 @@ while read -r name verdict seconds; do
   fi
 done <<<"$results"
 
+echo "slowest: $(sort -k3,3nr <<<"$results" | head -5 | awk '{printf "%s%s %s s", sep, $1, $3; sep=", "}')"
 echo "known failures run and listed: $known_failed"
 echo "top-level: $passed passed, $failed failed"
 [ "$failed" -eq 0 ]
