@@ -100,12 +100,23 @@ soak:
 mutants:
 	JOBS=$(JOBS) python3 scripts/mutants.py run
 
+# model runs as file or file:NAME=VALUE,...; each setting replaces the value of a constant
+MODEL_RUNS := dcb_messages dcb_messages:WBFABRIC=1,HOMECORES=1 dcb_pipeline
+
 model:
-	@set -e; for m in dcb_messages dcb_pipeline; do \
-	  mkdir -p $(BUILD)/model_$$m; \
-	  rumur model/$$m.m --output $(BUILD)/model_$$m/$$m.c; \
-	  cc -O2 -mcx16 -o $(BUILD)/model_$$m/$$m $(BUILD)/model_$$m/$$m.c -lpthread; \
-	  timeout 300 $(BUILD)/model_$$m/$$m; \
+	@set -e; for run in $(MODEL_RUNS); do \
+	  m=$${run%%:*}; settings=$${run#$$m}; settings=$${settings#:}; \
+	  dir=$(BUILD)/model_$$m$${settings:+_$$(echo $$settings | tr ',=' '__')}; \
+	  mkdir -p $$dir; cp model/$$m.m $$dir/$$m.m; \
+	  for setting in $${settings//,/ }; do \
+	    name=$${setting%=*}; value=$${setting#*=}; \
+	    grep -q "^  $$name *: [0-9]*;" $$dir/$$m.m || { echo "model $$m: no constant $$name"; exit 1; }; \
+	    sed -i "s/^\(  $$name *: \)[0-9]*;/\1$$value;/" $$dir/$$m.m; \
+	  done; \
+	  echo "model $$run"; \
+	  rumur $$dir/$$m.m --output $$dir/$$m.c; \
+	  cc -O2 -mcx16 -o $$dir/$$m $$dir/$$m.c -lpthread; \
+	  timeout 300 $$dir/$$m; \
 	done
 
 clean:

@@ -2127,7 +2127,9 @@ Protocol model results
 
 Two rumur models check the cross-socket protocol at the smallest sizes at
 which requests collide. ``make model`` translates each with rumur, compiles it
-with ``-O2 -mcx16`` and runs it with a limit of five minutes.
+with ``-O2 -mcx16`` and runs it with a limit of five minutes. It runs the
+message model twice, as written and in its ``WBFABRIC`` variant with one
+requesting core in socket 0 (``HOMECORES`` 1).
 
 The message model has two sockets with two cores each and one line homed in
 socket 0. Bridge 0 acts only as home side and bridge 1 only as requester side.
@@ -2175,7 +2177,15 @@ names a live blocker, and freedom from deadlock.
      - 11.1 million rules fired. Every invariant holds, no deadlock, every
        request completes.
    * - messages
-     - ``WBFABRIC`` set, no link faults, no timeouts
+     - ``WBFABRIC`` set, one requesting core in socket 0, no link faults, no
+       timeouts
+     - 391,882
+     - 748 s on 2 threads at a load of about 50 on 8 cores (64 s of
+       processor time)
+     - 1.2 million rules fired. Every invariant holds, no deadlock, every
+       request completes.
+   * - messages
+     - ``WBFABRIC`` set, both cores of socket 0, no link faults, no timeouts
      - 4,521,264
      - 885 s
      - 18.1 million rules fired. Every invariant holds, no deadlock, every
@@ -2216,6 +2226,15 @@ the flit format and data check, victim pinning, the credit-wait timeout, link
 down on exhausted generations, and resets. It classifies a duplicate that
 arrives after its entry has freed as orphan, where `Generations`_ calls it a
 duplicate when the entry's last generation matches.
+
+The ``WBFABRIC`` variant of ``make model`` keeps core 1 of socket 0 idle in I.
+The home then never serves two local requesters of the line, and a far
+request, a local-home snoop of the bridge or a back-invalidation never meets a
+second local copy or a second local request. Those states are checked by the
+model as written, without ``WBFABRIC``. Core 0 of socket 0 still reads, writes
+and is snooped, and the far snoops that miss a WriteBack in the fabric are
+still caused by local-home snoops, far requests of the other core of socket 1
+and back-invalidations.
 
 The pipeline model accepts at most two far requests or local-home snoops
 between two idle points, so the wait for a filter way when every way is

@@ -4,15 +4,17 @@ Verification closure
 Code coverage
 -------------
 
-``make coverage`` builds the two-socket testbench a second time with
-Verilator's line and branch coverage (``--coverage-line``) and cover
-properties (``--coverage-user``), in ``build/cov``. Every test of
-``dv/tests/tests.list`` then runs on that build, in parallel, and writes its own
-coverage file. Known failures run as well, because their traffic adds to the
-figures. ``scripts/coverage.py`` merges the files with ``verilator_coverage``
-and counts the line and branch points of the files in ``rtl/`` only. The
-testbench, the cover monitors and the assertion section at the end of every
-module are not counted.
+The two-socket testbench is built once, in ``build/cov``, with Verilator's
+line and branch coverage (``--coverage-line``) and cover properties
+(``--coverage-user``). ``make test`` runs every test of
+``dv/tests/tests.list`` on that build, ``TEST_JOBS`` at a time and each within
+``TEST_LIMIT``, and every test writes its own coverage file beside its log.
+Known failures run as well, because their traffic adds to the figures.
+``make coverage-report`` then reads the results and coverage files of that
+run, and ``make coverage`` runs both. ``scripts/coverage.py`` merges the files
+with ``verilator_coverage`` and counts the line and branch points of the files
+in ``rtl/`` only. The testbench, the cover monitors and the assertion section
+at the end of every module are not counted.
 
 A line is covered when any instance of its module reaches it. A branch is
 covered when any instance takes it. The target fails when either figure is
@@ -301,3 +303,46 @@ below. The 2 missed points are listed with their reasons in
 The missed points are the outbound DROP and inbound POISON tracker states at
 the start of a link-down drain. Conflict rows 5 and 13 are hit only by
 directed tests.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs its packages and then runs three parts at once, each
+with its own log in ``build/ci`` and its own exit status. The run fails when
+any part fails, and each log is printed whole when its part ends.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 45 35
+
+   * - part
+     - commands
+     - cores
+   * - tests
+     - ``make lint elab test``, then ``make coverage-report``
+     - ``JOBS`` and ``TEST_JOBS`` equal to the core count
+   * - formal
+     - ``make formal``
+     - half the cores
+   * - mutants
+     - ``make mutants``, at ``nice`` 10
+     - half the cores
+
+The mutants run at low priority because the outbound tracker's timeout proof
+has taken 240 to 510 s of its 540 s limit, and the mutant builds would
+otherwise share its core. The proofs start longest first. The two-socket testbench is built once
+for the tests and coverage, and ``make mutants`` builds its own copy with the
+deliberate test bugs armed.
+
+Protocol models
+---------------
+
+``make model`` runs the rumur models outside CI, each within five minutes.
+The message model runs as written and in its ``WBFABRIC`` variant, in which
+a far snoop can miss a WriteBack still in the fabric. That variant took
+885 s with both cores of socket 0 requesting, so ``make model`` runs it with
+``HOMECORES`` set to 1, which keeps core 1 of socket 0 idle and cuts the
+states from 4,521,264 to 391,882. States in which two cores of socket 0 hold
+or request the line together are then checked only by the model as written.
+The specification's Protocol model results section gives every run and what
+each model leaves out.

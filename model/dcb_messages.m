@@ -13,6 +13,7 @@ const
   TIMEOUTS : 0;
   LINKDOWN : 1;
   WBFABRIC : 0;
+  HOMECORES : 2;
 
 type
   SockId : 0..1;
@@ -802,9 +803,10 @@ ruleset s : SockId; c : CoreId do
     undefine me.d;
   end;
 
+  -- cores of socket 0 from HOMECORES up stay idle in I, which cuts the model's size
   ruleset op : Op do
     rule "core request"
-      !me.busy & !me.rv
+      !me.busy & !me.rv & (s = 1 | c < HOMECORES)
       & ((op = OP_RS & me.st = C_I) | (op = OP_RU & me.st != C_E) | (op = OP_WB & me.st = C_E))
       & (s = 0 | exists e : OutId do ob[e].st = OE_FREE & link = LK_UP
                    & exists g : GenT do !ostale[e][g] end end)
