@@ -330,9 +330,15 @@ any part fails, and each log is printed whole when its part ends.
 
 The mutants run at low priority because the outbound tracker's timeout proof
 has taken 240 to 510 s of its 540 s limit, and the mutant builds would
-otherwise share its core. The proofs start longest first. The two-socket testbench is built once
-for the tests and coverage, and ``make mutants`` builds its own copy with the
-deliberate test bugs armed.
+otherwise share its core. The proofs start longest first. The two-socket
+testbench is built once for the tests and coverage, and ``make mutants``
+builds its own copy with the deliberate test bugs armed.
+
+No whole ``.ci/run`` has finished since the parts run side by side. One run on
+a clean clone, on a shared machine under a load of about 60 on 8 cores, was
+stopped after 39 minutes while the tests part was still in its lint builds.
+By then eight proofs had been cut off at their time limits, seven of them
+while Yosys was still reading the design.
 
 Protocol models
 ---------------
