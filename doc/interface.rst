@@ -2180,8 +2180,7 @@ names a live blocker, and freedom from deadlock.
      - ``WBFABRIC`` set, one requesting core in socket 0, no link faults, no
        timeouts
      - 391,882
-     - 748 s on 2 threads at a load of about 50 on 8 cores (64 s of
-       processor time)
+     - 80 s, in ``make model`` at a load of about 60
      - 1.2 million rules fired. Every invariant holds, no deadlock, every
        request completes.
    * - messages
