@@ -109,13 +109,13 @@ def main():
     names = [line.split()[0] for line in open(args.tests)
              if line.strip() and not line.startswith("#")]
     known = set(read_known())
-    # the test runner's results, one line per test: name, verdict and seconds
+    # the test runner's results, one line per test: name, verdict, wall and processor seconds
     verdicts = {}
     runs = os.path.join(args.dir, "logs", "results.txt")
     if os.path.exists(runs):
         for line in open(runs):
             words = line.split()
-            if len(words) != 3:
+            if len(words) != 4:
                 failed.append(f"cannot read '{line.strip()}' in {runs}")
             else:
                 verdicts[words[0]] = words[1]

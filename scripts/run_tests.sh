@@ -14,22 +14,27 @@ if [ -n "${TEST_COVERAGE:-}" ]; then
   mkdir -p "$TEST_COVERAGE"
 fi
 
+# each result line: name, verdict, wall seconds and processor seconds
 run_one() {
   local name=$1
   shift
   local start=$SECONDS
   local verdict=PASS
   local coverage=()
+  local status
+  local processor
+  local TIMEFORMAT='%0U %0S'
   if [ -n "$COVERAGE" ]; then
     coverage=("+verilator+coverage+file+$COVERAGE/$name.dat")
   fi
-  timeout "$LIMIT" "$SIM" "$@" "${coverage[@]}" >"$LOGDIR/$name.log" 2>&1
-  case $? in
+  processor=$({ time timeout "$LIMIT" "$SIM" "$@" "${coverage[@]}" >"$LOGDIR/$name.log" 2>&1; } 2>&1)
+  status=$?
+  case $status in
     0) ;;
     124) verdict=TIMEOUT ;;
     *) verdict=FAIL ;;
   esac
-  echo "$name $verdict $((SECONDS - start))"
+  echo "$name $verdict $((SECONDS - start)) $(awk '{print $1 + $2}' <<<"$processor")"
 }
 export -f run_one
 export SIM=$sim LOGDIR=$logdir LIMIT=${TEST_LIMIT:-600} COVERAGE=${TEST_COVERAGE:-}
@@ -40,7 +45,7 @@ echo "$results" >"$logdir/results.txt"
 passed=0
 failed=0
 known_failed=0
-while read -r name verdict seconds; do
+while read -r name verdict seconds _; do
   if [ "$verdict" = PASS ]; then
     passed=$((passed + 1))
   elif grep -q "^$name " "$known" 2>/dev/null; then
@@ -58,7 +63,7 @@ while read -r name verdict seconds; do
   fi
 done <<<"$results"
 
-echo "slowest: $(sort -k3,3nr <<<"$results" | head -5 | awk '{printf "%s%s %s s", sep, $1, $3; sep=", "}')"
+echo "slowest: $(sort -k3,3nr <<<"$results" | head -5 | awk '{printf "%s%s %s s (processor %s s)", sep, $1, $3, $4; sep=", "}')"
 echo "known failures run and listed: $known_failed"
 echo "top-level: $passed passed, $failed failed"
 [ "$failed" -eq 0 ]
