@@ -80,6 +80,21 @@ type and the inbound tracker's state type in the order they are declared. When
 a tracker's states change, ``dv/coverage/dcb_cover_out_drain.sv`` or
 ``dv/coverage/dcb_cover_in_drain.sv`` and the table change with them.
 
+Link model
+----------
+
+The testbench link between the two bridges delays every flit by the link
+delay of the test, and it can drop, duplicate, flag or corrupt a message and
+insert messages and flits of its own. It never lets a message of the far
+transmitter pass an earlier one, because the specification's link controller
+never reorders flits. A message held back by a test (the ``hold`` command of a
+case file) holds every later message of every class behind it, and held
+messages leave in their order of arrival, the messages of one header flit in
+one header flit again. The link model checks this order on every header flit
+it sends. A test that needs one class of a socket to wait while others move
+holds that socket's fabric output instead (``fabhold``), so the far bridge
+itself answers late, or withholds credits.
+
 Contention tests
 ----------------
 

@@ -171,10 +171,11 @@ package tb_link_pkg;
     tb_msg hold_q[$];
     tb_msg inject_q[$];
 
-    // held messages leave in arrival order and later ones wait behind them, as when the far
-    // transmitter holds them before packing
-    bit hold_in_order;
+    // The link never reorders, so a held message holds every later message of every class
+    // behind it. Held messages leave in arrival order, each header flit's messages together.
     tb_msg hold_data_wait[$];
+    int in_seq;
+    int out_seq;
     tb_raw raw_q[$];
     int faults_injected;
     bit out_err[$];
@@ -246,7 +247,6 @@ package tb_link_pkg;
       log_en = 0;
       keep_events = 0;
       crd_hold_until = 0;
-      hold_in_order = 0;
       for (int c = 0; c < 4; c++) begin
         n_cls[c] = 0;
         drop_n[c] = 0;
@@ -268,6 +268,8 @@ package tb_link_pkg;
       crd_time.delete();
       hold_q.delete();
       hold_data_wait.delete();
+      in_seq = 0;
+      out_seq = 0;
       inject_q.delete();
       raw_q.delete();
       out_err.delete();
@@ -362,6 +364,8 @@ package tb_link_pkg;
       tb_flit_t mask;
       tb_fault exps[$];
       int num;
+      int pass_max;
+      pass_max = 0;
       num = emit_cnt % 65536;
       emit_cnt++;
       mask = scr_next(out_scr);
@@ -376,6 +380,18 @@ package tb_link_pkg;
             msgs[k].fault = 0;
           end
       rcv_model(flit, is_data, mask, num, exps);
+
+      // the sender's messages leave in the order they came
+      if (!is_data)
+        foreach (msgs[k])
+          if (msgs[k].seq > 0) begin
+            check(msgs[k].seq > out_seq, $sformatf(
+                  "tx%0d link model passed message %0d (%s) after message %0d", src, msgs[k].seq,
+                  msgs[k].str(), out_seq));
+            pass_max = (msgs[k].seq > pass_max) ? msgs[k].seq : pass_max;
+          end
+      if (pass_max > out_seq) out_seq = pass_max;
+
       out_flit.push_back(is_data ? (flit ^ mask) : flit);
       out_time.push_back(now + longint'(delay) - 1);
       out_data.push_back(is_data);
@@ -615,7 +631,7 @@ package tb_link_pkg;
     endfunction
 
     function bit held_ahead();
-      return hold_in_order && (hold_q.size() > 0 || inject_q.size() > 0);
+      return hold_q.size() > 0 || inject_q.size() > 0;
     endfunction
 
     function bit data_due(tb_msg m);
@@ -687,7 +703,7 @@ package tb_link_pkg;
 
       if (h.lines.size() > 0) h.lines[h.lines.size()-1].last_line = 1;
 
-      // full messages
+      // messages in slot order, which is their arrival order
       modified = 0;
       o = new();
       for (int i = 0; i < 4; i++) begin
@@ -695,6 +711,8 @@ package tb_link_pkg;
           tb_msg m = h.full[i];
           int act;
           m.t_in = now;
+          m.seq = ++in_seq;
+          m.hdr_num = n_hdr;
           n_cls[m.cls()]++;
           in_cnt[m.crd_type()]++;
           on_spend(m.crd_type());
@@ -753,53 +771,52 @@ package tb_link_pkg;
         end else if (h.fmt[i] == 2'd3) begin
           o.fmt[i] = 2'd3;
         end
-      end
-
-      // compact lines wait for their data flits
-      foreach (h.lines[k]) begin
-        tb_msg m = h.lines[k];
-        m.t_in = now;
-        n_cls[3]++;
-        in_cnt[T_DAT]++;
-        on_spend(T_DAT);
-        m.act = pick_action(3);
-        if (m.act == ACT_KEEP && (fault_rate > 0 || owed.size() > 0)) begin
-          bit [NUM_KINDS-1:0] fits = extra_kinds();
-          int k;
-          fits[K_DUP_DAT] = credit_room(T_DAT) >= 2;
-          fits[K_BEAT_CUT] = cut_ok && m.last_line && cut_pend == null;
-          fits[K_BEAT_CHECK] = 1;
-          fits[K_FLAG_DAT] = 1;
-          k = next_kind(fits);
-          if (k == K_DUP_DAT) begin
-            m.act = ACT_DUP;
-            m.fault = k;
-          end else if (k == K_BEAT_CUT || k == K_BEAT_CHECK || k == K_FLAG_DAT) begin
-            m.fault = k;
-          end else if (k != 0) begin
-            inject_extra(k);
+        foreach (h.lines[n])
+          if (h.lines[n].slot == i) begin
+            tb_msg m = h.lines[n];
+            m.t_in = now;
+            m.seq = ++in_seq;
+            m.hdr_num = n_hdr;
+            n_cls[3]++;
+            in_cnt[T_DAT]++;
+            on_spend(T_DAT);
+            m.act = pick_action(3);
+            if (m.act == ACT_KEEP && (fault_rate > 0 || owed.size() > 0)) begin
+              bit [NUM_KINDS-1:0] fits = extra_kinds();
+              int k;
+              fits[K_DUP_DAT] = credit_room(T_DAT) >= 2;
+              fits[K_BEAT_CUT] = cut_ok && m.last_line && cut_pend == null;
+              fits[K_BEAT_CHECK] = 1;
+              fits[K_FLAG_DAT] = 1;
+              k = next_kind(fits);
+              if (k == K_DUP_DAT) begin
+                m.act = ACT_DUP;
+                m.fault = k;
+              end else if (k == K_BEAT_CUT || k == K_BEAT_CHECK || k == K_FLAG_DAT) begin
+                m.fault = k;
+              end else if (k != 0) begin
+                inject_extra(k);
+              end
+              if (k != 0) kind_count[k]++;
+            end
+            if (m.act != ACT_DROP && m.act != ACT_HOLD && held_ahead()) begin
+              m.act = ACT_HOLD;
+              m.fault = 0;
+            end
+            if (m.act == ACT_HOLD) begin
+              m.t_release = (hold_until[3] > now) ? hold_until[3] : now;
+              m.counted = 1;
+              hold_q.push_back(m);
+              hold_data_wait.push_back(m);
+            end
+            in_expect.push_back(m);
+            if (m.act == ACT_DROP) fwd_cnt[T_DAT]++;
+            if (m.act == ACT_DROP || m.act == ACT_HOLD) modified = 1;
+            else begin
+              fwd_cnt[T_DAT]++;
+              keep_lines.push_back(m);
+            end
           end
-          if (k != 0) kind_count[k]++;
-        end
-        if (m.act != ACT_DROP && m.act != ACT_HOLD && held_ahead()) begin
-          m.act = ACT_HOLD;
-          m.fault = 0;
-        end
-        if (m.act == ACT_HOLD) begin
-          m.t_release = (hold_until[3] > now) ? hold_until[3] : now;
-          if (hold_in_order) begin
-            m.counted = 1;
-            hold_q.push_back(m);
-            hold_data_wait.push_back(m);
-          end
-        end
-        in_expect.push_back(m);
-        if (m.act == ACT_DROP) fwd_cnt[T_DAT]++;
-        if (m.act == ACT_DROP || m.act == ACT_HOLD) modified = 1;
-        else begin
-          fwd_cnt[T_DAT]++;
-          keep_lines.push_back(m);
-        end
       end
 
       if (check_rc && h.rc_type <= 4)
@@ -878,15 +895,11 @@ package tb_link_pkg;
         ACT_DROP: ;
         ACT_HOLD: begin
           m.counted = 1;
-          if (hold_in_order) begin
-            for (int k = 0; k < hold_data_wait.size(); k++)
-              if (hold_data_wait[k] == m) begin
-                hold_data_wait.delete(k);
-                break;
-              end
-          end else begin
-            hold_q.push_back(m);
-          end
+          for (int k = 0; k < hold_data_wait.size(); k++)
+            if (hold_data_wait[k] == m) begin
+              hold_data_wait.delete(k);
+              break;
+            end
         end
         default: begin
           one.push_back(m);
@@ -944,21 +957,10 @@ package tb_link_pkg;
     endfunction
 
     function void inject_step();
-      tb_msg ready[$];
-      tb_msg rest[$];
       tb_msg q[$];
-      // held messages whose time has come
-      if (hold_in_order) begin
-        while (hold_q.size() > 0 && hold_q[0].t_release <= now && !data_due(hold_q[0]))
-          ready.push_back(hold_q.pop_front());
-      end else begin
-        foreach (hold_q[k]) begin
-          if (hold_q[k].t_release <= now) ready.push_back(hold_q[k]);
-          else rest.push_back(hold_q[k]);
-        end
-        hold_q = rest;
-      end
-      foreach (ready[k]) inject_q.push_back(ready[k]);
+      // held messages whose time has come, oldest first
+      while (hold_q.size() > 0 && hold_q[0].t_release <= now && !data_due(hold_q[0]))
+        inject_q.push_back(hold_q.pop_front());
       if (out_pending != 0) return;
       while (raw_q.size() > 0 && (rcv_expect == 0 || raw_q[0].is_data)) begin
         tb_msg none[$];
@@ -968,16 +970,18 @@ package tb_link_pkg;
       while (inject_q.size() > 0) begin
         tb_hdr h;
         tb_msg msgs[$];
-        int npacked;
         int t0;
-        q = inject_q;
+        int num;
+
+        // messages of one sender header flit go out together, and never with others
+        num = inject_q[0].hdr_num;
+        q.delete();
+        while (inject_q.size() > 0 && inject_q[0].hdr_num == num) q.push_back(inject_q.pop_front());
         h = pack_hdr(q, 0, 8'd0);
-        npacked = inject_q.size() - q.size();
-        for (int k = 0; k < npacked; k++) begin
-          msgs.push_back(inject_q[k]);
-          if (inject_q[k].counted) fwd_cnt[inject_q[k].crd_type()]++;
-        end
-        inject_q = q;
+        while (q.size() > 0) inject_q.push_front(q.pop_back());
+        foreach (h.full[i]) if (h.fmt[i] == 2'd1) msgs.push_back(h.full[i]);
+        foreach (h.lines[k]) msgs.push_back(h.lines[k]);
+        foreach (msgs[k]) if (msgs[k].counted) fwd_cnt[msgs[k].crd_type()]++;
         t0 = msgs[0].crd_type();
         h.rc_type = 3'(t0);
         h.rc_count = 8'(fwd_cnt[t0]);

@@ -181,6 +181,10 @@ package tb_pkg;
     int fault;
     bit last_line;
 
+    // place in the sender's stream, 0 for a message the link adds
+    int seq;
+    int hdr_num;
+
     function tb_msg copy();
       tb_msg m = new();
       m.is_dat = is_dat;

@@ -634,6 +634,30 @@ function automatic bit [63:0] hexval(string t);
   return v;
 endfunction
 
+// fabhold S CH N: bridge S's fabric output CH (req, snp or dat) is held for N cycles, so the
+// far side answers late without the link passing one message by another
+task automatic fabric_hold(int s, string ch, int n, int lineno);
+  case (ch)
+    "req": sock[s].hold_req_out = 1;
+    "snp": sock[s].hold_snp_out = 1;
+    "dat": sock[s].hold_dat_out = 1;
+    default: begin
+      check(0, $sformatf("case line %0d: unknown fabric output %s", lineno, ch));
+      return;
+    end
+  endcase
+  fork
+    begin
+      cycles(n);
+      case (ch)
+        "req": sock[s].hold_req_out = 0;
+        "snp": sock[s].hold_snp_out = 0;
+        default: sock[s].hold_dat_out = 0;
+      endcase
+    end
+  join_none
+endtask
+
 task automatic case_command(string w[6], int n, int lineno);
   int s;
   int c;
@@ -667,6 +691,7 @@ task automatic case_command(string w[6], int n, int lineno);
       link.dir[s].check_credits = 0;
     end
     "snpdelay": sock[s].home_snoop_delay = w[2].atoi();
+    "fabhold": fabric_hold(s, w[2], w[3].atoi(), lineno);
     "log": begin
       link.dir[0].log_en = 1;
       link.dir[1].log_en = 1;

@@ -88,7 +88,6 @@ task automatic test_late_snoop_data(int kind);
   link.dir[0].log_en = 1;
   link.dir[1].log_en = 1;
   link.dir[1].check_credits = 0;
-  link.dir[1].hold_in_order = 1;
   start_cover();
   n_early = 0;
   n_cancelled = 0;
