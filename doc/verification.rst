@@ -141,6 +141,22 @@ them gives the same traffic as before they were added.
        past the timeout are sent again under a new generation. Error
        responses, timeouts (cause 13) and late responses (cause 6) are then
        allowed, and the grant order is not checked.
+   * - ``race_far_late=N``
+     - from cycle 1,000, every 3N cycles the link output of one socket is
+       held for N cycles, and answers that reach it in the last 100 of them
+       for 60 cycles more. N is set above the timeout, so far answers come
+       late, snoops are sent again, and the late SnpRespData of a snoop sent
+       again answers the home early. From 300 cycles before a hold until 200
+       after it, the other socket sends no WriteBack to the held socket's home,
+       because a WriteBack answered past the timeout takes the link down.
+       Error responses, poisoned lines, timeouts (cause 13) and late
+       responses (cause 6) are allowed, and the grant order is not checked.
+   * - ``race_dup_tags=R``
+     - R in 100,000 far requests and snoops are sent twice under the same
+       tag and generation. The error logs are drained during the test, and
+       at least 99% of the repeats must be logged as duplicate far tags
+       (cause 12) with their class, opcode, tag and generation. A record of
+       any other cause than 6, 12 or 13 fails the test.
    * - ``timeout_cfg=H``
      - ``TIMEOUT`` written to both bridges before link up, in hex
 
@@ -156,10 +172,12 @@ local-home snoop deferred behind an answered far request is therefore reached
 only with ``race_snoop_all``, or after a fault has left the home's record of
 the bridge wrong. A local-home snoop meets another snoop-tracker
 entry of its line only after that entry has answered the home early from a
-late SnpRespData, which needs ``race_hold`` or the directed test
-``late_home``. A far request or snoop finds its tag live under the same
-generation only when the far side repeats a message, which ``dup_far_tag``
-does with the link model's duplication.
+late SnpRespData, which needs ``race_far_late`` or the directed test
+``late_home``. With ``race_hold`` the far bridge gets the SnpCancel before its
+caches answer and discards their result, so no late data comes. A far request
+or snoop finds its tag live under the same generation only when the far side
+repeats a message, which ``race_dup_tags`` and ``dup_far_tag`` do with the
+link model's duplication.
 
 A core whose WriteBack is outstanding gives the line's data to a snoop like
 any other holder and answers a later CompDBID with WriteDataCancel. The home

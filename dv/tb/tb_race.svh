@@ -12,6 +12,9 @@ bit race_one_set;
 int race_pair_wb;
 int race_hold;
 bit race_quiet[2];
+int race_far_late;
+int race_dup_tags;
+bit race_no_wb[2];
 
 // hot lines of one home, in three groups: sharing all low 20 bits, sharing only the filter
 // set, and in distinct sets (with race_one_set, only the first two)
@@ -64,6 +67,10 @@ function automatic void race_ops_of(int s);
       ST_E: kind = (r < 45) ? OP_STORE : (r < 75) ? OP_WB : (r < 85) ? OP_EV : OP_RU;
       default: kind = (r < 50) ? OP_RS : OP_STORE;
     endcase
+
+    // a WriteBack whose CompDBID comes back past the timeout takes the link down, so none
+    // goes to a home whose answers are about to be held
+    if (kind == OP_WB && home_of(line) != s && race_no_wb[home_of(line)]) kind = OP_STORE;
     op = new();
     op.kind = kind;
     op.line = line;
@@ -160,6 +167,34 @@ task automatic poll_occupancy(int period);
   end
 endtask
 
+// A faulty far side: in turn, each socket's link output waits past the timeout, so its
+// answers come late and the home-side bridge resends its snoops. Answers that reach the link
+// in the last 100 cycles of the hold wait 60 cycles more, which leaves the home a window to
+// snoop the line again while the resent snoop is out. The link keeps its order, so every
+// message behind a held one waits too.
+function automatic void race_late_answers(int elapsed);
+  int period = 3 * race_far_late;
+  int start = elapsed - 1000;
+  int phase;
+  int victim;
+  if (start < 0) begin
+    if (start == -300) race_no_wb[0] = 1;
+    return;
+  end
+  phase = start % period;
+  victim = (start / period) % 2;
+  if (phase == 0) begin
+    link.dir[victim].hold_until[2] = now + longint'(race_far_late);
+    link.dir[victim].hold_until[3] = now + longint'(race_far_late);
+  end else if (phase == race_far_late - 100) begin
+    link.dir[victim].hold_until[2] = now + 160;
+  end else if (phase == race_far_late + 200) begin
+    race_no_wb[victim] = 0;
+  end else if (phase == period - 300) begin
+    race_no_wb[1-victim] = 1;
+  end
+endfunction
+
 // stall phases: one socket's fabric outputs are blocked for a while, and then its bridge
 // quiesces, so that the receive pools of that bridge fill down to their floors
 task automatic race_wait_ops(int ncycles);
@@ -190,6 +225,7 @@ task automatic race_wait_ops(int ncycles);
       sock[victim].hold_snp_out = phase >= 600 && phase < 600 + race_hold;
       sock[1-victim].hold_snp_out = 0;
     end
+    if (race_far_late > 0) race_late_answers(int'(cycle - t0));
     race_ops_of(0);
     race_ops_of(1);
   end
@@ -198,6 +234,7 @@ task automatic race_wait_ops(int ncycles);
   for (int s = 0; s < 2; s++) begin
     sock[s].hold_snp_out = 0;
     race_quiet[s] = 0;
+    race_no_wb[s] = 0;
   end
 endtask
 
@@ -214,8 +251,11 @@ task automatic race_setup(int lines, int queue, int pct, int bp);
   if (!$value$plusargs("race_hold=%d", race_hold)) race_hold = 0;
   if (!$value$plusargs("race_pair_wb=%d", race_pair_wb)) race_pair_wb = 0;
   if (!$value$plusargs("race_snoop_all=%d", snoop_all)) snoop_all = 0;
+  if (!$value$plusargs("race_far_late=%d", race_far_late)) race_far_late = 0;
+  if (!$value$plusargs("race_dup_tags=%d", race_dup_tags)) race_dup_tags = 0;
   for (int s = 0; s < 2; s++) begin
     race_quiet[s] = 0;
+    race_no_wb[s] = 0;
     sock[s].home.snoop_all_pct = snoop_all;
     race_max_out[s] = 0;
     race_max_in[s] = 0;
@@ -232,8 +272,14 @@ task automatic race_setup(int lines, int queue, int pct, int bp);
   rf.grant_order_on = 1;
   rf.answer_bound = timeout_cycles() + 128 + 15 + 64;
 
+  // far requests and snoops repeated under their own tag and generation
+  for (int d = 0; d < 2; d++) begin
+    link.dir[d].fault_rate = race_dup_tags;
+    link.dir[d].kind_en[K_DUP_REQ] = race_dup_tags > 0;
+  end
+
   // held snoops expire, so far reads can end in ErrResp and their grants never arrive
-  if (race_hold > 0) begin
+  if (race_hold > 0 || race_far_late > 0) begin
     rf.strict_outcomes = 0;
     rf.grant_order_on = 0;
   end
@@ -257,7 +303,9 @@ task automatic race_report();
           rf.n_cancel_taken));
   cov.print();
   // a held snoop expires once and its old answer arrives late
-  if (race_hold > 0) print_err_counts(1, 17'(1 << 6 | 1 << 13));
+  if (race_far_late > 0 || race_dup_tags > 0)
+    print_err_counts(1, 17'(1 << C_LATE | 1 << C_DUP_FAR_TAG | 1 << C_TIMEOUT));
+  else if (race_hold > 0) print_err_counts(1, 17'(1 << 6 | 1 << 13));
   else print_err_counts(1);
 endtask
 
@@ -272,10 +320,39 @@ task automatic test_race(int lines, int queue, int pct, int bp, int ncycles);
   fork
     poll_occupancy(64);
   join_none
+  if (race_dup_tags > 0) begin
+    drain_on = 1;
+    fork
+      drain_loop(256);
+    join_none
+  end
   race_wait_ops(ncycles);
   race_poll = 0;
-  wait_idle_bounded((race_hold > 0) ? 16 * 1024 : 3 * timeout_cycles(), "race");
+  for (int d = 0; d < 2; d++) begin
+    link.dir[d].fault_rate = 0;
+    link.dir[d].owed.delete();
+  end
+  wait_idle_bounded((race_hold > 0 || race_far_late > 0) ? 16 * 1024 : 3 * timeout_cycles(),
+                    "race");
+  if (race_dup_tags > 0) race_match_faults();
   race_report();
+endtask
+
+// every repeated far tag is logged as a duplicate far tag with its class, opcode, tag and
+// generation; timeouts and late answers of the held answers carry no injected fault
+task automatic race_match_faults();
+  int injected;
+  int matched;
+  cycles(300);
+  drain_on = 0;
+  cycles(300);
+  drain_log(0);
+  drain_log(1);
+  matched = match_faults(injected, 0);
+  $display("race: %0d far tags repeated, %0d logged with the right cause", injected, matched);
+  check(injected > 0, "no far tag was repeated");
+  check(matched * 100 >= injected * 99, $sformatf("%0d of %0d faults logged (at least 99%%)",
+                                                  matched, injected));
 endtask
 
 // sixteen requests to one line behind a slow home, answered in the order they arrived
