@@ -414,6 +414,69 @@ task automatic test_linkdown_poison();
   final_checks();
 endtask
 
+// A far WriteBack given CompDBID is cancelled while the home holds back every data output,
+// so its poisoned line finds the write buffer full, and the link goes down before the line
+// is written. The poisoned write cannot come from a timeout here, because no timer counts
+// while the home holds the data output, and the far side sends the Cancel unprompted.
+task automatic test_linkdown_poison_full();
+  tb_line_t lines[$];
+  bit [7:0] tag;
+  bit [2:0] gen;
+  longint t;
+  tb_op wb;
+  tb_op fill[$];
+  tb_msg cancel;
+  int n;
+  wait_link(200);
+  take_dirty(0, 1, 'h7400, 5, lines);
+  link.dir[0].log_en = 1;
+  link.dir[1].log_en = 1;
+  link.dir[0].check_credits = 0;
+
+  // WriteData of the first line lost on the link
+  link.dir[0].drop_n[3] = 1;
+  wb = new_op(OP_WB, lines[0], 0);
+  sock[0].cores[0].queue_op(wb);
+  wait_sent(0, L_WB, lines[0], 1000, tag, gen, t);
+  check(t != 0, "WriteBack never left the requester bridge");
+  wait_done(wb, 2000, "WriteBack whose data is lost");
+  cycles(100);
+
+  // far WriteData of the other lines fills the write buffer to the held home
+  sock[1].hold_dat_out = 1;
+  for (int i = 1; i < lines.size(); i++) begin
+    tb_op op = new_op(OP_WB, lines[i], 0);
+    sock[0].cores[i % 2].queue_op(op);
+    fill.push_back(op);
+  end
+  cycles(400);
+
+  cancel = new_full(L_CANCEL, tag, gen, '0, 0);
+  cancel.counted = 1;
+  link.dir[0].steal[T_REQ]++;
+  link.dir[0].inject_q.push_back(cancel);
+  cycles(100);
+  note("link down with a poisoned line owed to a full write buffer");
+  link.force_down = 1;
+  cycles(50);
+  sock[1].hold_dat_out = 0;
+  foreach (fill[k]) wait_done(fill[k], 3000, "WriteBack behind the held write buffer");
+  bounce_link("poison behind a full write buffer");
+  link.dir[0].check_credits = 1;
+
+  // the cancelled line reads back poisoned from its home
+  wb = new_op(OP_RS, lines[0], 0);
+  wb.expect_err = 1;
+  sock[1].cores[0].queue_op(wb);
+  wait_done(wb, 3000, "read of the cancelled line");
+  check(wb.outcome == OUT_POISON, $sformatf("cancelled line read back with outcome %0d, not poison",
+                                            wb.outcome));
+  drain_log(1);
+  n = count_recs(1, C_LINK_DOWN);
+  check(n == 1, $sformatf("home bridge logged %0d link-down records, expected 1", n));
+  final_checks();
+endtask
+
 // write traffic both ways under backpressure, link down swept across it
 task automatic test_linkdown_sweep_write();
   int step;
@@ -690,6 +753,10 @@ task automatic run_cover_test(output bit found);
     "linkdown_poison":
     fork
       test_linkdown_poison();
+    join
+    "linkdown_poison_full":
+    fork
+      test_linkdown_poison_full();
     join
     "linkdown_sweep_write":
     fork
