@@ -127,5 +127,6 @@ synth:
 
 include formal/formal.mk
 include syn/pnr.mk
+include syn/units.mk
 include dv/coverage/coverage.mk
 include dv/tests/corners.mk

@@ -10,7 +10,7 @@ foreach lib [list \
   read_liberty $lib_dir/$lib
 }
 read_verilog $::env(NETLIST)
-link_design dcb_top
+link_design [expr {[info exists ::env(STA_DESIGN)] ? $::env(STA_DESIGN) : "dcb_top"}]
 read_sdc $::env(SDC_FILE)
 report_checks -path_delay max -group_path_count 5 -format end
 report_checks -path_delay max -fields {fanout} -digits 1
