@@ -27,14 +27,14 @@ switch [current_design] {
     }
     # logic on both sides of the boundary, or between units
     set crossing_ports {
-      i_dat_out_ready i_req_ready i_rsp_out_ready o_dat_out o_dat_out_valid o_req
-      o_req_taken o_req_valid o_rsp_out o_rsp_out_valid
+      i_dat_in_ready i_dat_out_ready i_req_ready i_rsp_in_ready i_rsp_out_ready o_dat_in
+      o_dat_in_valid o_dat_out o_dat_out_valid o_req o_req_taken o_req_valid o_rsp_in
+      o_rsp_in_valid o_rsp_out o_rsp_out_valid
     }
     # far unit not yet classified from its netlist, so taken as a crossing
     set unclassified_ports {
-      i_dat_in_ready i_dat_snp_ready i_rsp_in_ready i_rsp_snp_ready i_snp_ready
-      i_taken_addr i_taken_valid o_dat_in o_dat_in_valid o_dat_snp o_dat_snp_valid
-      o_rsp_in o_rsp_in_valid o_rsp_snp o_rsp_snp_valid o_snp o_snp_valid
+      i_dat_snp_ready i_rsp_snp_ready i_snp_ready i_taken_addr i_taken_valid o_dat_snp
+      o_dat_snp_valid o_rsp_snp o_rsp_snp_valid o_snp o_snp_valid
     }
   }
   dcb_fab_out {
@@ -46,13 +46,13 @@ switch [current_design] {
     }
     # logic on both sides of the boundary, or between units
     set crossing_ports {
-      i_out_dat i_out_rsp i_out_rsp_valid o_out_dat_ready o_out_rsp_ready
+      i_in_dat i_in_dat_valid i_in_req i_in_req_valid i_in_rsp i_in_snp i_in_snp_valid
+      i_out_dat i_out_rsp i_out_rsp_valid o_in_dat_ready o_in_req_ready o_in_rsp_ready
+      o_in_snp_ready o_out_dat_ready o_out_rsp_ready
     }
     # far unit not yet classified from its netlist, so taken as a crossing
     set unclassified_ports {
-      i_in_dat i_in_dat_valid i_in_req i_in_req_valid i_in_rsp i_in_rsp_valid i_in_snp
-      i_in_snp_valid i_snp_dat i_snp_dat_valid i_snp_req i_snp_req_valid i_snp_rsp
-      i_snp_rsp_valid o_in_dat_ready o_in_req_ready o_in_rsp_ready o_in_snp_ready
+      i_snp_dat i_snp_dat_valid i_snp_req i_snp_req_valid i_snp_rsp i_snp_rsp_valid
       o_snp_dat_ready o_snp_req_ready o_snp_rsp_ready
     }
   }
@@ -62,15 +62,14 @@ switch [current_design] {
     }
     # logic on both sides of the boundary, or between units
     set crossing_ports {
-      i_dat_out_ready i_rsp_out_ready o_dat_out o_dat_out_valid o_mark_valid o_rsp_out
-      o_rsp_out_valid
+      i_dat_in_ready i_dat_out_ready i_req_ready i_rsp_out_ready i_snp_ready o_dat_in
+      o_dat_in_valid o_dat_out o_dat_out_valid o_mark_valid o_req o_req_valid o_rsp_out
+      o_rsp_out_valid o_snp o_snp_valid
     }
     # far unit not yet classified from its netlist, so taken as a crossing
     set unclassified_ports {
-      i_dat_in_ready i_dat_snp_ready i_flush i_pool_cfg i_req_ready i_rsp_snp_ready
-      i_snp_ready o_count o_dat_in o_dat_in_valid o_dat_snp o_dat_snp_valid o_err
-      o_err_lost o_err_valid o_req o_req_valid o_rsp_snp o_rsp_snp_valid o_snp
-      o_snp_valid
+      i_dat_snp_ready i_flush i_pool_cfg i_rsp_snp_ready o_count o_dat_snp
+      o_dat_snp_valid o_err o_err_lost o_err_valid o_rsp_snp o_rsp_snp_valid
     }
   }
   dcb_link_tx {
@@ -79,13 +78,13 @@ switch [current_design] {
     }
     # logic on both sides of the boundary, or between units
     set crossing_ports {
-      i_req o_dat_out_ready o_req_ready o_sent o_sent_valid
+      i_dat_in i_dat_in_valid i_req i_rsp i_rsp_valid o_dat_in_ready o_dat_out_ready
+      o_req_ready o_rsp_ready o_sent o_sent_valid
     }
     # far unit not yet classified from its netlist, so taken as a crossing
     set unclassified_ports {
-      i_dat_in i_dat_in_valid i_drain i_pool_cfg i_rsp i_rsp_valid i_snp i_snp_valid
-      i_tick i_tick_count o_count o_dat_in_ready o_err o_err_lost o_err_valid o_idle
-      o_rsp_ready o_snp_ready
+      i_drain i_pool_cfg i_snp i_snp_valid i_tick i_tick_count o_count o_err o_err_lost
+      o_err_valid o_idle o_snp_ready
     }
   }
   dcb_out_tracker {
@@ -146,17 +145,15 @@ switch [current_design] {
     # logic on both sides of the boundary, or between units
     set crossing_ports {
       i_a_addr i_a_hold i_a_valid i_ack_alloc_valid i_ack_free_entry i_ack_free_valid
-      i_bf_back_inv i_bf_valid i_out_free i_out_write i_st_alloc_valid o_a_ready
-      o_a_res_addr o_a_res_entry o_a_res_proceed o_a_res_valid o_b_res_entry
-      o_b_res_join o_b_res_keep o_b_res_kind o_b_res_outcome o_b_res_valid o_bf_ready
+      i_bf_back_inv i_bf_valid i_in_answered i_in_rd_entry i_in_write i_out_free
+      i_out_write i_room_req i_st_alloc_valid o_a_ready o_a_res_addr o_a_res_entry
+      o_a_res_proceed o_a_res_valid o_b_res_addr o_b_res_entry o_b_res_join o_b_res_keep
+      o_b_res_kind o_b_res_outcome o_b_res_valid o_bf_ready o_bi_ready o_in_rd_addr
       o_wb_taken_idx o_wb_taken_valid
     }
     # far unit not yet classified from its netlist, so taken as a crossing
     set unclassified_ports {
-      i_bf_addr i_bf_entry i_bi_addr i_bi_entry i_bi_snoop i_bi_valid i_in_answered
-      i_in_free i_in_rd_entry i_in_write i_room_req i_room_snp i_snp_data_entry
-      i_snp_data_valid i_st_alloc_addr i_st_alloc_entry o_b_res_addr o_bi_ready
-      o_in_rd_addr o_taken_addr o_taken_valid
+      i_bf_addr i_bf_entry i_st_alloc_addr i_st_alloc_entry o_taken_addr o_taken_valid
     }
   }
   dcb_filter {
@@ -165,18 +162,17 @@ switch [current_design] {
     }
     # logic on both sides of the boundary, or between units
     set crossing_ports {
-      i_cfl_req_ready i_sweep_start o_cfl_req o_cfl_req_valid o_idle o_sweep_done
-      o_timed o_timer_start
+      i_cfl_req_ready i_far i_pin_ways i_sweep_start o_cfl_req o_cfl_req_valid
+      o_far_ready o_far_res o_far_res_valid o_go_entry o_go_valid o_idle o_pin_set
+      o_sweep_done o_timed o_timer_start o_wake
     }
     # far unit not yet classified from its netlist, so taken as a crossing
     set unclassified_ports {
-      i_drain i_expire_idx i_expire_valid i_far i_far_valid i_fdat_ready i_freq_ready
-      i_frsp_ready i_fsnp i_fsnp_valid i_hdat i_hdat_valid i_hrsp i_hrsp_valid i_ldat
-      i_ldat_valid i_lrsp i_lrsp_valid i_pin_ways i_stale_clear i_tx_snp_ready o_busy
-      o_err o_err_lost o_err_valid o_far_ready o_far_res o_far_res_valid o_fdat
-      o_fdat_valid o_freq o_freq_valid o_frsp o_frsp_valid o_fsnp_ready o_go_entry
-      o_go_valid o_hdat_ready o_hrsp_ready o_ldat_ready o_lrsp_ready o_pin_set o_tx_snp
-      o_tx_snp_valid o_wake
+      i_drain i_expire_idx i_expire_valid i_fdat_ready i_freq_ready i_frsp_ready i_fsnp
+      i_fsnp_valid i_hdat i_hdat_valid i_hrsp i_hrsp_valid i_ldat i_ldat_valid i_lrsp
+      i_lrsp_valid i_stale_clear i_tx_snp_ready o_busy o_err o_err_lost o_err_valid
+      o_fdat o_fdat_valid o_freq o_freq_valid o_frsp o_frsp_valid o_fsnp_ready
+      o_hdat_ready o_hrsp_ready o_ldat_ready o_lrsp_ready o_tx_snp o_tx_snp_valid
     }
   }
   dcb_contain {
@@ -185,21 +181,20 @@ switch [current_design] {
     }
     # logic on both sides of the boundary, or between units
     set crossing_ports {
-      i_out_cancel_ready i_snp_start_idx i_snp_start_resend i_snp_start_valid
-      i_snp_stop_idx i_snp_stop_valid o_drain_req o_flush_req o_link_en o_out_cancel_gen
-      o_out_cancel_idx o_out_cancel_valid o_out_expire_gen o_out_expire_idx
-      o_out_expire_valid o_snp_expire_idx o_snp_expire_valid
+      i_in_err i_in_err_valid i_in_idle i_out_cancel_ready i_snp_start_idx
+      i_snp_start_resend i_snp_start_valid i_snp_stop_idx i_snp_stop_valid o_drain_req
+      o_flush_req o_hold_new o_in_expire_idx o_in_expire_valid o_link_en
+      o_out_cancel_gen o_out_cancel_idx o_out_cancel_valid o_out_expire_gen
+      o_out_expire_idx o_out_expire_valid o_snp_expire_idx o_snp_expire_valid
     }
     # far unit not yet classified from its netlist, so taken as a crossing
     set unclassified_ports {
       i_cfg_link_en i_cfg_quiesce i_cfg_tick_count i_cfg_tick_period i_filter_err
-      i_filter_err_lost i_filter_err_valid i_filter_idle i_in_drained i_in_err
-      i_in_err_valid i_in_idle i_in_start_idx i_in_start_valid i_in_stop_idx
-      i_in_stop_valid i_log_lost_clear i_log_pop i_rx_err i_rx_err_lost i_rx_err_valid
-      i_tx_err i_tx_err_lost i_tx_err_valid i_tx_idle o_clear_stale o_draining
-      o_hold_new o_in_expire_idx o_in_expire_valid o_link_en_clear o_log_count
-      o_log_head o_log_lost o_log_valid o_quiesced o_rec o_rec_logged o_rec_lost
-      o_rec_valid o_rx_flush o_tick o_tick_count o_tx_drain
+      i_filter_err_lost i_filter_err_valid i_filter_idle i_log_lost_clear i_log_pop
+      i_rx_err i_rx_err_lost i_rx_err_valid i_tx_err i_tx_err_lost i_tx_err_valid
+      i_tx_idle o_clear_stale o_draining o_link_en_clear o_log_count o_log_head
+      o_log_lost o_log_valid o_quiesced o_rec o_rec_logged o_rec_lost o_rec_valid
+      o_rx_flush o_tick o_tick_count o_tx_drain
     }
   }
   dcb_regs {
@@ -208,13 +203,15 @@ switch [current_design] {
       o_apb_prdata o_apb_pready o_apb_pslverr o_irq
     }
     # logic on both sides of the boundary, or between units
-    set crossing_ports {}
+    set crossing_ports {
+      i_occ_inbound
+    }
     # far unit not yet classified from its netlist, so taken as a crossing
     set unclassified_ports {
       i_draining i_flush_req i_link_en_clr i_log_count i_log_overflow i_log_rec
-      i_log_valid i_occ_inbound i_occ_snoop i_quiesced i_rec i_rec_logged i_rec_lost
-      i_rec_valid i_rx_count i_tx_count o_link_en o_log_overflow_clear o_log_pop
-      o_pool_cfg o_quiesce o_tick_count o_tick_period
+      i_log_valid i_occ_snoop i_quiesced i_rec i_rec_logged i_rec_lost i_rec_valid
+      i_rx_count i_tx_count o_link_en o_log_overflow_clear o_log_pop o_pool_cfg
+      o_quiesce o_tick_count o_tick_period
     }
   }
   default {
