@@ -17,12 +17,17 @@ def read(path):
     return path.read_text(errors="replace")
 
 
+# wall and processor seconds of one flow step
 def elapsed(text, name):
-    match = re.search(r"^Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec", text, re.M)
+    match = re.search(
+        r"^Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\. CPU time: user ([\d.]+) sys ([\d.]+)",
+        text,
+        re.M,
+    )
     if not match:
         raise Missing(f"no elapsed time in {name}")
-    hours, minutes, seconds = match.groups()
-    return int(hours or 0) * 3600 + int(minutes) * 60 + float(seconds)
+    hours, minutes, seconds, user, system = match.groups()
+    return int(hours or 0) * 3600 + int(minutes) * 60 + float(seconds), float(user) + float(system)
 
 
 def unit_row(work, unit):
@@ -36,10 +41,12 @@ def unit_row(work, unit):
         raise Missing("no netlist")
 
     logs = work / "logs/asap7" / unit / "base"
-    row = {"seconds": 0.0}
+    row = {"seconds": 0.0, "cpu": 0.0}
     for name in ("1_1_yosys_canonicalize.log", "1_2_yosys.log"):
         text = read(logs / name)
-        row["seconds"] += elapsed(text, name)
+        wall, cpu = elapsed(text, name)
+        row["seconds"] += wall
+        row["cpu"] += cpu
     script = re.search(r"^Using ABC (area|speed) script\.$", text, re.M)
     if not script:
         raise Missing("no ABC script in 1_2_yosys.log")
@@ -77,7 +84,7 @@ def unit_row(work, unit):
 
 def main():
     work = Path(sys.argv[1])
-    lines = [f"{'unit':<12} {'cells':>9} {'area um2':>10} {'slack ps':>9} {'reg-reg':>8} {'abc':>5} {'min':>4}  worst path"]
+    lines = [f"{'unit':<12} {'cells':>9} {'area um2':>10} {'slack ps':>9} {'reg-reg':>8} {'abc':>5} {'min':>4} {'cpu':>4}  worst path"]
     parts = []
     failed = 0
     for unit in sys.argv[2:]:
@@ -89,7 +96,7 @@ def main():
             continue
         lines.append(
             f"{unit:<12} {row['cells']:>9,} {row['area']:>10.1f} {row['slack']:>9.1f} {row['internal']:>8.1f} {row['script']:>5} "
-            f"{row['seconds'] / 60:>4.0f}  {row['start']} -> {row['end']}"
+            f"{row['seconds'] / 60:>4.0f} {row['cpu'] / 60:>4.0f}  {row['start']} -> {row['end']}"
         )
         if "part" in row:
             parts.append(f"{row['part'][0]} in {unit}: {row['part'][1]:,} cells")
