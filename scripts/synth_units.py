@@ -53,13 +53,16 @@ def unit_row(work, unit):
     row["script"] = script.group(1)
 
     text = read(work / "reports/asap7" / unit / "base/synth_stat.txt")
+    # a unit without submodules has no hierarchy section
     top = re.search(r"^=== design hierarchy ===\n(.*)", text, re.M | re.S)
     if not top:
-        raise Missing("no design hierarchy in synth_stat.txt")
+        top = re.search(rf"^=== dcb_{unit} ===\n(.*)", text, re.M | re.S)
+    if not top:
+        raise Missing("no design hierarchy or unit section in synth_stat.txt")
     cells = re.search(r"^\s*(\d+)\s+\S+\s+cells$", top.group(1), re.M)
-    area = re.search(r"^\s*Chip area for top module '.*?': ([\d.]+)$", top.group(1), re.M)
+    area = re.search(rf"^\s*Chip area for (?:top )?module '\\dcb_{unit}': ([\d.]+)$", top.group(1), re.M)
     if not cells or not area:
-        raise Missing("no cells or area in the design hierarchy of synth_stat.txt")
+        raise Missing("no cells or area for the unit in synth_stat.txt")
     row["cells"] = int(cells.group(1))
     row["area"] = float(area.group(1))
     if unit in PARTS:
