@@ -9,10 +9,14 @@ set inputs [all_inputs -no_clocks]
 # clock port, because the flops on the far side sit on a tree balanced with
 # this one. From the clock port, every input check would be credited with the
 # unit's own insertion delay (59 to 172 ps at the fast corner, growing with the
-# unit) and every output check charged with it. The minimum input delay is then
-# clock-to-output alone.
+# unit) and every output check charged with it.
 set clock_pin [lindex [all_registers -clock_pins] 0]
-set in_min 15
+
+# Every input is driven by a flop on the far side, so its earliest change is
+# that flop's clock-to-output delay at the fast corner. Synthesis maps flops to
+# DFFHQx4_ASAP7_75t_R (46 ps at least), and 32 ps is the smallest entry of
+# DFFHQNx1_ASAP7_75t_R, the fastest flop of the library.
+set in_min 32
 set out_min 20
 
 set_input_delay -max $io_max -clock core_clock -reference_pin $clock_pin $inputs
