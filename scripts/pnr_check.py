@@ -16,31 +16,70 @@ def read(path):
     return path.read_text(errors="replace")
 
 
+SUMMARY_LINES = [
+    ("stage", re.compile(r"^stage (cts|finish)$")),
+    ("cells", re.compile(r"^cells (\d+)$")),
+    ("macros", re.compile(r"^macros (\d+)$")),
+    ("unrouted", re.compile(r"^unrouted (\d+)$")),
+    ("slack", re.compile(r"^(WC|BC) (setup|hold) wns (-?[\d.]+) tns (-?[\d.]+) endpoints (\d+)$")),
+    ("internal", re.compile(r"^WC setup internal wns (-?[\d.]+)$")),
+    ("path", re.compile(r"^path (WC|BC) (setup|hold) (-?[\d.]+) (\S+) (\S+)$")),
+]
+
+# steps of a run that reached its last stage, each with its log and its result
+FLOW_STEPS = {
+    "cts": [
+        ("1_2_yosys", "1_2_yosys.v"), ("2_1_floorplan", "2_1_floorplan.odb"),
+        ("3_3_place_gp", "3_3_place_gp.odb"), ("3_5_place_dp", "3_5_place_dp.odb"),
+        ("4_1_cts", "4_1_cts.odb"),
+    ],
+}
+FLOW_STEPS["finish"] = FLOW_STEPS["cts"] + [
+    ("5_1_grt", "5_1_grt.odb"), ("5_2_route", "5_2_route.odb"), ("5_3_fillcell", "5_3_fillcell.odb"),
+    ("6_report", "6_final.odb"),
+]
+
+
 def summary(path):
-    text = read(path)
-    values = {}
-    match = re.search(r"^stage (cts|finish)$", text, re.M)
-    if not match:
-        raise Missing(f"no stage in {path.name}")
-    values["stage"] = match.group(1)
-    for key in ("cells", "macros", "unrouted"):
-        match = re.search(rf"^{key} (\d+)$", text, re.M)
-        if not match:
-            raise Missing(f"no {key} in {path.name}")
-        values[key] = int(match.group(1))
-    for corner, check in CHECKS:
-        match = re.search(
-            rf"^{corner} {check} wns (-?[\d.]+) tns (-?[\d.]+) endpoints (\d+)$", text, re.M
-        )
-        if not match:
-            raise Missing(f"no {corner} {check} slack in {path.name}")
-        values[corner, check] = (float(match.group(1)), float(match.group(2)))
-    match = re.search(r"^WC setup internal wns (-?[\d.]+)$", text, re.M)
-    if not match:
-        raise Missing(f"no register to register slack in {path.name}")
-    values["internal"] = float(match.group(1))
-    values["paths"] = re.findall(r"^path (\S+) (\S+) (\S+) (\S+) (\S+)$", text, re.M)
+    values = {"paths": []}
+    for number, line in enumerate(read(path).splitlines(), 1):
+        if not line.strip():
+            continue
+        for key, pattern in SUMMARY_LINES:
+            match = pattern.match(line)
+            if match:
+                break
+        else:
+            raise Missing(f"unparsed line {number} of {path.name}: {line}")
+        if key == "stage":
+            values["stage"] = match.group(1)
+        elif key in ("cells", "macros", "unrouted"):
+            values[key] = int(match.group(1))
+        elif key == "slack":
+            values[match.group(1), match.group(2)] = (float(match.group(3)), float(match.group(4)))
+        elif key == "internal":
+            values["internal"] = float(match.group(1))
+        else:
+            values["paths"].append(match.groups())
+    for key, name in [
+        ("stage", "stage"), ("cells", "cells"), ("macros", "macros"), ("unrouted", "unrouted"),
+        ("internal", "register to register slack"),
+    ] + [((corner, check), f"{corner} {check} slack") for corner, check in CHECKS]:
+        if key not in values:
+            raise Missing(f"no {name} in {path.name}")
     return values
+
+
+def finished(log_dir, result_dir, stage):
+    for stem, result in FLOW_STEPS[stage]:
+        text = read(log_dir / f"{stem}.log")
+        if not re.search(r"^Elapsed time: .*Peak memory: \d+KB", text, re.M):
+            raise Missing(f"{stem}.log has no elapsed time, the step did not finish")
+        if re.search(r"^Command (exited with non-zero status|terminated by signal)", text, re.M):
+            raise Missing(f"{stem} exited with an error")
+        if not (result_dir / result).is_file():
+            raise Missing(f"no {result}, the run did not finish")
+    read(log_dir / "7_pnr_summary.log")
 
 
 def route_violations(path):
@@ -74,6 +113,7 @@ def check_unit(work, unit, size):
     layout /= "4_cts.odb" if values["stage"] == "cts" else "6_final.odb"
     if not layout.is_file() or layout.stat().st_mtime > (reports / "pnr_summary.rpt").stat().st_mtime:
         raise Missing(f"no {layout.name}, or pnr_summary.rpt is older")
+    finished(logs, work / "results" / "asap7" / unit / size, values["stage"])
     values["wall"], values["memory"] = resources(logs)
     failures = []
     if values["stage"] == "cts":
