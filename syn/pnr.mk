@@ -1,43 +1,27 @@
 # layout of each unit at reduced sizes with the stock OpenROAD flow, outside CI
 PNR_WORK := $(CURDIR)/$(BUILD)/pnr
 
-# units in run order. The conflict unit, the inbound tracker and link transmit
-# are past about 40,000 cells at their smallest legal sizes, so each is laid out
-# as its submodules instead.
-PNR_UNITS := out_tracker link_rx_hdr_pool contain filter_store link_rx_dat_pool \
-  link_rx_check filter_decide link_tx_data link_tx_pack link_tx_out fab_in fab_out \
-  regs link_rx_classify link_rx_credit link_rx_err link_tx_credit filter_contain \
-  filter_cfl conflict_port_a conflict_port_b conflict_table conflict_wake \
-  in_tracker_alloc in_tracker_filter in_tracker_home in_tracker_write link_tx_queue
+# units in run order, each laid out whole
+PNR_UNITS := link_tx regs fab_out fab_in contain out_tracker in_tracker conflict filter link_rx
 
-PNR_PARAMS_out_tracker := TRACKER_DEPTH 32 LINE_W 38
-PNR_PARAMS_link_rx_hdr_pool := DEPTH 32 STAMP_W 16
-PNR_PARAMS_contain := TRACKER_DEPTH 32
-PNR_PARAMS_filter_store := FILTER_SETS 256 WAY_W 32
-PNR_PARAMS_filter_decide := WAY_W 32
-PNR_PARAMS_filter_cfl := TRACKER_DEPTH 32 LINE_W 38
-PNR_PARAMS_fab_in := LINE_W 38
-PNR_PARAMS_fab_out := LINE_W 38
+PNR_PARAMS_link_tx := QUEUE_DEPTH 8 DATA_DEPTH 32
 PNR_PARAMS_regs := TRACKER_DEPTH 32 FILTER_SETS 256 PA_WIDTH 44
-
-# parts at the sizes of their instances in the reduced units
-PNR_PARAMS_conflict_port_a := DEPTH 32 LINE_W 38
-PNR_PARAMS_conflict_port_b := DEPTH 32 LINE_W 38
-PNR_PARAMS_conflict_table := DEPTH 32 BLK_W 5
-PNR_PARAMS_conflict_wake := DEPTH 32
-PNR_PARAMS_in_tracker_alloc := TRACKER_DEPTH 32 LINE_W 38
-PNR_PARAMS_in_tracker_filter := TRACKER_DEPTH 32 LINE_W 38
-PNR_PARAMS_in_tracker_home := TRACKER_DEPTH 32
-PNR_PARAMS_in_tracker_write := TRACKER_DEPTH 32
-PNR_PARAMS_link_tx_queue := DEPTH 8 STAMP_W 7
+PNR_PARAMS_fab_out := LINE_W 38
+PNR_PARAMS_fab_in := LINE_W 38
+PNR_PARAMS_contain := TRACKER_DEPTH 32
+PNR_PARAMS_out_tracker := TRACKER_DEPTH 32 LINE_W 38
+PNR_PARAMS_in_tracker := TRACKER_DEPTH 32 LINE_W 38
+PNR_PARAMS_conflict := TRACKER_DEPTH 32 LINE_W 38
+PNR_PARAMS_filter := FILTER_SETS 256 LINE_W 38
 
 pnr_size = $(if $(PNR_PARAMS_$(1)),$(subst $(eval) ,_,$(PNR_PARAMS_$(1))),default)
 pnr_stage = $(or $(PNR_STAGE_$(1)),finish)
 PNR_CORES ?= 4
-pnr_flow = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk NUM_CORES=$(PNR_CORES) \
+pnr_flow = TERM=xterm TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk NUM_CORES=$(PNR_CORES) \
   WORK_HOME=$(PNR_WORK) UNIT=dcb_$(1) SIZE=$(call pnr_size,$(1)) PARAMS="$(PNR_PARAMS_$(1))"
 
-.PHONY: pnr pnr-check gl-netlist gl-sta gl-x gl-test $(addprefix pnr-,$(PNR_UNITS))
+.PHONY: pnr pnr-check gl-netlist gl-sta gl-x gl-test $(addprefix pnr-,$(PNR_UNITS)) \
+  $(addprefix pnr-synth-,$(PNR_UNITS))
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 	python3 scripts/pnr_check.py $(PNR_WORK) $(foreach u,$(PNR_UNITS),$(u):$(call pnr_size,$(u)))
@@ -51,6 +35,14 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	$(call pnr_flow,$*) $(call pnr_stage,$*)
 	$(call pnr_flow,$*) PNR_STAGE=$(call pnr_stage,$*) run RUN_SCRIPT=$(CURDIR)/syn/pnr/report.tcl \
 	  RUN_LOG_NAME_STEM=7_pnr_summary
+
+# synthesis alone, for the cell count that sets a unit's sizes
+$(addprefix pnr-synth-,$(PNR_UNITS)): pnr-synth-%:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(PNR_WORK)
+	$(call pnr_flow,$*) synth
+	@grep -E "^ +[0-9]+ +[0-9.E+]+ +cells$$|Number of cells" \
+	  $(PNR_WORK)/reports/asap7/$*/$(call pnr_size,$*)/synth_stat.txt | tail -1
 
 # gate level: the reduced top synthesized without layout. PA_WIDTH stays at 52
 # because the two-socket testbench drives 46-bit line addresses.
