@@ -88,10 +88,16 @@ GL_SIM_CELLS = $(filter-out %_SEQ_RVT_TT_220101.v,$(GL_CELLS)) \
   $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/,dff.v empty.v) dv/gl/dffhq.sv
 GL_TB_PARAMS := -GTRACKER_DEPTH=32 -GFILTER_SETS=256 -GPA_WIDTH=52
 
+# The model's C++ is compiled without optimization, because at -Os the build
+# of the reduced top had not finished after 26 minutes and 9 GB. Only one test
+# runs at gate level, so the slower model costs little.
+GL_CXX_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+
 gl-test: gl-netlist
 	@mkdir -p $(BUILD)/gl_tb
 	$(VERILATOR) --binary --timing -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-PINNOTFOUND \
-	  -Wno-TIMESCALEMOD -j $(JOBS) -Idv/tb --top-module tb_top -Mdir $(BUILD)/gl_tb $(GL_TB_PARAMS) \
+	  -Wno-TIMESCALEMOD --no-decoration -MAKEFLAGS "$(GL_CXX_OPT)" -j $(JOBS) -Idv/tb --top-module tb_top \
+	  -Mdir $(BUILD)/gl_tb $(GL_TB_PARAMS) \
 	  $(filter %_pkg.sv,$(shell cat rtl/dcb_top.f)) $(filter-out formal/%,$(TB_FILES)) $(GL_MACROS) \
 	  $(GL_NETLIST) $(GL_SIM_CELLS) > $(BUILD)/gl_tb/build.log
 	$(BUILD)/gl_tb/Vtb_top $$(grep "^$(GL_TEST) " dv/tests/tests.list | cut -d' ' -f2-)
