@@ -62,14 +62,14 @@ switch [current_design] {
     }
     # logic on both sides of the boundary, or between units
     set crossing_ports {
-      i_dat_in_ready i_dat_out_ready i_req_ready i_rsp_out_ready i_snp_ready o_dat_in
-      o_dat_in_valid o_dat_out o_dat_out_valid o_mark_valid o_req o_req_valid o_rsp_out
-      o_rsp_out_valid o_snp o_snp_valid
+      i_dat_in_ready i_dat_out_ready i_req_ready i_rsp_out_ready i_snp_ready o_count
+      o_dat_in o_dat_in_valid o_dat_out o_dat_out_valid o_mark_valid o_req o_req_valid
+      o_rsp_out o_rsp_out_valid o_snp o_snp_valid
     }
     # far unit not yet classified from its netlist, so taken as a crossing
     set unclassified_ports {
-      i_dat_snp_ready i_flush i_pool_cfg i_rsp_snp_ready o_count o_dat_snp
-      o_dat_snp_valid o_err o_err_lost o_err_valid o_rsp_snp o_rsp_snp_valid
+      i_dat_snp_ready i_flush i_rsp_snp_ready o_dat_snp o_dat_snp_valid o_err o_err_lost
+      o_err_valid o_rsp_snp o_rsp_snp_valid
     }
   }
   dcb_link_tx {
@@ -78,13 +78,13 @@ switch [current_design] {
     }
     # logic on both sides of the boundary, or between units
     set crossing_ports {
-      i_dat_in i_dat_in_valid i_req i_rsp i_rsp_valid o_dat_in_ready o_dat_out_ready
-      o_req_ready o_rsp_ready o_sent o_sent_valid
+      i_dat_in i_dat_in_valid i_req i_rsp i_rsp_valid o_count o_dat_in_ready
+      o_dat_out_ready o_req_ready o_rsp_ready o_sent o_sent_valid
     }
     # far unit not yet classified from its netlist, so taken as a crossing
     set unclassified_ports {
-      i_drain i_pool_cfg i_snp i_snp_valid i_tick i_tick_count o_count o_err o_err_lost
-      o_err_valid o_idle o_snp_ready
+      i_drain i_snp i_snp_valid i_tick i_tick_count o_err o_err_lost o_err_valid o_idle
+      o_snp_ready
     }
   }
   dcb_out_tracker {
@@ -93,24 +93,22 @@ switch [current_design] {
     }
     # logic on both sides of the boundary, or between units
     set crossing_ports {
-      i_sent_valid
+      i_req_taken i_sent_valid o_ack_ready o_occ o_occ_ack o_req_ready o_wdat_ready
     }
     # far unit not yet classified from its netlist, so taken as a crossing
     set unclassified_ports {
-      i_ack i_ack_valid i_cancel_gen i_cancel_idx i_cancel_valid i_clear_stale
-      i_dat_ready i_drain i_expire_gen i_expire_idx i_expire_valid i_hold_new i_ldat
-      i_ldat_valid i_link_en i_look_ready i_look_res_addr i_look_res_entry
-      i_look_res_proceed i_look_res_valid i_lrsp i_lrsp_valid i_mark i_mark_valid i_req
-      i_req_taken i_req_valid i_rsp_ready i_sent i_tick i_tick_count i_tx_dat_ready
-      i_tx_req_ready i_wb_taken_idx i_wb_taken_valid i_wdat i_wdat_valid
-      o_ack_alloc_entry o_ack_alloc_from o_ack_alloc_valid o_ack_free_entry
-      o_ack_free_valid o_ack_ready o_cancel_ready o_dat o_dat_valid o_drained o_err
-      o_err_lost o_err_valid o_idle o_ldat_ready o_look_addr o_look_arrived o_look_entry
-      o_look_free o_look_hold o_look_valid o_look_write o_lrsp_ready o_occ o_occ_ack
-      o_req_ready o_rsp o_rsp_valid o_stale_clear_gen o_stale_clear_idx
-      o_stale_clear_valid o_stale_set_gen o_stale_set_idx o_stale_set_valid o_start_gen
-      o_start_idx o_start_valid o_stop_idx o_stop_valid o_tx_dat o_tx_dat_valid o_tx_req
-      o_tx_req_valid o_wdat_ready o_write_lost
+      i_cancel_gen i_cancel_idx i_cancel_valid i_clear_stale i_dat_ready i_drain
+      i_expire_gen i_expire_idx i_expire_valid i_hold_new i_ldat i_ldat_valid i_link_en
+      i_look_ready i_look_res_addr i_look_res_entry i_look_res_proceed i_look_res_valid
+      i_lrsp i_lrsp_valid i_mark i_mark_valid i_rsp_ready i_sent i_tick i_tick_count
+      i_tx_dat_ready i_tx_req_ready i_wb_taken_idx i_wb_taken_valid o_ack_alloc_entry
+      o_ack_alloc_from o_ack_alloc_valid o_ack_free_entry o_ack_free_valid
+      o_cancel_ready o_dat o_dat_valid o_drained o_err o_err_lost o_err_valid o_idle
+      o_ldat_ready o_look_addr o_look_arrived o_look_entry o_look_free o_look_hold
+      o_look_valid o_look_write o_lrsp_ready o_rsp o_rsp_valid o_stale_clear_gen
+      o_stale_clear_idx o_stale_clear_valid o_stale_set_gen o_stale_set_idx
+      o_stale_set_valid o_start_gen o_start_idx o_start_valid o_stop_idx o_stop_valid
+      o_tx_dat o_tx_dat_valid o_tx_req o_tx_req_valid o_write_lost
     }
   }
   dcb_in_tracker {
@@ -119,23 +117,21 @@ switch [current_design] {
     }
     # logic on both sides of the boundary, or between units
     set crossing_ports {
-      i_sent_valid
+      i_sent_valid o_busy o_hdat_ready o_hrsp_ready
     }
     # far unit not yet classified from its netlist, so taken as a crossing
     set unclassified_ports {
       i_drain i_expire_idx i_expire_valid i_far_ready i_far_res i_far_res_valid
-      i_fdat_ready i_freq_ready i_frsp_ready i_fsnp_ready i_go_entry i_go_valid i_hdat
-      i_hdat_valid i_hold i_hrsp i_hrsp_valid i_ldat i_ldat_valid i_line_rd_addr
-      i_look_ready i_look_res_addr i_look_res_entry i_look_res_kind i_look_res_outcome
-      i_look_res_valid i_lreq i_lreq_valid i_lsnp i_lsnp_valid i_pin_set i_sent
-      i_tx_dat_ready i_tx_rsp_ready i_wake o_busy o_drained o_err o_err_valid o_far
-      o_far_valid o_fdat o_fdat_valid o_freq o_freq_valid o_frsp o_frsp_valid o_fsnp
-      o_fsnp_valid o_hdat_ready o_hrsp_ready o_idle o_ldat_ready o_line_rd_entry
-      o_look_addr o_look_answered o_look_entry o_look_free o_look_room_req
-      o_look_room_snp o_look_snoop o_look_snp_data_entry o_look_snp_data_valid
-      o_look_valid o_look_write o_lreq_ready o_lsnp_ready o_pin_ways o_start_idx
-      o_start_valid o_stop_idx o_stop_valid o_tx_dat o_tx_dat_valid o_tx_rsp
-      o_tx_rsp_valid
+      i_fdat_ready i_freq_ready i_frsp_ready i_fsnp_ready i_go_entry i_go_valid i_hold
+      i_ldat i_ldat_valid i_line_rd_addr i_look_ready i_look_res_addr i_look_res_entry
+      i_look_res_kind i_look_res_outcome i_look_res_valid i_lreq i_lreq_valid i_lsnp
+      i_lsnp_valid i_pin_set i_sent i_tx_dat_ready i_tx_rsp_ready i_wake o_drained o_err
+      o_err_valid o_far o_far_valid o_fdat o_fdat_valid o_freq o_freq_valid o_frsp
+      o_frsp_valid o_fsnp o_fsnp_valid o_idle o_ldat_ready o_line_rd_entry o_look_addr
+      o_look_answered o_look_entry o_look_free o_look_room_req o_look_room_snp
+      o_look_snoop o_look_snp_data_entry o_look_snp_data_valid o_look_valid o_look_write
+      o_lreq_ready o_lsnp_ready o_pin_ways o_start_idx o_start_valid o_stop_idx
+      o_stop_valid o_tx_dat o_tx_dat_valid o_tx_rsp o_tx_rsp_valid
     }
   }
   dcb_conflict {
@@ -149,11 +145,11 @@ switch [current_design] {
       i_out_write i_room_req i_st_alloc_valid o_a_ready o_a_res_addr o_a_res_entry
       o_a_res_proceed o_a_res_valid o_b_res_addr o_b_res_entry o_b_res_join o_b_res_keep
       o_b_res_kind o_b_res_outcome o_b_res_valid o_bf_ready o_bi_ready o_in_rd_addr
-      o_wb_taken_idx o_wb_taken_valid
+      o_taken_addr o_taken_valid o_wb_taken_idx o_wb_taken_valid
     }
     # far unit not yet classified from its netlist, so taken as a crossing
     set unclassified_ports {
-      i_bf_addr i_bf_entry i_st_alloc_addr i_st_alloc_entry o_taken_addr o_taken_valid
+      i_bf_addr i_bf_entry i_st_alloc_addr i_st_alloc_entry
     }
   }
   dcb_filter {
@@ -162,17 +158,17 @@ switch [current_design] {
     }
     # logic on both sides of the boundary, or between units
     set crossing_ports {
-      i_cfl_req_ready i_far i_pin_ways i_sweep_start o_cfl_req o_cfl_req_valid
-      o_far_ready o_far_res o_far_res_valid o_go_entry o_go_valid o_idle o_pin_set
-      o_sweep_done o_timed o_timer_start o_wake
+      i_cfl_req_ready i_far i_pin_ways i_sweep_start o_busy o_cfl_req o_cfl_req_valid
+      o_far_ready o_far_res o_far_res_valid o_fsnp_ready o_go_entry o_go_valid
+      o_hdat_ready o_hrsp_ready o_idle o_pin_set o_sweep_done o_timed o_timer_start
+      o_wake
     }
     # far unit not yet classified from its netlist, so taken as a crossing
     set unclassified_ports {
-      i_drain i_expire_idx i_expire_valid i_fdat_ready i_freq_ready i_frsp_ready i_fsnp
-      i_fsnp_valid i_hdat i_hdat_valid i_hrsp i_hrsp_valid i_ldat i_ldat_valid i_lrsp
-      i_lrsp_valid i_stale_clear i_tx_snp_ready o_busy o_err o_err_lost o_err_valid
-      o_fdat o_fdat_valid o_freq o_freq_valid o_frsp o_frsp_valid o_fsnp_ready
-      o_hdat_ready o_hrsp_ready o_ldat_ready o_lrsp_ready o_tx_snp o_tx_snp_valid
+      i_drain i_expire_idx i_expire_valid i_fdat_ready i_freq_ready i_frsp_ready i_ldat
+      i_ldat_valid i_lrsp i_lrsp_valid i_stale_clear i_tx_snp_ready o_err o_err_lost
+      o_err_valid o_fdat o_fdat_valid o_freq o_freq_valid o_frsp o_frsp_valid
+      o_ldat_ready o_lrsp_ready o_tx_snp o_tx_snp_valid
     }
   }
   dcb_contain {
@@ -181,20 +177,19 @@ switch [current_design] {
     }
     # logic on both sides of the boundary, or between units
     set crossing_ports {
-      i_in_err i_in_err_valid i_in_idle i_out_cancel_ready i_snp_start_idx
-      i_snp_start_resend i_snp_start_valid i_snp_stop_idx i_snp_stop_valid o_drain_req
-      o_flush_req o_hold_new o_in_expire_idx o_in_expire_valid o_link_en
-      o_out_cancel_gen o_out_cancel_idx o_out_cancel_valid o_out_expire_gen
-      o_out_expire_idx o_out_expire_valid o_snp_expire_idx o_snp_expire_valid
+      i_cfg_link_en i_in_err i_in_err_valid i_in_idle i_log_lost_clear i_log_pop
+      i_out_cancel_ready i_snp_start_idx i_snp_start_resend i_snp_start_valid
+      i_snp_stop_idx i_snp_stop_valid o_drain_req o_draining o_flush_req o_hold_new
+      o_in_expire_idx o_in_expire_valid o_link_en o_link_en_clear o_log_count o_log_head
+      o_log_lost o_log_valid o_out_cancel_gen o_out_cancel_idx o_out_cancel_valid
+      o_out_expire_gen o_out_expire_idx o_out_expire_valid o_quiesced o_rec o_rec_logged
+      o_rec_lost o_rec_valid o_snp_expire_idx o_snp_expire_valid
     }
     # far unit not yet classified from its netlist, so taken as a crossing
     set unclassified_ports {
-      i_cfg_link_en i_cfg_quiesce i_cfg_tick_count i_cfg_tick_period i_filter_err
-      i_filter_err_lost i_filter_err_valid i_filter_idle i_log_lost_clear i_log_pop
-      i_rx_err i_rx_err_lost i_rx_err_valid i_tx_err i_tx_err_lost i_tx_err_valid
-      i_tx_idle o_clear_stale o_draining o_link_en_clear o_log_count o_log_head
-      o_log_lost o_log_valid o_quiesced o_rec o_rec_logged o_rec_lost o_rec_valid
-      o_rx_flush o_tick o_tick_count o_tx_drain
+      i_filter_err i_filter_err_lost i_filter_err_valid i_filter_idle i_rx_err
+      i_rx_err_lost i_rx_err_valid i_tx_err i_tx_err_lost i_tx_err_valid i_tx_idle
+      o_clear_stale o_rx_flush o_tick o_tick_count o_tx_drain
     }
   }
   dcb_regs {
