@@ -56,34 +56,36 @@ module dcb_conflict_table
   logic   [DEPTH-1:0]            woken_nxt;
   logic   [DEPTH-1:0]            queued_nxt;
 
-  // wake-up, retries and results
+  // wake-up, retries and results, in priority order within each entry
+  logic   [DEPTH-1:0]            wake_hit;
+  logic   [DEPTH-1:0]            commit_hit;
+
   always_comb begin
-    valid_nxt  = valid_r;
-    done_nxt   = done_r;
-    wait_nxt   = wait_r;
-    woken_nxt  = woken_r;
-    queued_nxt = queued_r;
     for (int k = 0; k < DEPTH; k++) begin
-      if (wait_r[k] && i_wake_valid[blk_tbl_r[k]]
-          && (i_wake_idx[blk_tbl_r[k]] == blk_idx_r[k])) begin
-        wait_nxt[k]  = 1'b0;
-        woken_nxt[k] = 1'b1;
+      wake_hit[k] = wait_r[k] && i_wake_valid[blk_tbl_r[k]]
+                    && (i_wake_idx[blk_tbl_r[k]] == blk_idx_r[k]);
+      commit_hit[k] = i_commit && (i_commit_idx == IDX_W'(k));
+
+      valid_nxt[k] = valid_r[k];
+      done_nxt[k] = done_r[k];
+      wait_nxt[k] = wait_r[k] && !wake_hit[k];
+      woken_nxt[k] = woken_r[k] || wake_hit[k];
+      queued_nxt[k] = queued_r[k];
+      if (i_retry_take && (i_retry_idx == IDX_W'(k))) woken_nxt[k] = 1'b0;
+      if (i_retry_return && (i_retry_return_idx == IDX_W'(k))) woken_nxt[k] = 1'b1;
+      if (i_alloc_valid && (i_alloc_idx == IDX_W'(k))) valid_nxt[k] = 1'b1;
+      if (i_live_valid && (i_live_idx == IDX_W'(k))) begin
+        valid_nxt[k] = 1'b1;
+        done_nxt[k]  = 1'b1;
       end
-    end
-    if (i_retry_take) woken_nxt[i_retry_idx] = 1'b0;
-    if (i_retry_return) woken_nxt[i_retry_return_idx] = 1'b1;
-    if (i_alloc_valid) valid_nxt[i_alloc_idx] = 1'b1;
-    if (i_live_valid) begin
-      valid_nxt[i_live_idx] = 1'b1;
-      done_nxt[i_live_idx]  = 1'b1;
-    end
-    if (i_commit) begin
-      if (i_commit_wait) begin
-        wait_nxt[i_commit_idx]   = 1'b1;
-        queued_nxt[i_commit_idx] = 1'b1;
-      end else begin
-        done_nxt[i_commit_idx]   = 1'b1;
-        queued_nxt[i_commit_idx] = 1'b0;
+      if (commit_hit[k]) begin
+        if (i_commit_wait) begin
+          wait_nxt[k]   = 1'b1;
+          queued_nxt[k] = 1'b1;
+        end else begin
+          done_nxt[k]   = 1'b1;
+          queued_nxt[k] = 1'b0;
+        end
       end
     end
   end
@@ -107,9 +109,11 @@ module dcb_conflict_table
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_commit && i_commit_wait) begin
-      blk_tbl_r[i_commit_idx] <= i_commit_blk_tbl;
-      blk_idx_r[i_commit_idx] <= i_commit_blk_idx;
+    for (int k = 0; k < DEPTH; k++) begin
+      if (commit_hit[k] && i_commit_wait) begin
+        blk_tbl_r[k] <= i_commit_blk_tbl;
+        blk_idx_r[k] <= i_commit_blk_idx;
+      end
     end
   end
 
