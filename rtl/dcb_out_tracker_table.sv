@@ -40,7 +40,10 @@ module dcb_out_tracker_table
     input logic     [    IDX_W-1:0] i_ldat_idx,
     input gen_t                     i_ldat_gen,
     input logic                     i_link_rsp_taken,
+    // the answer-bound check reads only the entry a link response answers
+    /* verilator lint_off UNUSEDSIGNAL */
     input fab_rsp_t                 i_link_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic     [NUM_MARKS-1:0] i_mark_valid,
     input mark_t    [NUM_MARKS-1:0] i_mark,
 
@@ -124,84 +127,6 @@ module dcb_out_tracker_table
   typedef logic [IDX_W-1:0] idx_t;
   typedef logic [NUM_GEN-1:0] stale_mask_t;
 
-  // tracker nets under their tracker names
-  logic                         alloc_fire;
-  idx_t                         next_idx;
-  gen_t                         alloc_gen;
-  logic                         look_send;
-  logic                         look_proceed;
-  idx_t                         look_idx;
-  logic                         lrsp_fire;
-  logic                         lrsp_take;
-  logic                         lrsp_cancel_ack;
-  logic                         lrsp_clear_stale;
-  idx_t                         lrsp_idx;
-  link_op_e                     lrsp_opcode;
-  gen_t                         lrsp_gen;
-  logic                         ldat_fire;
-  logic                         ldat_take;
-  logic                         ldat_clear_stale;
-  idx_t                         ldat_idx;
-  gen_t                         ldat_gen;
-  logic                         link_rsp_taken;
-  // the answer-bound check reads only the entry a link response answers
-  /* verilator lint_off UNUSEDSIGNAL */
-  fab_rsp_t                     link_rsp;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                         dat_taken;
-  idx_t                         dat_idx;
-  logic     [TRACKER_DEPTH-1:0] answer_pending;
-  logic                         answer_taken;
-  idx_t                         answer_idx;
-  logic                         answer_done;
-  logic                         wdat_forward;
-  logic                         wdat_drop;
-  idx_t                         wdat_idx;
-  logic                         sent_free;
-  idx_t                         sent_idx;
-  logic     [COMPACK_DEPTH-1:0] ack_live;
-  logic                         send_busy;
-  logic                         recv_busy;
-  logic                         answer_busy;
-  logic     [TRACKER_DEPTH-1:0] answer_set;
-  logic     [TRACKER_DEPTH-1:0] answer_comp;
-
-  assign alloc_fire       = i_alloc_fire;
-  assign next_idx         = i_next_idx;
-  assign alloc_gen        = i_alloc_gen;
-  assign look_send        = i_look_send;
-  assign look_proceed     = i_look_proceed;
-  assign look_idx         = i_look_idx;
-  assign lrsp_fire        = i_lrsp_fire;
-  assign lrsp_take        = i_lrsp_take;
-  assign lrsp_cancel_ack  = i_lrsp_cancel_ack;
-  assign lrsp_clear_stale = i_lrsp_clear_stale;
-  assign lrsp_idx         = i_lrsp_idx;
-  assign lrsp_opcode      = i_lrsp_opcode;
-  assign lrsp_gen         = i_lrsp_gen;
-  assign ldat_fire        = i_ldat_fire;
-  assign ldat_take        = i_ldat_take;
-  assign ldat_clear_stale = i_ldat_clear_stale;
-  assign ldat_idx         = i_ldat_idx;
-  assign ldat_gen         = i_ldat_gen;
-  assign link_rsp_taken   = i_link_rsp_taken;
-  assign link_rsp         = i_link_rsp;
-  assign dat_taken        = i_dat_taken;
-  assign dat_idx          = i_dat_idx;
-  assign answer_pending   = i_answer_pending;
-  assign answer_taken     = i_answer_taken;
-  assign answer_idx       = i_answer_idx;
-  assign answer_done      = i_answer_done;
-  assign wdat_forward     = i_wdat_forward;
-  assign wdat_drop        = i_wdat_drop;
-  assign wdat_idx         = i_wdat_idx;
-  assign sent_free        = i_sent_free;
-  assign sent_idx         = i_sent_idx;
-  assign ack_live         = i_ack_live;
-  assign send_busy        = i_send_busy;
-  assign recv_busy        = i_recv_busy;
-  assign answer_busy      = i_answer_busy;
-
   // entry table
   entry_state_t [TRACKER_DEPTH-1:0] state_r;
   entry_state_t [TRACKER_DEPTH-1:0] state_nxt;
@@ -218,6 +143,8 @@ module dcb_out_tracker_table
   logic         [TRACKER_DEPTH-1:0] used;
   logic         [TRACKER_DEPTH-1:0] avail;
   logic         [TRACKER_DEPTH-1:0] wdat_due;
+  logic         [TRACKER_DEPTH-1:0] answer_set;
+  logic         [TRACKER_DEPTH-1:0] answer_comp;
 
   always_comb begin
     for (int e = 0; e < TRACKER_DEPTH; e++) begin
@@ -231,7 +158,6 @@ module dcb_out_tracker_table
   // response-arrived marks, registered off the decoder
   logic  [NUM_MARKS-1:0] mark_valid_r;
   mark_t [NUM_MARKS-1:0] mark_r;
-  logic  [NUM_MARKS-1:0] mark_hit;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) mark_valid_r <= '0;
@@ -242,42 +168,80 @@ module dcb_out_tracker_table
     mark_r <= i_mark;
   end
 
+  // events decoded per entry
+  logic [TRACKER_DEPTH-1:0] alloc_hit;
+  logic [TRACKER_DEPTH-1:0] alloc_taken;
+  logic [TRACKER_DEPTH-1:0] look_send_hit;
+  logic [TRACKER_DEPTH-1:0] look_proceed_hit;
+  logic [TRACKER_DEPTH-1:0] lrsp_hit;
+  logic [TRACKER_DEPTH-1:0] lrsp_clear_hit;
+  logic [TRACKER_DEPTH-1:0] ldat_hit;
+  logic [TRACKER_DEPTH-1:0] ldat_clear_hit;
+  logic [TRACKER_DEPTH-1:0] dat_hit;
+  logic [TRACKER_DEPTH-1:0] wdat_hit;
+  logic [TRACKER_DEPTH-1:0] sent_hit;
+  logic [TRACKER_DEPTH-1:0] answer_hit;
+  logic [TRACKER_DEPTH-1:0] mark_hit;
+  logic [TRACKER_DEPTH-1:0] expire_hit;
+  logic [TRACKER_DEPTH-1:0] expire_sent;
+  logic [TRACKER_DEPTH-1:0] wb_taken_hit;
+  logic [TRACKER_DEPTH-1:0] taken;
+
   always_comb begin
-    for (int m = 0; m < NUM_MARKS; m++) begin
-      mark_hit[m] = mark_valid_r[m] && (32'(mark_r[m].tag) < TRACKER_DEPTH)
-                    && live[IDX_W'(mark_r[m].tag)]
-                    && (state_r[IDX_W'(mark_r[m].tag)] != ENT_WAIT)
-                    && (state_r[IDX_W'(mark_r[m].tag)] != ENT_WAIT_ANSWERED)
-                    && (gen_r[IDX_W'(mark_r[m].tag)] == mark_r[m].gen);
+    for (int e = 0; e < TRACKER_DEPTH; e++) begin
+      alloc_hit[e] = i_alloc_fire && (i_next_idx == IDX_W'(e));
+      alloc_taken[e] = alloc_hit[e] && i_req_taken && (i_req.opcode == FREQ_WRITE_BACK);
+      look_send_hit[e] = i_look_send && (i_look_idx == IDX_W'(e));
+      look_proceed_hit[e] = i_look_proceed && (i_look_idx == IDX_W'(e));
+      lrsp_hit[e] = i_lrsp_take && (i_lrsp_idx == IDX_W'(e));
+      lrsp_clear_hit[e] = i_lrsp_fire && i_lrsp_clear_stale && (i_lrsp_idx == IDX_W'(e));
+      ldat_hit[e] = i_ldat_take && (i_ldat_idx == IDX_W'(e));
+      ldat_clear_hit[e] = i_ldat_fire && i_ldat_clear_stale && (i_ldat_idx == IDX_W'(e));
+      dat_hit[e] = i_dat_taken && (i_dat_idx == IDX_W'(e));
+      wdat_hit[e] = i_wdat_idx == IDX_W'(e);
+      sent_hit[e] = i_sent_free && (i_sent_idx == IDX_W'(e));
+      answer_hit[e] = i_answer_done && (i_answer_idx == IDX_W'(e));
+
+      mark_hit[e] = 1'b0;
+      for (int m = 0; m < NUM_MARKS; m++) begin
+        if (mark_valid_r[m] && (32'(mark_r[m].tag) == 32'(e)) && (gen_r[e] == mark_r[m].gen)) begin
+          mark_hit[e] = 1'b1;
+        end
+      end
+      mark_hit[e] = mark_hit[e] && live[e] && (state_r[e] != ENT_WAIT)
+                    && (state_r[e] != ENT_WAIT_ANSWERED);
+
+      // timer expiry; a link response taken for the entry in the same cycle wins
+      expire_hit[e] = i_expire_valid && (i_expire_idx == IDX_W'(e)) && live[e]
+                      && (gen_r[e] == i_expire_gen)
+                      && ((state_r[e] == ENT_WAIT) || (state_r[e] == ENT_READ)
+                          || (state_r[e] == ENT_WRITE))
+                      && !(lrsp_hit[e] && !i_lrsp_cancel_ack) && !ldat_hit[e];
+      expire_sent[e] = (state_r[e] != ENT_WAIT) || look_send_hit[e];
+
+      // the far snoop took the data, so the WriteBack is complete without sending
+      wb_taken_hit[e] = i_wb_taken_valid && (i_wb_taken_idx == IDX_W'(e))
+                        && (state_r[e] == ENT_WAIT) && (op_r[e] == FREQ_WRITE_BACK)
+                        && !look_send_hit[e] && !expire_hit[e];
+
+      // A WriteBack whose data was taken while it sat in the fabric input stage
+      // is marked in its allocation cycle, by the same update as a live entry.
+      taken[e] = alloc_taken[e] || wb_taken_hit[e];
     end
   end
 
-  // timer expiry; a link response taken for the entry in the same cycle wins
-  logic expire_hit;
-  logic expire_sent;
-  logic wb_taken_hit;
   logic stale_set;
   logic write_lost;
 
-  assign expire_hit = i_expire_valid && live[i_expire_idx] && (gen_r[i_expire_idx] == i_expire_gen)
-                      && ((state_r[i_expire_idx] == ENT_WAIT)
-                          || (state_r[i_expire_idx] == ENT_READ)
-                          || (state_r[i_expire_idx] == ENT_WRITE))
-                      && !(lrsp_take && !lrsp_cancel_ack && (lrsp_idx == i_expire_idx))
-                      && !(ldat_take && (ldat_idx == i_expire_idx));
-  assign expire_sent = (state_r[i_expire_idx] != ENT_WAIT)
-                       || (look_send && (look_idx == i_expire_idx));
-
-  // the far snoop took the data, so the WriteBack is complete without sending
-  assign wb_taken_hit = i_wb_taken_valid && (state_r[i_wb_taken_idx] == ENT_WAIT)
-                        && (op_r[i_wb_taken_idx] == FREQ_WRITE_BACK)
-                        && !(look_send && (look_idx == i_wb_taken_idx))
-                        && !(expire_hit && (i_expire_idx == i_wb_taken_idx));
-
-  assign stale_set = expire_hit && expire_sent;
+  assign stale_set = (expire_hit & expire_sent) != '0;
 
   // a WriteBack that left and timed out may have lost its line, so the link goes down
-  assign write_lost = stale_set && (op_r[i_expire_idx] == FREQ_WRITE_BACK);
+  always_comb begin
+    write_lost = 1'b0;
+    for (int e = 0; e < TRACKER_DEPTH; e++) begin
+      if (expire_hit[e] && expire_sent[e] && (op_r[e] == FREQ_WRITE_BACK)) write_lost = 1'b1;
+    end
+  end
 
   // Events for containment are registered here. A stale mark set in the cycle
   // of the drain's clear is dropped, as it is in the table.
@@ -304,20 +268,20 @@ module dcb_out_tracker_table
     end else begin
       stale_set_valid_r   <= stale_set && !i_clear_stale;
       write_lost_r        <= write_lost;
-      stale_clear_valid_r <= lrsp_fire && lrsp_clear_stale && !i_clear_stale;
-      start_valid_r       <= alloc_fire;
-      stop_valid_r        <= {ldat_take, lrsp_take && !lrsp_cancel_ack};
+      stale_clear_valid_r <= i_lrsp_fire && i_lrsp_clear_stale && !i_clear_stale;
+      start_valid_r       <= i_alloc_fire;
+      stop_valid_r        <= {i_ldat_take, i_lrsp_take && !i_lrsp_cancel_ack};
     end
   end
 
   always_ff @(posedge i_clk) begin
     stale_set_idx_r   <= i_expire_idx;
     stale_set_gen_r   <= i_expire_gen;
-    stale_clear_idx_r <= lrsp_idx;
-    stale_clear_gen_r <= lrsp_gen;
-    start_idx_r       <= next_idx;
-    start_gen_r       <= alloc_gen;
-    stop_idx_r        <= {ldat_idx, lrsp_idx};
+    stale_clear_idx_r <= i_lrsp_idx;
+    stale_clear_gen_r <= i_lrsp_gen;
+    start_idx_r       <= i_next_idx;
+    start_gen_r       <= i_alloc_gen;
+    stop_idx_r        <= {i_ldat_idx, i_lrsp_idx};
   end
 
   assign o_stale_set_valid = stale_set_valid_r;
@@ -337,81 +301,69 @@ module dcb_out_tracker_table
 
   // response-side updates, which never meet an entry that waits for its lookup
   always_comb begin
-    state_done = state_r;
-    if (lrsp_take) begin
-      case (lrsp_opcode)
-        LOP_COMP_DBID:  state_done[lrsp_idx] = ENT_WRITE_DATA;
-        LOP_CANCEL_ACK: ;
-        default:        state_done[lrsp_idx] = ENT_FREE;
-      endcase
-    end
-    if (ldat_take) state_done[ldat_idx] = ENT_DELIVER;
-    if (dat_taken) state_done[dat_idx] = ENT_FREE;
-    if (wdat_forward) state_done[wdat_idx] = ENT_WRITE_SEND;
-    if (wdat_drop) state_done[wdat_idx] = ENT_FREE;
-    if (sent_free) state_done[sent_idx] = ENT_FREE;
-    if (answer_done) state_done[answer_idx] = ENT_FREE;
     for (int e = 0; e < TRACKER_DEPTH; e++) begin
+      state_done[e] = state_r[e];
+      if (lrsp_hit[e]) begin
+        case (i_lrsp_opcode)
+          LOP_COMP_DBID:  state_done[e] = ENT_WRITE_DATA;
+          LOP_CANCEL_ACK: ;
+          default:        state_done[e] = ENT_FREE;
+        endcase
+      end
+      if (ldat_hit[e]) state_done[e] = ENT_DELIVER;
+      if (dat_hit[e]) state_done[e] = ENT_FREE;
+      if (i_wdat_forward && wdat_hit[e]) state_done[e] = ENT_WRITE_SEND;
+      if (i_wdat_drop && wdat_hit[e]) state_done[e] = ENT_FREE;
+      if (sent_hit[e]) state_done[e] = ENT_FREE;
+      if (answer_hit[e]) state_done[e] = ENT_FREE;
       if (state_r[e] == ENT_DROP) state_done[e] = ENT_FREE;
     end
   end
 
-  // entry updates
+  // entry updates, in priority order within each entry
   always_comb begin
-    state_nxt   = state_done;
-    gen_nxt     = gen_r;
-    stale_nxt   = stale_r;
-    arrived_nxt = arrived_r;
-    answer_set  = '0;
-    answer_comp = '0;
+    for (int e = 0; e < TRACKER_DEPTH; e++) begin
+      state_nxt[e]   = state_done[e];
+      gen_nxt[e]     = gen_r[e];
+      stale_nxt[e]   = stale_r[e];
+      arrived_nxt[e] = arrived_r[e] || mark_hit[e];
+      answer_set[e]  = 1'b0;
+      answer_comp[e] = 1'b0;
 
-    for (int m = 0; m < NUM_MARKS; m++) begin
-      if (mark_hit[m]) arrived_nxt[IDX_W'(mark_r[m].tag)] = 1'b1;
-    end
-
-    if (alloc_fire) begin
-      state_nxt[next_idx]   = ENT_WAIT;
-      gen_nxt[next_idx]     = alloc_gen;
-      arrived_nxt[next_idx] = 1'b0;
-    end
-    if (alloc_fire && i_req_taken && (i_req.opcode == FREQ_WRITE_BACK)) begin
-      answer_set[next_idx]  = 1'b1;
-      answer_comp[next_idx] = 1'b1;
-      state_nxt[next_idx]   = ENT_WAIT_ANSWERED;
-    end
-    if (look_send) state_nxt[look_idx] = (op_r[look_idx] == FREQ_WRITE_BACK) ? ENT_WRITE : ENT_READ;
-    if (look_proceed && (state_r[look_idx] == ENT_WAIT_ANSWERED)) begin
-      state_nxt[look_idx] = (answer_pending[look_idx]
-                             && !(answer_taken && (answer_idx == look_idx)))
-                            ? ENT_ANSWER : ENT_DROP;
-    end
-
-    if (expire_hit) begin
-      answer_set[i_expire_idx] = 1'b1;
-      state_nxt[i_expire_idx]  = expire_sent ? ENT_ANSWER : ENT_WAIT_ANSWERED;
-      if (expire_sent) stale_nxt[i_expire_idx][i_expire_gen] = 1'b1;
-    end
-    if (wb_taken_hit) begin
-      answer_set[i_wb_taken_idx]  = 1'b1;
-      answer_comp[i_wb_taken_idx] = 1'b1;
-      state_nxt[i_wb_taken_idx]   = ENT_WAIT_ANSWERED;
-    end
-
-    // drain: reads answer ErrResp, WriteBacks without CompDBID answer Comp
-    if (i_drain) begin
-      for (int e = 0; e < TRACKER_DEPTH; e++) begin
-        if ((state_nxt[e] == ENT_WAIT) || (state_nxt[e] == ENT_READ)
-            || (state_nxt[e] == ENT_WRITE)) begin
-          answer_set[e]  = 1'b1;
-          answer_comp[e] = op_r[e] == FREQ_WRITE_BACK;
-          state_nxt[e]   = (state_nxt[e] == ENT_WAIT) ? ENT_WAIT_ANSWERED : ENT_ANSWER;
-        end
+      if (alloc_hit[e]) begin
+        state_nxt[e]   = ENT_WAIT;
+        gen_nxt[e]     = i_alloc_gen;
+        arrived_nxt[e] = 1'b0;
       end
-    end
+      if (look_send_hit[e]) state_nxt[e] = (op_r[e] == FREQ_WRITE_BACK) ? ENT_WRITE : ENT_READ;
+      if (look_proceed_hit[e] && (state_r[e] == ENT_WAIT_ANSWERED)) begin
+        state_nxt[e] = (i_answer_pending[e] && !(i_answer_taken && (i_answer_idx == IDX_W'(e))))
+                       ? ENT_ANSWER : ENT_DROP;
+      end
 
-    if (lrsp_fire && lrsp_clear_stale) stale_nxt[lrsp_idx][lrsp_gen] = 1'b0;
-    if (ldat_fire && ldat_clear_stale) stale_nxt[ldat_idx][ldat_gen] = 1'b0;
-    if (i_clear_stale) stale_nxt = '0;
+      if (expire_hit[e]) begin
+        answer_set[e] = 1'b1;
+        state_nxt[e]  = expire_sent[e] ? ENT_ANSWER : ENT_WAIT_ANSWERED;
+        if (expire_sent[e]) stale_nxt[e][i_expire_gen] = 1'b1;
+      end
+      if (taken[e]) begin
+        answer_set[e]  = 1'b1;
+        answer_comp[e] = 1'b1;
+        state_nxt[e]   = ENT_WAIT_ANSWERED;
+      end
+
+      // drain: reads answer ErrResp, WriteBacks without CompDBID answer Comp
+      if (i_drain && ((state_nxt[e] == ENT_WAIT) || (state_nxt[e] == ENT_READ)
+                      || (state_nxt[e] == ENT_WRITE))) begin
+        answer_set[e]  = 1'b1;
+        answer_comp[e] = op_r[e] == FREQ_WRITE_BACK;
+        state_nxt[e]   = (state_nxt[e] == ENT_WAIT) ? ENT_WAIT_ANSWERED : ENT_ANSWER;
+      end
+
+      if (lrsp_clear_hit[e]) stale_nxt[e][i_lrsp_gen] = 1'b0;
+      if (ldat_clear_hit[e]) stale_nxt[e][i_ldat_gen] = 1'b0;
+      if (i_clear_stale) stale_nxt[e] = '0;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -429,9 +381,11 @@ module dcb_out_tracker_table
   end
 
   always_ff @(posedge i_clk) begin
-    if (alloc_fire) begin
-      requester_r[next_idx] <= i_req.id;
-      op_r[next_idx]        <= i_req.opcode;
+    for (int e = 0; e < TRACKER_DEPTH; e++) begin
+      if (alloc_hit[e]) begin
+        requester_r[e] <= i_req.id;
+        op_r[e]        <= i_req.opcode;
+      end
     end
   end
 
@@ -464,10 +418,10 @@ module dcb_out_tracker_table
     occ_sum     = '0;
     occ_ack_sum = '0;
     for (int e = 0; e < TRACKER_DEPTH; e++) occ_sum = occ_sum + OCC_W'(live[e]);
-    for (int e = 0; e < COMPACK_DEPTH; e++) occ_ack_sum = occ_ack_sum + ACK_OCC_W'(ack_live[e]);
+    for (int e = 0; e < COMPACK_DEPTH; e++) occ_ack_sum = occ_ack_sum + ACK_OCC_W'(i_ack_live[e]);
   end
 
-  assign pipe_empty = !send_busy && !recv_busy && !answer_busy;
+  assign pipe_empty = !i_send_busy && !i_recv_busy && !i_answer_busy;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -478,8 +432,8 @@ module dcb_out_tracker_table
     end else begin
       occ_r     <= occ_sum;
       occ_ack_r <= occ_ack_sum;
-      idle_r    <= (live == '0) && (ack_live == '0);
-      drained_r <= i_drain && (live == '0) && (ack_live == '0) && pipe_empty;
+      idle_r    <= (live == '0) && (i_ack_live == '0);
+      drained_r <= i_drain && (live == '0) && (i_ack_live == '0) && pipe_empty;
     end
   end
 
@@ -501,7 +455,7 @@ module dcb_out_tracker_table
     o_used        = used;
     o_avail       = avail;
     o_wdat_due    = wdat_due;
-    o_expire_hit  = expire_hit;
+    o_expire_hit  = expire_hit != '0;
     o_stale_set   = stale_set;
   end
 
@@ -513,16 +467,11 @@ module dcb_out_tracker_table
   logic [COMPACK_DEPTH-1:0] ack_owed_r;
 
   always_comb begin
-    free_count = '0;
-    if (lrsp_take && (lrsp_opcode != LOP_COMP_DBID) && (lrsp_opcode != LOP_CANCEL_ACK)) begin
-      free_count[lrsp_idx] = free_count[lrsp_idx] + 1'b1;
-    end
-    if (dat_taken) free_count[dat_idx] = free_count[dat_idx] + 1'b1;
-    if (wdat_drop) free_count[wdat_idx] = free_count[wdat_idx] + 1'b1;
-    if (sent_free) free_count[sent_idx] = free_count[sent_idx] + 1'b1;
-    if (answer_done) free_count[answer_idx] = free_count[answer_idx] + 1'b1;
     for (int e = 0; e < TRACKER_DEPTH; e++) begin
-      if (state_r[e] == ENT_DROP) free_count[e] = free_count[e] + 1'b1;
+      free_count[e] = 3'(lrsp_hit[e] && (i_lrsp_opcode != LOP_COMP_DBID)
+                         && (i_lrsp_opcode != LOP_CANCEL_ACK))
+                      + 3'(dat_hit[e]) + 3'(i_wdat_drop && wdat_hit[e]) + 3'(sent_hit[e])
+                      + 3'(answer_hit[e]) + 3'(state_r[e] == ENT_DROP);
     end
   end
 
@@ -534,7 +483,7 @@ module dcb_out_tracker_table
       for (int e = 0; e < TRACKER_DEPTH; e++) begin
         if (free_count[e] != '0) owed_r[e] <= 1'b0;
       end
-      if (alloc_fire) owed_r[next_idx] <= 1'b1;
+      if (i_alloc_fire) owed_r[i_next_idx] <= 1'b1;
       if (i_ack_free_valid) ack_owed_r[i_ack_free_entry] <= 1'b0;
       if (i_ack_alloc_valid) ack_owed_r[i_ack_alloc_entry] <= 1'b1;
     end
@@ -542,14 +491,14 @@ module dcb_out_tracker_table
 
   property p_free_once(int e);
     @(posedge i_clk) disable iff (!i_rst_n) (free_count[e] <= 3'd1) && ((free_count[e] == '0) || owed_r[e])
-        && !(alloc_fire && (next_idx == IDX_W'(e)) && owed_r[e]) && (owed_r[e] == live[e]);
+        && !(i_alloc_fire && (i_next_idx == IDX_W'(e)) && owed_r[e]) && (owed_r[e] == live[e]);
   endproperty
 
   property p_ack_free_once;
     @(posedge i_clk) disable iff (!i_rst_n) (!i_ack_free_valid || ack_owed_r[i_ack_free_entry])
         && (!i_ack_alloc_valid || !ack_owed_r[i_ack_alloc_entry])
         && !(i_ack_alloc_valid && i_ack_free_valid && (i_ack_alloc_entry == i_ack_free_entry))
-        && (ack_owed_r == ack_live);
+        && (ack_owed_r == i_ack_live);
   endproperty
 
   // Every accepted request is answered within TICK_COUNT ticks of the timer
@@ -566,10 +515,10 @@ module dcb_out_tracker_table
   logic output_stall;
 
   always_comb begin
-    answered = '0;
-    if (link_rsp_taken) answered[IDX_W'(link_rsp.idx[BID_ENTRY_W-1:0])] = 1'b1;
-    if (dat_taken) answered[dat_idx] = 1'b1;
-    if (answer_taken) answered[answer_idx] = 1'b1;
+    for (int e = 0; e < TRACKER_DEPTH; e++) begin
+      answered[e] = (i_link_rsp_taken && (32'(i_link_rsp.idx[BID_ENTRY_W-1:0]) == 32'(e)))
+                    || dat_hit[e] || (i_answer_taken && (i_answer_idx == IDX_W'(e)));
+    end
   end
 
   assign output_stall = (i_rsp_valid && !i_rsp_ready) || (i_dat_valid && !i_dat_ready);
@@ -594,11 +543,11 @@ module dcb_out_tracker_table
           late_r[e] <= late_r[e] + 1'b1;
         end
       end
-      if (alloc_fire) begin
-        accepted_r[next_idx] <= 1'b1;
-        timing_r[next_idx]   <= 1'b0;
-        ticks_r[next_idx]    <= '0;
-        late_r[next_idx]     <= '0;
+      if (i_alloc_fire) begin
+        accepted_r[i_next_idx] <= 1'b1;
+        timing_r[i_next_idx]   <= 1'b0;
+        ticks_r[i_next_idx]    <= '0;
+        late_r[i_next_idx]     <= '0;
       end
     end
   end

@@ -212,8 +212,7 @@ gate-level test has not run.
   taken still removes the filter entry, which a correct far bridge never
   causes.
 - `dcb_fab_in` keeps its own copy of the request skid's spare entry to mark
-  WriteBacks whose data a far snoop took, and the outbound tracker table
-  repeats that marking at allocation beside the same marking of live entries.
-  Both are correct but duplicate state and logic.
+  WriteBacks whose data a far snoop took. It is correct but duplicates state
+  and logic.
 - The RTL is about 21,000 lines against the requirements' guide of 7,000 to
   9,000. Every file is within about 600 lines of logic.
