@@ -128,16 +128,35 @@ module dcb_link_rx_hdr_pool
     for (int k = 0; k < NUM_SLOTS; k++) slot_idx[k] = window[alloc_rank[k][RANK_W-2:0]];
   end
 
-  // entry storage
-  rx_msg_t pool_r[DEPTH];
-  logic [STAMP_W-1:0] stamp_r[DEPTH];
-  logic [IDX_W-1:0] next_r[DEPTH];
+  // entry storage, written per entry from the one slot that took it
+  logic [NUM_SLOTS-1:0][DEPTH-1:0] write_sel;
+  logic [DEPTH-1:0] write_en;
+  msg_hdr_t [DEPTH-1:0] write_hdr;
+  rx_msg_t [DEPTH-1:0] pool_r;
+  logic [DEPTH-1:0][STAMP_W-1:0] stamp_r;
+  logic [DEPTH-1:0][IDX_W-1:0] next_r;
+
+  always_comb begin
+    for (int k = 0; k < NUM_SLOTS; k++) begin
+      for (int e = 0; e < DEPTH; e++) write_sel[k][e] = o_admit[k] && (slot_idx[k] == IDX_W'(e));
+    end
+    for (int e = 0; e < DEPTH; e++) begin
+      write_en[e]  = 1'b0;
+      write_hdr[e] = '0;
+      for (int k = 0; k < NUM_SLOTS; k++) begin
+        if (write_sel[k][e]) begin
+          write_en[e]  = 1'b1;
+          write_hdr[e] = write_hdr[e] | i_msg[k];
+        end
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
-    for (int k = 0; k < NUM_SLOTS; k++) begin
-      if (o_admit[k]) begin
-        pool_r[slot_idx[k]]  <= '{hdr: i_msg[k], flit_num: i_flit_num};
-        stamp_r[slot_idx[k]] <= i_stamp;
+    for (int e = 0; e < DEPTH; e++) begin
+      if (write_en[e]) begin
+        pool_r[e]  <= '{hdr: write_hdr[e], flit_num: i_flit_num};
+        stamp_r[e] <= i_stamp;
       end
     end
   end
@@ -148,6 +167,8 @@ module dcb_link_rx_hdr_pool
   logic [1:0][STAMP_W-1:0] rsp_stamp_r;
   logic [NUM_QUEUES-1:0][IDX_W-1:0] out_idx_r;
   logic [NUM_QUEUES-1:0][IDX_W-1:0] head_r;
+  logic [NUM_QUEUES-1:0][IDX_W-1:0] head_nxt;
+  logic [NUM_QUEUES-1:0][DEPTH-1:0] head_sel_r;
   logic [NUM_QUEUES-1:0][IDX_W-1:0] tail_r;
   logic [NUM_QUEUES-1:0][CNT_W-1:0] count_r;
   logic [NUM_QUEUES-1:0] accept;
@@ -198,13 +219,68 @@ module dcb_link_rx_hdr_pool
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  // Links name distinct entries, the queue tails and the entries taken this
+  // cycle, so each entry merges its link writes without priority.
+  logic [NUM_SLOTS-1:0][DEPTH-1:0] link_sel;
+  logic [DEPTH-1:0] link_en;
+  logic [DEPTH-1:0][IDX_W-1:0] link_next;
+
+  always_comb begin
     for (int k = 0; k < NUM_SLOTS; k++) begin
-      if (link_valid[k]) next_r[link_addr[k]] <= slot_idx[k];
+      for (int e = 0; e < DEPTH; e++) link_sel[k][e] = link_valid[k] && (link_addr[k] == IDX_W'(e));
+    end
+    for (int e = 0; e < DEPTH; e++) begin
+      link_en[e]   = 1'b0;
+      link_next[e] = '0;
+      for (int k = 0; k < NUM_SLOTS; k++) begin
+        if (link_sel[k][e]) begin
+          link_en[e]   = 1'b1;
+          link_next[e] = link_next[e] | slot_idx[k];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int e = 0; e < DEPTH; e++) begin
+      if (link_en[e]) next_r[e] <= link_next[e];
+    end
+  end
+
+  // Queue heads are read through a one-hot copy of the head index, registered
+  // with it, so that each read is an and-or tree rather than a binary mux.
+  rx_msg_t [NUM_QUEUES-1:0] head_msg;
+  logic [NUM_QUEUES-1:0][IDX_W-1:0] head_next;
+  logic [1:0][STAMP_W-1:0] head_stamp;
+
+  always_comb begin
+    head_msg   = '0;
+    head_next  = '0;
+    head_stamp = '0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      for (int e = 0; e < DEPTH; e++) begin
+        if (head_sel_r[q][e]) begin
+          head_msg[q]  = head_msg[q] | pool_r[e];
+          head_next[q] = head_next[q] | next_r[e];
+        end
+      end
+    end
+    for (int r = 0; r < 2; r++) begin
+      for (int e = 0; e < DEPTH; e++) begin
+        if (head_sel_r[Q_RSP_OUT+r][e]) head_stamp[r] = head_stamp[r] | stamp_r[e];
+      end
     end
   end
 
   assign init = !i_link_up && (out_valid_r == '0);
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      head_nxt[q] = head_r[q];
+      if (list_pop[q] && (count_r[q] != CNT_W'(1))) head_nxt[q] = head_next[q];
+      else if (any_append[q] && (list_pop[q] || (count_r[q] == '0))) head_nxt[q] = first_append[q];
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -212,13 +288,14 @@ module dcb_link_rx_hdr_pool
       head_r      <= '0;
       tail_r      <= '0;
       count_r     <= '0;
+      for (int q = 0; q < NUM_QUEUES; q++) head_sel_r[q] <= DEPTH'(1);
     end else begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
         if (list_pop[q] || bypass[q]) out_valid_r[q] <= 1'b1;
         else if (accept[q]) out_valid_r[q] <= 1'b0;
 
-        if (list_pop[q] && (count_r[q] != CNT_W'(1))) head_r[q] <= next_r[head_r[q]];
-        else if (any_append[q] && (list_pop[q] || (count_r[q] == '0))) head_r[q] <= first_append[q];
+        head_r[q] <= head_nxt[q];
+        for (int e = 0; e < DEPTH; e++) head_sel_r[q][e] <= head_nxt[q] == IDX_W'(e);
 
         tail_r[q]  <= last_append[q];
         count_r[q] <= count_r[q] - CNT_W'(list_pop[q]) + CNT_W'(append_count[q]);
@@ -230,7 +307,7 @@ module dcb_link_rx_hdr_pool
   always_ff @(posedge i_clk) begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       if (list_pop[q]) begin
-        out_r[q]     <= pool_r[head_r[q]];
+        out_r[q]     <= head_msg[q];
         out_idx_r[q] <= head_r[q];
       end else if (bypass[q]) begin
         out_r[q]     <= '{hdr: i_msg[first_slot[q]], flit_num: i_flit_num};
@@ -238,7 +315,7 @@ module dcb_link_rx_hdr_pool
       end
     end
     for (int r = 0; r < 2; r++) begin
-      if (list_pop[Q_RSP_OUT+r]) rsp_stamp_r[r] <= stamp_r[head_r[Q_RSP_OUT+r]];
+      if (list_pop[Q_RSP_OUT+r]) rsp_stamp_r[r] <= head_stamp[r];
       else if (bypass[Q_RSP_OUT+r]) rsp_stamp_r[r] <= i_stamp;
     end
   end
@@ -332,6 +409,35 @@ module dcb_link_rx_hdr_pool
     @(posedge i_clk) !i_rst_n |=> !i_rst_n || (out_valid_r == '0);
   endproperty
 
+  logic [DEPTH-1:0] write_ports_apart;
+  logic [DEPTH-1:0] link_ports_apart;
+  logic [NUM_QUEUES-1:0] head_sel_match;
+
+  always_comb begin
+    for (int e = 0; e < DEPTH; e++) begin
+      logic [RANK_W-1:0] writes;
+      logic [RANK_W-1:0] links;
+      writes = '0;
+      links  = '0;
+      for (int k = 0; k < NUM_SLOTS; k++) begin
+        writes = writes + RANK_W'(write_sel[k][e]);
+        links  = links + RANK_W'(link_sel[k][e]);
+      end
+      write_ports_apart[e] = writes <= RANK_W'(1);
+      link_ports_apart[e]  = links <= RANK_W'(1);
+    end
+    for (int q = 0; q < NUM_QUEUES; q++)
+    head_sel_match[q] = head_sel_r[q] == (DEPTH'(1) << head_r[q]);
+  end
+
+  property p_ports_apart;
+    @(posedge i_clk) disable iff (!i_rst_n) (write_ports_apart & link_ports_apart) == '1;
+  endproperty
+
+  property p_head_sel;
+    @(posedge i_clk) disable iff (!i_rst_n) head_sel_match == '1;
+  endproperty
+
   a_req_stable :
   assert property (p_req_stable);
   a_snp_stable :
@@ -346,5 +452,9 @@ module dcb_link_rx_hdr_pool
   assert property (p_free_in_range);
   a_ready_low_in_reset :
   assert property (p_ready_low_in_reset);
+  a_ports_apart :
+  assert property (p_ports_apart);
+  a_head_sel :
+  assert property (p_head_sel);
 
 endmodule
