@@ -288,6 +288,15 @@ pool overrun before it takes an index. The head of each queue sits in an
 output register that drives the consumer's valid. An entry is released, and
 its credit counted for return, in the cycle its consumer accepts it.
 
+The store has no write-port multiplexers. Each entry decodes the four slot
+indices and loads the message of the one slot that took it, and the flit
+number and stamp, which are common to the whole header flit, go to every
+entry written. Next pointers are written the same way from the four link
+addresses, which always name distinct entries. Each queue keeps a one-hot copy
+of its head index, registered together with the binary index, and the head's
+message, stamp and next pointer are read as an and-or over the entries
+rather than through a binary multiplexer.
+
 The data pool has 128 lines in a 1R1W RAM, with each line's header, flit
 number and sequence number in flops beside it. A data flit takes an index from
 the free list and joins the queue of its opcode: CompData to the outbound
@@ -382,9 +391,14 @@ The outbound tracker holds, per entry, the state, the requester's id, the line
 address, the opcode, the generation, the eight-bit stale mask and the
 response-arrived mark. Three update ports take an allocation, a link
 response and a fabric event in one cycle, each writing only its own fields of
-the entry. The CompAck table has 32 entries with their own free list. A read
-entry moves to it when its data is accepted by the fabric output stage, and
-the outbound entry can be allocated again in the next cycle.
+the entry. Every entry compares the index of each event with its own and
+applies the events that name it in a fixed priority, so no event depends on
+the result of another through an index. A WriteBack whose data a far snoop
+took is marked by one update, whether the mark comes with its allocation from
+the fabric input stage or later from the conflict unit. The CompAck table has
+32 entries with their own free list. A read entry moves to it when its data is
+accepted by the fabric output stage, and the outbound entry can be allocated
+again in the next cycle.
 
 .. list-table::
    :header-rows: 1
@@ -472,8 +486,9 @@ when its transaction ends. Far WriteData, Cancel and SnpCancel find their
 entry through them.
 
 The entry table (state, kind, far tag and generation, home id, cancel and map
-marks) is kept in ``dcb_in_tracker``. Its parts read the table and return
-update requests, which the top module applies in a fixed order.
+marks) is kept in ``dcb_in_tracker_table`` under ``dcb_in_tracker``. Its
+parts read the table and return update requests. Every entry decodes the
+requests that name it and applies them in a fixed order.
 
 .. list-table::
    :header-rows: 1
@@ -620,8 +635,9 @@ Waiting lists
 ~~~~~~~~~~~~~
 
 Each table holds, per entry, the bits valid, done, waiting, woken, queued and
-successor, and the kind and index of the entry waited for. Queued is set by a
-wait result and cleared when the entry proceeds. Successor is set when a later
+successor, and the kind and index of the entry waited for, and updates them
+from the events that name it. Queued is set by a wait result and cleared when
+the entry proceeds. Successor is set when a later
 lookup queues behind the entry. A queued entry without a successor is the tail
 of its line.
 
