@@ -92,17 +92,22 @@ module dcb_fab_in
       };
 
   // input registers
-  dcb_skid #(
+  logic     req_spare_valid;
+  fab_req_t req_spare;
+
+  dcb_skid_spare #(
       .WIDTH($bits(fab_req_t))
   ) u_req_skid (
-      .i_clk  (i_clk),
+      .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(i_req_valid),
       .o_ready(o_req_ready),
-      .i_data (req_in),
+      .i_data(req_in),
       .o_valid(o_req_valid),
       .i_ready(i_req_ready),
-      .o_data (o_req)
+      .o_data(o_req),
+      .o_spare_valid(req_spare_valid),
+      .o_spare_data(req_spare)
   );
 
   dcb_skid #(
@@ -119,23 +124,17 @@ module dcb_fab_in
   );
 
   // WriteBacks waiting in the request registers whose data a far snoop took
-  logic              req_in_fire;
-  logic              req_main_free;
-  logic              req_spare_valid;
-  logic              req_spare_write_r;
-  logic [LINE_W-1:0] req_spare_addr_r;
-  logic              req_main_taken_r;
-  logic              req_spare_taken_r;
-  logic              req_main_hit;
-  logic              req_spare_hit;
+  logic req_main_free;
+  logic req_main_taken_r;
+  logic req_spare_taken_r;
+  logic req_main_hit;
+  logic req_spare_hit;
 
-  assign req_in_fire = i_req_valid && o_req_ready;
   assign req_main_free = !o_req_valid || i_req_ready;
-  assign req_spare_valid = i_rst_n && !o_req_ready;
-  assign req_main_hit    = i_taken_valid && o_req_valid && (o_req.opcode == FREQ_WRITE_BACK)
-                           && (o_req.addr[LINE_W-1:0] == i_taken_addr);
-  assign req_spare_hit   = i_taken_valid && req_spare_valid && req_spare_write_r
-                           && (req_spare_addr_r == i_taken_addr);
+  assign req_main_hit  = i_taken_valid && o_req_valid && (o_req.opcode == FREQ_WRITE_BACK)
+                         && (o_req.addr[LINE_W-1:0] == i_taken_addr);
+  assign req_spare_hit = i_taken_valid && req_spare_valid && (req_spare.opcode == FREQ_WRITE_BACK)
+                         && (req_spare.addr[LINE_W-1:0] == i_taken_addr);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -146,14 +145,7 @@ module dcb_fab_in
       req_spare_taken_r <= 1'b0;
     end else begin
       req_main_taken_r  <= req_main_taken_r || req_main_hit;
-      req_spare_taken_r <= req_in_fire ? 1'b0 : (req_spare_taken_r || req_spare_hit);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!req_main_free && req_in_fire) begin
-      req_spare_write_r <= req_in.opcode == FREQ_WRITE_BACK;
-      req_spare_addr_r  <= i_req_addr;
+      req_spare_taken_r <= req_spare_taken_r || req_spare_hit;
     end
   end
 
@@ -251,9 +243,19 @@ module dcb_fab_in
       o_req_taken |-> o_req_valid && (o_req.opcode == FREQ_WRITE_BACK);
   endproperty
 
+  // the spare's mark moves with it, so the spare must move whole into the unit register
+  property p_spare_moves_whole;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      req_spare_valid && req_main_free |=> o_req_valid && (o_req == $past(
+        req_spare
+    ));
+  endproperty
+
   a_ready_low_in_reset :
   assert property (p_ready_low_in_reset);
   a_taken_only_writeback :
   assert property (p_taken_only_writeback);
+  a_spare_moves_whole :
+  assert property (p_spare_moves_whole);
 
 endmodule

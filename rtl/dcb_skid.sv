@@ -11,51 +11,34 @@ module dcb_skid #(
     output logic [WIDTH-1:0] o_data
 );
 
-  logic             main_valid_r;
-  logic [WIDTH-1:0] main_data_r;
-  logic             spare_valid_r;
-  logic [WIDTH-1:0] spare_data_r;
-  logic             in_fire;
-  logic             main_free;
+  logic             spare_valid;
+  logic [WIDTH-1:0] spare_data;
 
-  assign o_ready   = i_rst_n && !spare_valid_r;
-  assign in_fire   = i_valid && o_ready;
-  assign main_free = !main_valid_r || i_ready;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      main_valid_r  <= 1'b0;
-      spare_valid_r <= 1'b0;
-    end else if (main_free) begin
-      main_valid_r  <= spare_valid_r || in_fire;
-      spare_valid_r <= 1'b0;
-    end else if (in_fire) begin
-      spare_valid_r <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (main_free) main_data_r <= spare_valid_r ? spare_data_r : i_data;
-    if (!main_free && in_fire) spare_data_r <= i_data;
-  end
-
-  assign o_valid = main_valid_r;
-  assign o_data  = main_data_r;
+  dcb_skid_spare #(
+      .WIDTH(WIDTH)
+  ) u_skid (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (i_valid),
+      .o_ready      (o_ready),
+      .i_data       (i_data),
+      .o_valid      (o_valid),
+      .i_ready      (i_ready),
+      .o_data       (o_data),
+      .o_spare_valid(spare_valid),
+      .o_spare_data (spare_data)
+  );
 
   // assertions
-  property p_out_stable;
-    @(posedge i_clk) disable iff (!i_rst_n) o_valid && !i_ready |=> o_valid && $stable(
-        o_data
-    );
+  property p_spare_held;
+    @(posedge i_clk) disable iff (!i_rst_n) spare_valid |=> spare_valid ? $stable(
+        spare_data
+    ) : (o_valid && (o_data == $past(
+        spare_data
+    )));
   endproperty
 
-  property p_spare_only_when_stalled;
-    @(posedge i_clk) disable iff (!i_rst_n) spare_valid_r |-> main_valid_r;
-  endproperty
-
-  a_out_stable :
-  assert property (p_out_stable);
-  a_spare_only_when_stalled :
-  assert property (p_spare_only_when_stalled);
+  a_spare_held :
+  assert property (p_spare_held);
 
 endmodule

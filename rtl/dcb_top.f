@@ -3,6 +3,7 @@ rtl/dcb_conflict_pkg.sv
 rtl/dcb_regs_pkg.sv
 rtl/dcb_filter_pkg.sv
 rtl/dcb_out_tracker_pkg.sv
+rtl/dcb_skid_spare.sv
 rtl/dcb_skid.sv
 rtl/dcb_fifo.sv
 rtl/dcb_rr_arb.sv
