@@ -126,12 +126,14 @@ module dcb_conflict_props
 
   // events of the four tables
   logic a_take;
+  logic a_res_take;
   logic bi_take;
   logic bf_take;
   logic b_own_in;
   logic b_own_st;
 
   assign a_take = i_a_valid && a_ready;
+  assign a_res_take = a_res_valid && !i_a_hold;
   assign bi_take = i_bi_valid && bi_ready;
   assign bf_take = i_bf_valid && bf_ready;
   assign b_own_in = b_res_valid
@@ -160,7 +162,7 @@ module dcb_conflict_props
     end else begin
       out_live_r  <= out_live_r & ~i_out_free;
       out_cross_r <= out_cross_r & ~i_out_free;
-      if (a_res_valid && a_res_proceed && !i_out_free[a_res_entry]) out_cross_r[a_res_entry] <= 1'b1;
+      if (a_res_take && a_res_proceed && !i_out_free[a_res_entry]) out_cross_r[a_res_entry] <= 1'b1;
       if (a_take) out_live_r[i_a_entry] <= 1'b1;
       out_moved_r <= out_moved_r & ~i_out_free;
       if (i_ack_alloc_valid) out_moved_r[i_ack_alloc_from] <= 1'b1;
@@ -304,7 +306,7 @@ module dcb_conflict_props
               live_r[s]  <= 1'b0;
               cross_r[s] <= 1'b0;
             end
-            if (a_res_valid && a_res_proceed && (a_res_entry == idx) && !i_out_free[idx]) begin
+            if (a_res_take && a_res_proceed && (a_res_entry == idx) && !i_out_free[idx]) begin
               cross_r[s] <= 1'b1;
             end
             if (a_take && (i_a_entry == idx)) begin
@@ -415,7 +417,7 @@ module dcb_conflict_props
       c_cross_past_wait :
       cover (cross_r == 2'b01 && live_r == 2'b11 && (line_r[0] == line_r[1])
                                  && (group_r[0] == group_r[1]) && (i_watch_x != i_watch_y)
-                                 && (a_res_valid || b_res_valid));
+                                 && (a_res_take || b_res_valid));
     end
   end
 `endif

@@ -161,14 +161,16 @@ module dcb_out_tracker_props
     if (!i_rst_n) checking_r <= 1'b1;
   end
 
-  // one lookup result per lookup, the last one with proceed, none while held
+  // one lookup result per lookup, the last one with proceed, offered again while held
   logic [DEPTH-1:0] look_pending_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       look_pending_r <= '0;
     end else begin
-      if (i_look_res_valid && i_look_res_proceed) look_pending_r[i_look_res_entry] <= 1'b0;
+      if (i_look_res_valid && i_look_res_proceed && !look_hold) begin
+        look_pending_r[i_look_res_entry] <= 1'b0;
+      end
       if (look_valid) look_pending_r[look_entry] <= 1'b1;
     end
   end
@@ -257,7 +259,7 @@ module dcb_out_tracker_props
       || ((32'(gap_r) < TICK_PERIOD) && i_rsp_ready && i_dat_ready
           && !(watching_r && i_req_valid && (req.id == id_r))
           && ((MAX_REQS > 255) || !(i_req_valid && (32'(accepted_r) >= MAX_REQS)))
-          && (!i_look_res_valid || (look_pending_r[i_look_res_entry] && !look_hold)));
+          && (!i_look_res_valid || look_pending_r[i_look_res_entry]));
 
 `ifdef VERILATOR
   m_env :
@@ -281,8 +283,7 @@ module dcb_out_tracker_props
 `else
   logic look_res_ok;
 
-  assign look_res_ok = !i_rst_n || !i_look_res_valid
-      || (look_pending_r[i_look_res_entry] && !look_hold);
+  assign look_res_ok = !i_rst_n || !i_look_res_valid || look_pending_r[i_look_res_entry];
 
   // shadow of allocated entries
   logic [DEPTH-1:0] busy_r;
@@ -321,7 +322,7 @@ module dcb_out_tracker_props
 `ifdef VERILATOR
   m_look_res :
   assume property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_look_res_valid |-> look_pending_r[i_look_res_entry] && !look_hold);
+        i_look_res_valid |-> look_pending_r[i_look_res_entry]);
 
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!checking_r) alloc |-> !busy_r[alloc_idx]);

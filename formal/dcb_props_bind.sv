@@ -533,7 +533,7 @@ bind dcb_conflict dcb_line_once_check #(
     .i_a_take         (i_a_valid && o_a_ready),
     .i_a_entry        (i_a_entry),
     .i_a_addr         (i_a_addr),
-    .i_a_res_valid    (o_a_res_valid),
+    .i_a_res_valid    (o_a_res_valid && !i_a_hold),
     .i_a_res_entry    (o_a_res_entry),
     .i_a_res_proceed  (o_a_res_proceed),
     .i_out_free       (i_out_free),

@@ -85,7 +85,7 @@ module tb_conflict;
   int crossings = 0;
 
   always @(posedge clk) begin
-    if (u_props.a_res_valid && u_props.a_res_proceed) crossings++;
+    if (u_props.a_res_take && u_props.a_res_proceed) crossings++;
   end
 
   // each phase watches two slots of one direction, on the few entries the stimulus uses
@@ -119,7 +119,7 @@ module tb_conflict;
       in_open_r  <= '0;
       st_open_r  <= '0;
     end else begin
-      if (u_props.a_res_valid) out_open_r[u_props.a_res_entry] <= 1'b0;
+      if (u_props.a_res_take) out_open_r[u_props.a_res_entry] <= 1'b0;
       if (u_props.b_own_in) in_open_r[u_props.b_res_entry] <= 1'b0;
       if (u_props.b_own_st) st_open_r[5'(u_props.b_res_entry)] <= 1'b0;
       if (u_props.a_take) out_open_r[a_entry] <= 1'b1;

@@ -597,7 +597,7 @@ module dcb_conflict
   // request, far request or far snoop proceeds only when no other transaction
   // of its line has crossed in its direction
   property p_one_per_line_out;
-    @(posedge i_clk) disable iff (!i_rst_n) !(o_a_res_valid && o_a_res_proceed && out_line_busy);
+    @(posedge i_clk) disable iff (!i_rst_n) !(a_commit && o_a_res_proceed && out_line_busy);
   endproperty
 
   property p_one_per_line_in;

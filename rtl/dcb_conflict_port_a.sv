@@ -259,10 +259,12 @@ module dcb_conflict_port_a
   logic commit;
   logic blocked;
 
+  // The result is offered whatever the hold, and the tracker applies its own hold to take
+  // it, so the hold never reaches the tracker back through this unit in one cycle.
   assign commit         = s2_valid_r && !i_hold && s2_live;
   assign blocked        = done_any || ack_any || tail_any;
 
-  assign o_res_valid    = commit;
+  assign o_res_valid    = s2_valid_r && s2_live;
   assign o_res_entry    = s2_entry_r;
   assign o_res_proceed  = !blocked;
   assign o_res_addr     = s2_addr_r;

@@ -196,6 +196,7 @@ module dcb_out_tracker
 
   // lookup stage 2: a request goes to the link only when its line is clear, and
   // an entry already answered leaves without sending
+  logic look_take;
   logic look_proceed;
   logic look_send;
   idx_t look_idx;
@@ -205,7 +206,8 @@ module dcb_out_tracker
   logic wdat_drop;
   idx_t wdat_idx;
 
-  assign look_proceed = i_look_res_valid && i_look_res_proceed;
+  assign look_take = i_look_res_valid && !o_look_hold;
+  assign look_proceed = look_take && i_look_res_proceed;
   assign look_idx = i_look_res_entry;
   assign look_send = look_proceed && (state_r[look_idx] == ENT_WAIT);
 

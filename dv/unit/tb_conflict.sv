@@ -21,6 +21,7 @@ module tb_conflict;
   always #5 clk = ~clk;
 
   logic a_valid, a_ready, a_hold, a_res_valid, a_res_proceed;
+  logic a_res_offer;
   logic [EW-1:0] a_entry, a_res_entry;
   addr_t a_addr, a_res_addr;
   logic [DEPTH-1:0] out_free, out_arrived, in_free, in_answered, in_write;
@@ -56,7 +57,7 @@ module tb_conflict;
       .i_a_entry        (a_entry),
       .i_a_addr         (a_addr),
       .i_a_hold         (a_hold),
-      .o_a_res_valid    (a_res_valid),
+      .o_a_res_valid    (a_res_offer),
       .o_a_res_entry    (a_res_entry),
       .o_a_res_proceed  (a_res_proceed),
       .o_a_res_addr     (a_res_addr),
@@ -97,6 +98,9 @@ module tb_conflict;
       .i_st_alloc_addr  (st_alloc_addr),
       .i_st_free        (st_free)
   );
+
+  // a result is taken only in a cycle without hold
+  assign a_res_valid = a_res_offer && !a_hold;
 
   // reference of the tracked transactions, from the conflict table
   typedef enum {
