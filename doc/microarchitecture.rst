@@ -63,7 +63,8 @@ and the registers form ``dcb_control``. The top level keeps the ports and
 joins ``dcb_link``, ``dcb_local`` and ``dcb_control``. The blocks only wire
 their units.
 
-Shared primitives are ``dcb_skid``, ``dcb_pick`` (lowest set bit),
+Shared primitives are ``dcb_skid`` (built on ``dcb_skid_spare``, which also
+shows its spare entry), ``dcb_pick`` (lowest set bit),
 ``dcb_pick_staged`` (the same pick split over two cycles by groups of 16),
 ``dcb_fifo`` (flop based, first-word fall-through), ``dcb_rr_arb``
 (combinational grant, pointer advance on request), ``dcb_crc`` and
@@ -433,12 +434,12 @@ caused them. A stale set in the cycle of the drain's clear is dropped, as it
 is in the entry table.
 
 The request path has no cycle to spare, so some paths still cross two unit
-boundaries within one cycle. The conflict unit's port A result depends on the
-tracker's hold register, because a result register there would add a cycle
-to every request and take the read data rate below its target. The request
-register of the fabric input stage feeds the port A lookup through the
-tracker, and the request port's ready also takes link enable and the port A
-ready. Containment's hold is registered once more in the tracker before it
+boundaries within one cycle. Port A offers its result whatever the tracker's
+hold, and the tracker takes it only in a cycle without hold, so the hold goes
+into the conflict unit and the result comes back without meeting it. The
+request register of the fabric input stage feeds the port A lookup through
+the tracker, and the request port's ready also takes link enable and the port
+A ready. Containment's hold is registered once more in the tracker before it
 reaches that ready. The
 entry frees seen by the conflict unit (``o_look_free``) are formed in the
 cycle of the update, from the fabric output's readies, the data-flit-sent
@@ -458,8 +459,9 @@ the entry without sending it. The compare runs at data time rather than at the
 snoop's lookup, so a WriteBack that arrives between the two is also caught.
 The same line is compared in the same cycle with the WriteBacks held in the
 request registers of ``dcb_fab_in``, which wait there while the tracker is full
-or quiesced. A match marks the request, and the tracker answers a marked
-WriteBack Comp from its allocation on. A cancelled snoop names no entry,
+or quiesced. The fabric input compares the spare entry of its request skid
+(``dcb_skid_spare``) directly. A match marks the request, and the tracker
+answers a marked WriteBack Comp from its allocation on. A cancelled snoop names no entry,
 because its data is discarded and the WriteBack then holds the only copy of
 the line.
 
@@ -610,10 +612,13 @@ the woken entries if that room has gone by the time it reaches stage 1.
 
 The results leave the unit from the stage-2 registers through the compare and
 the candidate reduction. The frees reported by the trackers reach only
-registers inside the unit, and the commit of a result depends only on the
-unit's own state, the port A hold and the snoop-tracker frees, which the
-filter registers. The trackers never free an outbound or inbound entry that is
-in lookup or waiting, which the unit asserts. A snoop-tracker entry can time
+registers inside the unit. A port A result is offered in every cycle in which
+stage 2 holds a live lookup, and the port A hold decides only whether it is
+committed inside the unit, so the result does not depend on the hold. The
+commit of a port B result depends only on the unit's own state and the
+snoop-tracker frees, which the filter registers. The trackers never free an
+outbound or inbound entry that is in lookup or waiting, which the unit
+asserts. A snoop-tracker entry can time
 out in lookup, and its result is then dropped.
 
 Waiting lists

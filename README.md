@@ -144,13 +144,14 @@ gate-level test has not run.
   -2,911 ps on the same paths. The area script is what lets the snoop
   tracker's entry array map at all (the speed script ran for over an hour on
   it), and it gives slower logic than the speed script that measured -1,198 ps.
-  Paths that also cross two unit boundaries in one cycle: conflict port A's
-  result depends on the outbound tracker's hold (registering it measured 94.8%
-  read throughput, below the target), the filter's pin set goes through the
-  inbound tracker's compare and back, the timer start and stop events of the
-  inbound tracker and the filter go through containment and back, and link
-  enable and port A's ready reach the fabric input through the outbound
-  tracker's request ready.
+  Paths that also cross two unit boundaries in one cycle: the filter's pin
+  set goes through the inbound tracker's compare and back, the timer start and
+  stop events of all three trackers go through containment and back as the
+  expiry, link enable and port A's ready reach the fabric input through the
+  outbound tracker's request ready, the request in the fabric input's register
+  reaches port A's stage 1 through the outbound tracker, and an outbound entry
+  freed by an expiry or the drain reaches the conflict unit's free vector in
+  the cycle of the update.
 - Layout (`make pnr`) runs unit by unit at reduced sizes (TRACKER_DEPTH 32,
   FILTER_SETS 256, PA_WIDTH 44 where the unit has them). The conflict unit, the
   inbound tracker and link transmit are laid out as their submodules, and the
@@ -211,9 +212,8 @@ gate-level test has not run.
   data. A far Cancel that names a WriteBack whose WriteDataCancel was already
   taken still removes the filter entry, which a correct far bridge never
   causes.
-- `dcb_fab_in` keeps its own copy of the request skid's spare entry to mark
-  WriteBacks whose data a far snoop took, and the outbound tracker table
-  repeats that marking at allocation beside the same marking of live entries.
-  Both are correct but duplicate state and logic.
+- The outbound tracker table marks a WriteBack whose data a far snoop took at
+  its allocation as well as among its live entries. Both are correct but
+  duplicate logic.
 - The RTL is about 21,000 lines against the requirements' guide of 7,000 to
   9,000. Every file is within about 600 lines of logic.
