@@ -134,25 +134,23 @@ module dcb_filter
   logic                         s2_valid_r;
   stage_t                       s2_r;
   logic                         sweep_room;
+  logic                         sweep_pick;
+  logic                         same_set;
+  logic                         s0_go;
   logic                         sweep_issue;
   logic                         snp_issue;
   logic                         far_issue;
   logic                         s0_valid;
   stage_t                       s0;
 
-  assign sweep_room  = (32'(sweep_count) + 32'(s1_valid_r && (s1_r.op == OP_SWEEP))
+  assign sweep_room = (32'(sweep_count) + 32'(s1_valid_r && (s1_r.op == OP_SWEEP))
                         + 32'(s2_valid_r && (s2_r.op == OP_SWEEP))) < SWEEP_DEPTH;
-  assign sweep_issue = sweep_active_r && sweep_room && rd_room;
-  assign snp_op_ready = rd_room && !sweep_issue;
-  assign snp_issue = snp_op_valid && snp_op_ready;
-  assign o_far_ready = i_rst_n && rd_room && !sweep_issue && !snp_op_valid;
-  assign far_issue = i_far_valid && o_far_ready;
-  assign s0_valid = sweep_issue || snp_issue || far_issue;
+  assign sweep_pick = sweep_active_r && sweep_room;
 
   always_comb begin
-    if (sweep_issue) begin
+    if (sweep_pick) begin
       s0 = '{op: OP_SWEEP, entry: '0, downgrade: 1'b0, addr: line_addr_t'(sweep_set_r)};
-    end else if (snp_issue) begin
+    end else if (snp_op_valid) begin
       s0 = '{
           op: snp_op.update ? OP_SNOOP_UPDATE : OP_SNOOP_LOOKUP,
           entry: in_idx_t'(snp_op.entry),
@@ -169,6 +167,18 @@ module dcb_filter
     end
   end
 
+  // A lookup waits one cycle behind a lookup of its own set, so that the first one's write
+  // and pins are visible at stage 1 of the second.
+  assign same_set = s1_valid_r && (s0.addr[SET_W-1:0] == s1_r.addr[SET_W-1:0]);
+  assign s0_go = rd_room && !same_set;
+
+  assign sweep_issue = sweep_pick && s0_go;
+  assign snp_op_ready = !sweep_pick && s0_go;
+  assign snp_issue = snp_op_valid && snp_op_ready;
+  assign o_far_ready = i_rst_n && !sweep_pick && !snp_op_valid && s0_go;
+  assign far_issue = i_far_valid && o_far_ready;
+  assign s0_valid = sweep_issue || snp_issue || far_issue;
+
   // sweep of every set, one a cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -184,6 +194,7 @@ module dcb_filter
   end
 
   // banked store
+  logic [SET_BITS-1:0] s1_word;
   logic [SET_BITS-1:0] word;
   logic                wr_valid;
   logic [SET_BITS-1:0] wr_word;
@@ -198,6 +209,7 @@ module dcb_filter
       .o_rd_room (rd_room),
       .i_rd_valid(s0_valid),
       .i_rd_set  (s0.addr[SET_W-1:0]),
+      .o_s1_word (s1_word),
       .o_word    (word),
       .i_wr_valid(wr_valid),
       .i_wr_set  (s2_r.addr[SET_W-1:0]),
@@ -205,8 +217,26 @@ module dcb_filter
       .o_idle    (store_idle)
   );
 
-  // stage 1 gathers the pinned ways of its set
-  way_mask_t s2_pins_r;
+  // stage 1 compares the tags and sends its set out for the pinned ways
+  tag_t      s1_tag;
+  way_mask_t s1_hit_vec;
+  way_mask_t s1_valid_vec;
+  way_mask_t s1_e_vec;
+  way_mask_t s2_hit_vec_r;
+  way_mask_t s2_valid_vec_r;
+  way_mask_t s2_e_vec_r;
+  way_mask_t s2_snp_pins_r;
+  way_mask_t pins;
+
+  assign s1_tag = s1_r.addr[LINE_W-1:SET_W];
+
+  always_comb begin
+    for (int w = 0; w < FILTER_WAYS; w++) begin
+      s1_valid_vec[w] = flt_state_e'(s1_word[w*WAY_W+TAG_W+:2]) != FST_I;
+      s1_e_vec[w]     = flt_state_e'(s1_word[w*WAY_W+TAG_W+:2]) == FST_E;
+      s1_hit_vec[w]   = s1_valid_vec[w] && (s1_word[w*WAY_W+:TAG_W] == s1_tag);
+    end
+  end
 
   assign o_pin_set = set_idx_t'(s1_r.addr[SET_W-1:0]);
 
@@ -221,21 +251,16 @@ module dcb_filter
   end
 
   always_ff @(posedge i_clk) begin
-    s1_r      <= s0;
-    s2_r      <= s1_r;
-    s2_pins_r <= i_pin_ways | snp_pins;
+    s1_r           <= s0;
+    s2_r           <= s1_r;
+    s2_hit_vec_r   <= s1_hit_vec;
+    s2_valid_vec_r <= s1_valid_vec;
+    s2_e_vec_r     <= s1_e_vec;
+    s2_snp_pins_r  <= snp_pins;
   end
 
-  // a way taken by the previous result is not yet in the pin inputs
-  logic      last_pin_r;
-  set_t      last_set_r;
-  way_idx_t  last_way_r;
-  way_mask_t pins;
-
-  always_comb begin
-    pins = s2_pins_r;
-    if (last_pin_r && (last_set_r == s2_r.addr[SET_W-1:0])) pins[last_way_r] = 1'b1;
-  end
+  // the inbound tracker registers its compare, so its pins arrive with stage 2
+  assign pins = i_pin_ways | s2_snp_pins_r;
 
   // stage 2 decides
   logic            hit;
@@ -251,7 +276,6 @@ module dcb_filter
   way_mask_t       sweep_mask;
   logic            far_op;
   logic            snoop_op;
-  logic            result_pin;
   logic            dec_new_ok;
 
   dcb_filter_decide #(
@@ -260,6 +284,9 @@ module dcb_filter
       .i_op           (s2_r.op),
       .i_tag          (s2_r.addr[LINE_W-1:SET_W]),
       .i_word         (word),
+      .i_hit_vec      (s2_hit_vec_r),
+      .i_valid_vec    (s2_valid_vec_r),
+      .i_e_vec        (s2_e_vec_r),
       .i_pins         (pins),
       .i_spare        (snp_spare),
       .i_free         (snp_free),
@@ -319,21 +346,6 @@ module dcb_filter
           set: set_idx_t'(s2_r.addr[SET_W-1:0]),
           way: way
       };
-
-  assign result_pin = s2_valid_r
-                      && ((far_op && ((outcome == FRES_GO) || (outcome == FRES_SNOOP)
-                                      || (outcome == FRES_HELD_E)))
-                          || ((s2_r.op == OP_SNOOP_LOOKUP) && hit && !i_drain));
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) last_pin_r <= 1'b0;
-    else last_pin_r <= result_pin;
-  end
-
-  always_ff @(posedge i_clk) begin
-    last_set_r <= s2_r.addr[SET_W-1:0];
-    last_way_r <= way;
-  end
 
   // lines held E that the sweep writes poisoned, one a cycle
   logic      sweep_push;

@@ -9,6 +9,9 @@ module dcb_filter_decide
     input flt_op_e                  i_op,
     input logic      [   TAG_W-1:0] i_tag,
     input logic      [SET_BITS-1:0] i_word,
+    input way_mask_t                i_hit_vec,
+    input way_mask_t                i_valid_vec,
+    input way_mask_t                i_e_vec,
     input way_mask_t                i_pins,
     input logic                     i_spare,
     input logic                     i_free,
@@ -33,21 +36,11 @@ module dcb_filter_decide
 
   localparam int unsigned RR_LSB = FILTER_WAYS * WAY_W;
 
-  flt_state_e [FILTER_WAYS-1:0]            state;
-  logic       [FILTER_WAYS-1:0][TAG_W-1:0] tag;
-  way_mask_t                               hit_vec;
-  way_mask_t                               valid_vec;
-  way_mask_t                               e_vec;
-  way_idx_t                                rr;
+  logic     [FILTER_WAYS-1:0][TAG_W-1:0] tag;
+  way_idx_t                              rr;
 
   always_comb begin
-    for (int w = 0; w < FILTER_WAYS; w++) begin
-      state[w]     = flt_state_e'(i_word[w*WAY_W+TAG_W+:2]);
-      tag[w]       = i_word[w*WAY_W+:TAG_W];
-      valid_vec[w] = state[w] != FST_I;
-      e_vec[w]     = state[w] == FST_E;
-      hit_vec[w]   = valid_vec[w] && (tag[w] == i_tag);
-    end
+    for (int w = 0; w < FILTER_WAYS; w++) tag[w] = i_word[w*WAY_W+:TAG_W];
   end
 
   assign rr = i_word[RR_LSB+:RR_W];
@@ -59,12 +52,12 @@ module dcb_filter_decide
   always_comb begin
     hit_way = '0;
     for (int w = FILTER_WAYS - 1; w >= 0; w--) begin
-      if (hit_vec[w]) hit_way = way_idx_t'(w);
+      if (i_hit_vec[w]) hit_way = way_idx_t'(w);
     end
   end
 
-  assign o_hit     = hit_vec != '0;
-  assign hit_state = state[hit_way];
+  assign o_hit     = i_hit_vec != '0;
+  assign hit_state = i_e_vec[hit_way] ? FST_E : FST_S;
   assign o_held_e  = hit_state == FST_E;
 
   // victim: invalid way first, then round robin over unpinned ways
@@ -79,11 +72,11 @@ module dcb_filter_decide
   always_comb begin
     inv_way = '0;
     for (int w = FILTER_WAYS - 1; w >= 0; w--) begin
-      if (!valid_vec[w]) inv_way = way_idx_t'(w);
+      if (!i_valid_vec[w]) inv_way = way_idx_t'(w);
     end
   end
 
-  assign inv_any = valid_vec != '1;
+  assign inv_any = i_valid_vec != '1;
   assign cand    = ~i_pins;
 
   always_comb begin
@@ -156,7 +149,7 @@ module dcb_filter_decide
           o_new_word[RR_LSB+:RR_W] = rr_way + 1'b1;
           o_new_valid              = 1'b1;
           o_new_kind               = NEW_BACK_INVAL;
-          o_new_held_e             = state[rr_way] == FST_E;
+          o_new_held_e             = i_e_vec[rr_way];
           o_new_tag                = tag[rr_way];
         end else begin
           o_outcome = FRES_RETRY;
@@ -186,7 +179,7 @@ module dcb_filter_decide
       OP_SWEEP: begin
         o_write      = 1'b1;
         o_new_word   = '0;
-        o_sweep_mask = e_vec & ~i_pins;
+        o_sweep_mask = i_e_vec & ~i_pins;
       end
       default: o_outcome = FRES_GO;
     endcase

@@ -17,7 +17,8 @@ module dcb_filter_store
     input  logic             i_rd_valid,
     input  logic [SET_W-1:0] i_rd_set,
 
-    // newest contents of the stage 2 set
+    // newest contents of the stage 1 set, and the same registered for stage 2
+    output logic [SET_BITS-1:0] o_s1_word,
     output logic [SET_BITS-1:0] o_word,
 
     // whole-set update from stage 2
@@ -79,28 +80,21 @@ module dcb_filter_store
   // every lookup in flight may queue one update
   assign o_rd_room = (32'(wq_count) + 32'(s1_valid_r) + 32'(s2_valid_r)) < WQ_DEPTH;
 
-  // queue read-through
+  // Queue read-through happens at stage 1 only. The lookup that last updated the set has
+  // left stage 2 by then, because a lookup never follows one of its own set directly.
   logic                s0_wq_hit;
   logic                s1_wq_hit;
   logic [SET_BITS-1:0] s1_wq_word;
-  logic                s2_wq_hit;
-  logic [SET_BITS-1:0] s2_wq_word;
 
   always_comb begin
     s0_wq_hit  = 1'b0;
     s1_wq_hit  = 1'b0;
     s1_wq_word = '0;
-    s2_wq_hit  = 1'b0;
-    s2_wq_word = '0;
     for (int q = 0; q < WQ_DEPTH; q++) begin
       if (wq_valid_r[q] && (wq_set_r[q] == i_rd_set)) s0_wq_hit = 1'b1;
       if (wq_valid_r[q] && (wq_set_r[q] == s1_set_r)) begin
         s1_wq_hit  = 1'b1;
         s1_wq_word = wq_word_r[q];
-      end
-      if (wq_valid_r[q] && (wq_set_r[q] == s2_set_r)) begin
-        s2_wq_hit  = 1'b1;
-        s2_wq_word = wq_word_r[q];
       end
     end
   end
@@ -209,7 +203,7 @@ module dcb_filter_store
     end
   end
 
-  // stage 1 takes the queue when it holds the set, stage 2 again
+  // stage 1 takes the queue when it holds the set
   logic [BANK_IDX_W-1:0] s1_bank_r;
   logic [  SET_BITS-1:0] word1;
 
@@ -238,7 +232,8 @@ module dcb_filter_store
     word2_r   <= word1;
   end
 
-  assign o_word = s2_wq_hit ? s2_wq_word : word2_r;
+  assign o_s1_word = word1;
+  assign o_word    = word2_r;
   assign o_idle = (wq_valid_r == '0);
 
   // assertions
@@ -269,6 +264,10 @@ module dcb_filter_store
     @(posedge i_clk) disable iff (!i_rst_n) i_wr_valid |-> s2_valid_r && (i_wr_set == s2_set_r);
   endproperty
 
+  property p_no_same_set_behind;
+    @(posedge i_clk) disable iff (!i_rst_n) i_rd_valid && s1_valid_r |-> (i_rd_set != s1_set_r);
+  endproperty
+
   a_room :
   assert property (p_room);
   a_push_slot :
@@ -277,5 +276,7 @@ module dcb_filter_store
   assert property (p_one_per_set);
   a_push_in_flight :
   assert property (p_push_in_flight);
+  a_no_same_set_behind :
+  assert property (p_no_same_set_behind);
 
 endmodule

@@ -187,11 +187,19 @@ module dcb_in_tracker_filter
   set_idx_t [TRACKER_DEPTH-1:0] set_r;
   way_idx_t [TRACKER_DEPTH-1:0] way_r;
 
+  way_mask_t pin_ways;
+
   always_comb begin
-    o_pin_ways = '0;
+    pin_ways = '0;
     for (int e = 0; e < TRACKER_DEPTH; e++) begin
-      if (pinned_r[e] && (set_r[e] == i_pin_set)) o_pin_ways[way_r[e]] = 1'b1;
+      if (pinned_r[e] && (set_r[e] == i_pin_set)) pin_ways[way_r[e]] = 1'b1;
     end
+  end
+
+  // the compare is registered here, so the set crosses no further unit in its cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) o_pin_ways <= '0;
+    else o_pin_ways <= pin_ways;
   end
 
   always_ff @(posedge i_clk) begin

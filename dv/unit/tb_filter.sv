@@ -134,11 +134,11 @@ module tb_filter;
   assign tx_ready = 1'b1;
   assign cfl_req_ready = 1'b1;
 
-  // pins of the inbound tracker come from the model
-  always_comb begin
-    pin_ways = '0;
+  // pins of the inbound tracker come from the model, registered as the tracker does
+  always @(posedge clk) begin
+    pin_ways <= '0;
     if (model_pin.exists(int'(pin_set))) begin
-      for (int w = 0; w < WAYS; w++) pin_ways[w] = model_pin[int'(pin_set)][w];
+      for (int w = 0; w < WAYS; w++) pin_ways[w] <= model_pin[int'(pin_set)][w];
     end
   end
 
@@ -245,6 +245,21 @@ module tb_filter;
       if (frsp_valid) frsp_cycle = cycle;
       if (fdat_valid) fdat_cycle = cycle;
       if (cfl_req_valid && cfl_req_ready) cfl_q.push_back(cfl_req);
+    end
+  end
+
+  // cycle each operation entered the lookup, for cases whose order the filter picks
+  longint far_enter[int];
+  longint update_enter[longint];
+  longint lookup_enter[longint];
+  longint sweep_enter[int];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (far_valid && far_ready) far_enter[int'(far.entry)] = cycle;
+      if (u_dut.snp_issue && u_dut.snp_op.update) update_enter[longint'(u_dut.snp_op.addr)] = cycle;
+      if (u_dut.snp_issue && !u_dut.snp_op.update) lookup_enter[longint'(u_dut.snp_op.addr)] = cycle;
+      if (u_dut.sweep_issue) sweep_enter[int'(u_dut.sweep_set_r)] = cycle;
     end
   end
 
@@ -361,6 +376,68 @@ module tb_filter;
       if (w == -2) check(r.outcome == FRES_RETRY, {what, ": all pinned"});
       else check(r.outcome == FRES_GO && int'(r.way) == w && int'(r.set) == set,
                  $sformatf("%s: allocate way %0d got %0d/%0d", what, w, r.outcome, r.way));
+    end
+  endtask
+
+  // lines whose back-invalidation the far socket has not answered yet
+  bit model_inval[longint];
+
+  // expected result of a far operation on the model, which it then updates
+  function automatic void model_far(input far_op_e op, input longint unsigned line,
+                                    output far_outcome_e outcome, output int way);
+    int set = set_of(line);
+    int w;
+    longint victim;
+    model_touch(set);
+    w = model_find(line);
+    way = w;
+    case (op)
+      FOP_WRITE_CHECK: begin
+        outcome = (w >= 0 && model_ways[set][w].state == 2) ? FRES_HELD_E : FRES_NOT_E;
+      end
+      FOP_REMOVE: begin
+        outcome = FRES_REMOVED;
+        if (w >= 0) model_ways[set][w].valid = 0;
+      end
+      default: begin
+        int grant = (op == FOP_READ_UNIQUE) ? 2 : 1;
+        if (w >= 0 && grant == 1 && model_ways[set][w].state == 1) begin
+          outcome = FRES_GO;
+        end else if (w >= 0) begin
+          outcome = FRES_SNOOP;
+          model_ways[set][w].state = grant;
+        end else if (model_inval.exists(longint'(line))) begin
+          outcome = FRES_RETRY;
+        end else begin
+          way = model_alloc(line, grant, victim);
+          outcome = (way == -2) ? FRES_RETRY : FRES_GO;
+          if (victim >= 0) model_inval[victim] = 1;
+        end
+      end
+    endcase
+  endfunction
+
+  // far operations issued back to back, each result checked in lookup order
+  task automatic far_stream(input far_op_e ops[], input longint unsigned lines[], input int entry,
+                            input string what);
+    far_res_t r;
+    far_outcome_e outcome;
+    int way;
+    res_q.delete();
+    far_valid = 1'b1;
+    foreach (ops[i]) begin
+      far = '{op: ops[i], entry: in_idx_t'(entry + i), addr: line_addr_t'(lines[i])};
+      do @(posedge clk); while (!far_ready);
+      #1;
+    end
+    far_valid = 1'b0;
+    foreach (ops[i]) begin
+      model_far(ops[i], lines[i], outcome, way);
+      wait_res(r);
+      check(r.entry == in_idx_t'(entry + i) && r.outcome == outcome
+            && (way < 0 || outcome == FRES_RETRY || int'(r.way) == way),
+            $sformatf("%s: operation %0d outcome %0d way %0d, expected %0d way %0d", what, i,
+                      r.outcome, r.way, outcome, way));
     end
   endtask
 
@@ -884,6 +961,169 @@ module tb_filter;
 
 `include "dv/unit/tb_filter_mutants.svh"
 
+    // far operations on one set back to back: reads, snoops before read, removals, checks
+    begin
+      automatic longint unsigned line1 = longint'(FILTER_SETS) * 21 + 100;
+      automatic longint unsigned line2 = longint'(FILTER_SETS) * 22 + 100;
+      automatic longint unsigned line3 = longint'(FILTER_SETS) * 23 + 100;
+      automatic longint unsigned line4 = longint'(FILTER_SETS) * 24 + 100;
+      far_stream('{FOP_READ_UNIQUE, FOP_READ_SHARED, FOP_WRITE_CHECK, FOP_READ_SHARED, FOP_REMOVE,
+                   FOP_READ_UNIQUE, FOP_WRITE_CHECK, FOP_REMOVE, FOP_WRITE_CHECK, FOP_READ_SHARED,
+                   FOP_READ_UNIQUE, FOP_WRITE_CHECK, FOP_REMOVE, FOP_READ_SHARED},
+                 '{line1, line1, line1, line2, line2, line3, line3, line1, line1, line4, line4,
+                   line4, line4, line2}, 140, "one set back to back");
+      drain_snoops();
+      tick(10);
+      go_q.delete();
+    end
+
+    // evictions back to back, each followed at once by a read of its victim
+    base = 101;
+    for (int i = 0; i < 16; i++) far_read(0, 160, base + longint'(i + 1) * FILTER_SETS, "fill");
+    begin
+      automatic far_op_e ops[] = new[8];
+      automatic longint unsigned lines[] = new[8];
+      automatic longint victim_line[2];
+      for (int k = 0; k < 2; k++) begin
+        automatic mway_t saved[WAYS] = model_ways[set_of(base)];
+        automatic int saved_rr = model_rr[set_of(base)];
+        automatic longint tmp;
+        for (int j = 0; j < k; j++) void'(model_alloc(base + longint'(50 + j) * FILTER_SETS, 1, tmp));
+        void'(model_alloc(base + longint'(50 + k) * FILTER_SETS, 1, tmp));
+        victim_line[k] = tmp;
+        model_ways[set_of(base)] = saved;
+        model_rr[set_of(base)] = saved_rr;
+      end
+      ops = '{FOP_READ_SHARED, FOP_READ_SHARED, FOP_READ_UNIQUE, FOP_READ_SHARED, FOP_WRITE_CHECK,
+              FOP_REMOVE, FOP_READ_UNIQUE, FOP_WRITE_CHECK};
+      lines = '{base + longint'(50) * FILTER_SETS, longint'(victim_line[0]),
+                base + longint'(51) * FILTER_SETS, longint'(victim_line[1]),
+                base + longint'(50) * FILTER_SETS, base + longint'(51) * FILTER_SETS,
+                base + longint'(52) * FILTER_SETS, base + longint'(52) * FILTER_SETS};
+      far_stream(ops, lines, 170, "evictions back to back");
+      n = 0;
+      do begin
+        wait_q_snp(m, ok);
+        if (ok && (longint'(m.addr) == victim_line[0] || longint'(m.addr) == victim_line[1])) n++;
+        if (ok) send_rsp(LOP_SNP_RESP_I, m);
+      end while (ok);
+      check(n == 2, "both victims back-invalidated");
+      model_inval.delete();
+      tick(10);
+      go_q.delete();
+    end
+
+    // a local-home snoop and a far allocation of its line, started a cycle apart in turn
+    for (int delay = 0; delay < 10; delay++) begin
+      automatic longint unsigned snooped = longint'(FILTER_SETS) * (30 + delay) + 140 + delay % 4;
+      automatic bit far_first;
+      automatic bit forwarded = 0;
+      automatic bit answered = 0;
+      res_q.delete();
+      snp_q.delete();
+      frsp_q.delete();
+      far_enter.delete();
+      lookup_enter.delete();
+      fork
+        begin
+          tick(delay / 2);
+          local_snoop(FSNP_SHARED, 140 + delay, snooped);
+        end
+        begin
+          tick(5 - (delay + 1) / 2);
+          far_op(FOP_READ_UNIQUE, 150 + delay, snooped);
+        end
+      join
+      wait_res(r);
+      tick(15);
+      check(far_enter.exists(150 + delay) && lookup_enter.exists(longint'(snooped)),
+            "snoop and far read both entered the lookup");
+      far_first = far_enter[150 + delay] < lookup_enter[longint'(snooped)];
+      begin
+        far_outcome_e outcome;
+        int way;
+        model_far(FOP_READ_UNIQUE, snooped, outcome, way);
+        check(r.outcome == outcome && int'(r.way) == way, "far read beside a snoop allocates");
+      end
+      foreach (snp_q[i]) begin
+        if (snp_q[i].opcode == LOP_SNP_SHARED && longint'(snp_q[i].addr) == snooped) forwarded = 1;
+      end
+      foreach (frsp_q[i]) begin
+        if (frsp_q[i].opcode == FRSP_SNP_RESP_I && frsp_q[i].id == fab_id_t'(140 + delay)) answered = 1;
+      end
+      check(far_first ? (forwarded && !answered) : (answered && !forwarded), $sformatf(
+            "snoop %0s the far read in the lookup: forwarded %0d, answered at once %0d",
+            far_first ? "behind" : "ahead of", forwarded, answered));
+      foreach (snp_q[i]) send_rsp(LOP_SNP_RESP_S, snp_q[i]);
+      snp_q.delete();
+      tick(15);
+      if (forwarded) model_ways[set_of(snooped)][model_find(snooped)].state = 1;
+      far_op(FOP_WRITE_CHECK, 160 + delay, snooped);
+      wait_res(r);
+      check(r.outcome == (forwarded ? FRES_NOT_E : FRES_HELD_E),
+            "line in S after a forwarded snoop, else in E");
+      frsp_q.delete();
+    end
+
+    // a snoop's filter update and far operations of its set, started a cycle apart in turn
+    for (int delay = 0; delay < 8; delay++) begin
+      automatic longint unsigned snooped = longint'(FILTER_SETS) * 40 + 150 + delay;
+      automatic longint unsigned other = longint'(FILTER_SETS) * 41 + 150 + delay;
+      automatic far_outcome_e check_outcome;
+      automatic far_outcome_e alloc_outcome;
+      automatic int check_way;
+      automatic int alloc_way;
+      far_read(1, 170, snooped, "read unique before a snoop");
+      local_snoop(FSNP_UNIQUE, 150 + delay, snooped);
+      wait_q_snp(m, ok);
+      check(ok && m.opcode == LOP_SNP_UNIQUE && longint'(m.addr) == snooped, "snoop forwarded");
+      res_q.delete();
+      far_enter.delete();
+      update_enter.delete();
+      fork
+        if (ok) send_rsp(LOP_SNP_RESP_I, m);
+        begin
+          tick(delay);
+          far_valid = 1'b1;
+          far = '{op: FOP_WRITE_CHECK, entry: 8'd171, addr: line_addr_t'(snooped)};
+          do @(posedge clk); while (!far_ready);
+          #1;
+          far = '{op: FOP_READ_UNIQUE, entry: 8'd172, addr: line_addr_t'(other)};
+          do @(posedge clk); while (!far_ready);
+          #1;
+          far_valid = 1'b0;
+        end
+      join
+      tick(15);
+      check(update_enter.exists(longint'(snooped)), "snoop update entered the lookup");
+      if (update_enter.exists(longint'(snooped)) && update_enter[longint'(snooped)] < far_enter[171]) begin
+        model_ways[set_of(snooped)][model_find(snooped)].valid = 0;
+      end
+      model_far(FOP_WRITE_CHECK, snooped, check_outcome, check_way);
+      if (update_enter.exists(longint'(snooped)) && update_enter[longint'(snooped)] > far_enter[171]
+          && update_enter[longint'(snooped)] < far_enter[172]) begin
+        model_ways[set_of(snooped)][model_find(snooped)].valid = 0;
+      end
+      model_far(FOP_READ_UNIQUE, other, alloc_outcome, alloc_way);
+      if (model_find(snooped) >= 0) model_ways[set_of(snooped)][model_find(snooped)].valid = 0;
+      wait_res(r);
+      check(r.entry == 171 && r.outcome == check_outcome, $sformatf(
+            "write check %0d cycles behind a snoop answer: outcome %0d, expected %0d", delay,
+            r.outcome, check_outcome));
+      wait_res(r);
+      check(r.entry == 172 && r.outcome == alloc_outcome && int'(r.way) == alloc_way, $sformatf(
+            "allocation %0d cycles behind a snoop answer: way %0d, expected %0d", delay, r.way,
+            alloc_way));
+      far_op(FOP_WRITE_CHECK, 173, snooped);
+      wait_res(r);
+      check(r.outcome == FRES_NOT_E, "snoop update kept beside the allocation");
+      far_op(FOP_WRITE_CHECK, 174, other);
+      wait_res(r);
+      check(r.outcome == FRES_HELD_E, "allocation kept beside the snoop update");
+      frsp_q.delete();
+      fdat_q.delete();
+    end
+
     // orphan and late responses
     send_rsp(LOP_SNP_RESP_I, '{opcode: LOP_SNP_UNIQUE, shared: 0, tag: 8'd200, gen: 0, addr: '0});
     tick(3);
@@ -944,6 +1184,53 @@ module tb_filter;
     far_op(FOP_WRITE_CHECK, 60, base + longint'(3) * FILTER_SETS);
     wait_res(r);
     check(r.outcome == FRES_NOT_E, "filter empty after the sweep");
+    // far checks and removals of the first sets, back to back with the sweep reaching them
+    model_ways.delete();
+    model_rr.delete();
+    model_pin.delete();
+    for (int k = 0; k < 8; k++) far_read(1, 180 + k, longint'(FILTER_SETS) * 60 + longint'(k), "fill E");
+    tick(5);
+    fdat_q.delete();
+    far_enter.delete();
+    sweep_enter.delete();
+    drain = 1'b1;
+    sweep_start = 1'b1;
+    fork
+      begin
+        tick();
+        sweep_start = 1'b0;
+      end
+      begin
+        far_valid = 1'b1;
+        for (int k = 0; k < 8; k++) begin
+          far = '{op: (k % 2) ? FOP_REMOVE : FOP_WRITE_CHECK, entry: in_idx_t'(190 + k),
+                  addr: line_addr_t'(longint'(FILTER_SETS) * 60 + longint'(k))};
+          do @(posedge clk); while (!far_ready);
+          #1;
+        end
+        far_valid = 1'b0;
+      end
+    join
+    start = int'(cycle);
+    while (!sweep_done && int'(cycle) - start < 4 * FILTER_SETS + 2000) tick();
+    tick(50);
+    n = 0;
+    for (int k = 0; k < 8; k++) begin
+      automatic bit swept_first = sweep_enter.exists(k) && far_enter.exists(190 + k)
+                                  && sweep_enter[k] < far_enter[190 + k];
+      check(sweep_enter.exists(k) && far_enter.exists(190 + k), "sweep and far operation entered");
+      wait_res(r);
+      if (k % 2) check(r.outcome == FRES_REMOVED, "removal beside the sweep");
+      else check(r.outcome == (swept_first ? FRES_NOT_E : FRES_HELD_E), $sformatf(
+                 "write check of set %0d %0s its sweep", k, swept_first ? "behind" : "ahead of"));
+      if (swept_first || !(k % 2)) n++;
+    end
+    e_count = 0;
+    foreach (fdat_q[i]) if (fdat_q[i].opcode == DAT_WRITE_DATA && fdat_q[i].poison == 2'b11) e_count++;
+    check(e_count == n, $sformatf("poisoned writes beside removals %0d, expected %0d", e_count, n));
+    drain = 1'b0;
+    model_ways.delete();
+    model_rr.delete();
     tick(5);
     check(idle, "filter idle at the end");
 
