@@ -1406,9 +1406,9 @@ Operations on one filter set take effect in the order they leave the lookup,
 and a lookup sees every earlier update of its set. Operations on different
 sets are independent and their relative order is free. A lookup and an update
 proceed in the same cycle when their sets lie in different banks, so a far
-read stream spread across banks takes one filter allocation per cycle. With
-``FILTER_SETS`` at 256 there is one bank, and each far allocation takes two
-cycles.
+read stream spread across banks takes one filter allocation per cycle. Two
+lookups of one set start at least two cycles apart. With ``FILTER_SETS`` at
+256 there is one bank, and each far allocation takes two cycles.
 
 Snoop before read
 ~~~~~~~~~~~~~~~~~

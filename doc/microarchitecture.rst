@@ -511,12 +511,12 @@ snoop that proceeds goes from its lookup result straight into the fabric snoop
 queue.
 
 Every output to another unit leaves a register, and every ready is either
-registered or the ready of a skid buffer, with two exceptions. The pinned ways
-(``o_pin_ways``) are compared with the filter's set in the same cycle,
-because the filter chooses its victim in that cycle. The line-read entries
-(``o_line_rd_entry``) are formed from the pick and the issue queue, and the
-conflict unit registers the lines they select. Those lines are written into
-registers here without further logic.
+registered or the ready of a skid buffer, with one exception. The line-read
+entries (``o_line_rd_entry``) are formed from the pick and the issue queue,
+and the conflict unit registers the lines they select. Those lines are written
+into registers here without further logic. The pinned ways (``o_pin_ways``)
+are compared with the filter's stage 1 set and registered, so they reach the
+filter with stage 2.
 
 The readies of home answers and far write data are judged a cycle ahead. The
 link response queue is eight deep and takes one push per cycle from each of
@@ -668,23 +668,48 @@ lookups win the bank over the write-queue drain. With a single bank (256 sets)
 the lookup and the write of one far allocation cannot share the bank's one
 port, and the write takes the next cycle.
 
-A lookup reads the three words of its set in one cycle and registers them.
-The next stage is the result stage. It reads through the write queue for the
-same set, one cycle after the RAM read, so an update queued in between is
-still seen. It then decides hit, miss and victim, and places the whole
-updated set in the write queue, because the macros have no write mask. A new
-update to a set already queued replaces the queued word and is merged from
-that newest word. A drain and an enqueue to the same set in one cycle leave
-the new word queued. No update to a set is lost.
+A lookup takes three stages.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - stage
+     - work
+   * - 0
+     - The source is picked and the three words of the set are read, unless
+       the write queue holds the set or the set has never been written.
+   * - 1
+     - The words, or the write queue's copy of the set, are compared with the
+       tag in every way. The hit, valid and E masks are registered with the
+       words. The set goes to the inbound tracker and the snoop tracker for
+       their pinned ways.
+   * - 2
+     - Hit, miss and victim are decided from the registered masks and pins.
+       The whole updated set is placed in the write queue, because the macros
+       have no write mask, and the result goes to the inbound tracker and the
+       snoop tracker.
+
+A lookup is not started in the cycle after a lookup of the same set, and the
+source it comes from holds the others behind it for that cycle. The earlier
+lookup has then left stage 2 when the later one reaches stage 1. Its update is
+in the write queue, its pinned way is in the pin compare, and a snoop-tracker
+entry it created is in the table that stage 2 reads, so nothing is forwarded
+between stages. Lookups of different sets start in consecutive cycles.
+
+A new update to a set already queued replaces the queued word and is merged
+from that newest word. A drain and an enqueue to the same set in one cycle
+leave the new word queued. No update to a set is lost.
 
 Victim choice takes an invalid way when there is one. Otherwise it removes the
 ways whose line is pinned by a far-request entry or a snoop-tracker entry, and
 applies the round-robin pointer of the set to the rest. The pinned ways come
-from a compare of the set index with the set and way recorded in every
-far-request and snoop-tracker entry, made in the lookup's read cycle. When
-only ways pinned by snoop-tracker entries remain, the allocation retries. When
-every way is pinned by far-request entries, the far request waits for one to
-free and then repeats only the filter access. A far allocation whose victim
+from a compare of the stage 1 set with the set and way recorded in every
+far-request and snoop-tracker entry. The inbound tracker registers its compare
+and the filter registers the snoop tracker's. When only ways pinned by
+snoop-tracker entries remain, the allocation retries. When every way is pinned
+by far-request entries, the far request waits for one to free and then repeats
+only the filter access. A far allocation whose victim
 needs a back-invalidation while no snoop-tracker entry is free for it also
 retries. Filter updates at snoop completion find their way by tag, never by a
 stored way.
