@@ -1315,6 +1315,13 @@ its lookup. A local-home snoop that hits the filter while a snoop before read of
 its line is live joins that entry, because the filter already holds the state
 the far read will be granted.
 
+A local-home snoop that joins a back-invalidation or snoop before read in the
+cycle that entry takes its far answer, or in the cycle that entry expires, is
+answered from that outcome in the same cycle, as if it had joined earlier. When
+the back-invalidation's WriteData leaves in that cycle, or the snoop before
+read releases its far read in that cycle, the join is refused and the snoop
+looks up the filter.
+
 A far request and a local-home snoop of one line that reach the lookup in the
 same cycle may be taken in either order. Each then finds the other as the
 table states, and both outcomes are correct.

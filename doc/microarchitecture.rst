@@ -694,7 +694,8 @@ back-invalidations. It issues far snoops into the SNP send queue, answers the
 local home, and issues WriteBack and WriteData under its own bridge ids. A
 back-invalidation wins a snoop-tracker entry over a new local-home snoop in
 the same cycle. The entry table is in ``dcb_filter_snoop`` and its next-state
-logic in ``dcb_filter_snoop_entry``.
+logic in ``dcb_filter_snoop_entry``, with one ``dcb_filter_snoop_entry_next``
+per entry.
 The link side (far snoops, SnpCancel and the judgement of far answers) is in
 ``dcb_filter_snoop_link``, and the home side (snoop responses, WriteBack,
 snoop data and WriteData) in ``dcb_filter_snoop_home``.
@@ -725,10 +726,32 @@ a joiner reads it from there. An entry whose joiner answers from its data, or
 from the result of a snoop before read, is held until that answer is taken by
 the fabric output. While held, a back-invalidation does not free, and a snoop
 before read issues neither its WriteBack nor the release of its far read. An entry that is
-released before its WriteBack was issued skips the write. The table update
-applies a link result before a conflict result of the same cycle, and a link
-result reads the joiner link from the updated value. A join made in the cycle
-its entry's result arrives is therefore answered from that result.
+released before its WriteBack was issued skips the write.
+
+Each entry has its own next-state logic. It takes the events whose index
+equals its own and applies them in a fixed order: allocation, outputs taken,
+the filter result, joins, far answers, the conflict result, answers passed on
+by a joined entry, home answers, expiry and drain. No event reads the result of another event of the same cycle through an
+index. An event on one entry that changes another is decoded by the other entry
+from the registered table and the event's fields, as follows.
+
+- A join sets the joiner link of the joined entry, which finds its own index
+  in the join. A conflict join is judged on the registered state of the joined
+  entry and on the output that entry hands over in the same cycle. A join
+  found by the filter result of the same cycle takes the entry first, and the
+  conflict join is then refused.
+- A far answer, expiry or drain that ends an entry with a joiner names the
+  joiner from the registered joiner link, or from a join made in the same
+  cycle. The joiner compares that index with its own and takes its answer in
+  that cycle, so a join made in the cycle its entry's result arrives is
+  answered from that result.
+- The answer of a joiner releases the hold of the entry named in its source
+  field, read from the registered table.
+
+During the drain, an entry answers for its line when its registered state is
+due to be sent or sent and no far answer moves it on in that cycle. An entry
+that becomes due to be sent in a drain cycle answers in the next cycle, since
+nothing is sent while the drain lasts.
 
 Port B learns of a snoop-tracker free a cycle late, and a freed entry can be
 allocated to another line in the next cycle. A lookup therefore offers no join

@@ -52,6 +52,7 @@ module dcb_filter_snoop_harness
     output logic                         o_join_back_inval,
     output logic                         o_joined,
     output logic                         o_joined_lost,
+    output logic                         o_join_at_result,
     output logic [            DEPTH-1:0] o_freeing
 );
 
@@ -137,6 +138,9 @@ module dcb_filter_snoop_harness
     o_join_back_inval  = u_dut.ent_r[res_msg.join_idx].kind == 2'd1;
     o_joined           = u_dut.joined_new != '0;
     o_joined_lost      = (u_dut.joined_new & ~u_dut.joined_kept) != '0;
+    o_join_at_result   = (u_dut.u_entry.lrsp_pass && u_dut.u_entry.join_now[u_dut.lrsp_idx])
+        || (u_dut.u_entry.ldat_pass && u_dut.u_entry.join_now[u_dut.ldat_idx])
+        || (u_dut.u_entry.exp_pass && u_dut.u_entry.join_now[i_expire_idx]);
     for (int e = 0; e < DEPTH; e++) begin
       o_freeing[e] = (u_dut.ent_r[e].state != '0) && (u_dut.ent_nxt[e].state == '0);
     end

@@ -53,6 +53,7 @@ module dcb_filter_snoop_props
   logic                         join_back_inval;
   logic                         joined;
   logic                         joined_lost;
+  logic                         join_at_result;
   logic [            DEPTH-1:0] freeing;
 
   dcb_filter_snoop_harness u_harness (
@@ -101,6 +102,7 @@ module dcb_filter_snoop_props
       .o_join_back_inval (join_back_inval),
       .o_joined          (joined),
       .o_joined_lost     (joined_lost),
+      .o_join_at_result  (join_at_result),
       .o_freeing         (freeing)
   );
 
@@ -245,6 +247,7 @@ module dcb_filter_snoop_props
       c_two_allocations : cover (alloc_fabric && i_new_valid);
       c_realloc : cover (realloc);
       c_joined : cover (joined);
+      c_join_at_result : cover (join_at_result);
     end
   end
 `endif

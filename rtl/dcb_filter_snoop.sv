@@ -433,6 +433,8 @@ module dcb_filter_snoop
   dcb_filter_snoop_entry #(
       .DEPTH(DEPTH)
   ) u_entry (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
       .i_ent          (ent_r),
       .i_gen          (gen_r),
       .i_stale        (stale_r),

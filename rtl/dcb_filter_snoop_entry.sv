@@ -5,6 +5,9 @@ module dcb_filter_snoop_entry
 #(
     parameter int unsigned DEPTH = SNOOP_TRACKER_DEPTH
 ) (
+    input logic i_clk,
+    input logic i_rst_n,
+
     // entry table
     input snoop_entry_t [DEPTH-1:0]              i_ent,
     input gen_t         [DEPTH-1:0]              i_gen,
@@ -98,362 +101,317 @@ module dcb_filter_snoop_entry
     output logic                                  o_lost
 );
 
+  // entries named by events, read from the registered table, of which only some fields are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  snoop_entry_t rsp_ent;
+  snoop_entry_t dat_ent;
+  snoop_entry_t res_ent;
+  snoop_entry_t join_ent;
+  snoop_entry_t cfl_ent;
+  snoop_entry_t cfl_join_ent;
+  snoop_entry_t lrsp_ent;
+  snoop_entry_t ldat_ent;
+  snoop_entry_t exp_ent;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign rsp_ent      = i_ent[i_rsp_idx];
+  assign dat_ent      = i_ent[i_dat_idx];
+  assign res_ent      = i_ent[i_res.entry];
+  assign join_ent     = i_ent[i_res.join_idx];
+  assign cfl_ent      = i_ent[i_cfl_res.entry];
+  assign cfl_join_ent = i_ent[i_cfl_res.join_entry];
+  assign lrsp_ent     = i_ent[i_lrsp_idx];
+  assign ldat_ent     = i_ent[i_ldat_idx];
+  assign exp_ent      = i_ent[i_expire_idx];
+
+  // a joined snoop that has been answered releases the entry it joined
+  logic rsp_release;
+  logic dat_release;
+
+  assign rsp_release = i_rsp_take && (rsp_ent.src != i_rsp_idx);
+  assign dat_release = i_dat_take && (dat_ent.src != i_dat_idx);
+
+  // filter result
+  logic       res_flt;
+  logic       res_join_before_read;
+  logic       res_passes;
+  logic       res_join;
+  logic       res_inval;
+  join_mode_e res_join_mode;
+
+  assign res_flt = i_res_valid && (res_ent.state == ST_FLT_WAIT);
+  assign res_join_before_read = join_ent.kind == KIND_BEFORE_READ;
+  assign res_passes = !(i_res.hit && i_drain)
+      && !(i_res.hit && !(i_res.join_found && res_join_before_read));
+  assign res_join = res_flt && res_passes && i_res.join_found && !join_ent.has_joiner;
+  assign res_inval = res_flt && res_passes && !(i_res.join_found && !join_ent.has_joiner)
+      && i_res.inval_held_e;
+
   always_comb begin
-    snoop_idx_t               j;
-    snoop_entry_t             lost_ent;
-    snoop_entry_t [DEPTH-1:0] drain_ent;
-    logic         [DEPTH-1:0] drain_to_joiner;
-    logic                     drain_joined;
-    logic                     drain_held_e;
-    logic                     rsp_wait;
-    logic                     rsp_release;
-    logic                     rsp_shared;
-    j               = '0;
-    lost_ent        = i_ent[0];
-    drain_ent       = i_ent;
-    drain_to_joiner = '0;
-    drain_joined    = 1'b0;
-    drain_held_e    = 1'b0;
-    o_ent     = i_ent;
-    o_gen     = i_gen;
-    o_stale   = i_stale;
-    o_cancel  = i_cancel;
-    o_restart = '0;
-    o_lost    = 1'b0;
+    res_join_mode = JOIN_NONE;
+    if (res_join) res_join_mode = i_writing[i_res.join_idx] ? JOIN_WITH_DATA : JOIN_WAIT;
+  end
 
-    // new local-home snoop
-    if (i_fsnp_fire) begin
-      o_ent[i_fsnp_idx] = '{
-          state: ST_CFL_Q,
-          kind: KIND_HOME,
-          unique_snoop: i_fsnp.opcode == FSNP_UNIQUE,
-          src: i_fsnp_idx,
-          default: '0
-      };
-      o_gen[i_fsnp_idx] = i_fsnp_gen;
-      o_restart[i_fsnp_idx] = 1'b1;
-    end
+  // conflict result
+  // A join is judged on the registered state of the entry joined and the outputs it hands
+  // over in this cycle. A join found by the filter result of the same cycle goes first.
+  logic       cfl_join_try;
+  logic       cfl_join_before_read;
+  logic       cfl_join_go_now;
+  logic       cfl_join_dat_now;
+  join_mode_e cfl_join_mode;
 
-    // new entry from the pipeline or the sweep
-    if (i_new_valid) begin
-      o_ent[i_new_idx] = '{
-          state: (i_new.kind == NEW_SWEEP) ? ST_WB_REQ : ST_CFL_Q,
-          kind:
-          (
-          i_new.kind == NEW_SWEEP
-          ) ?
-          KIND_SWEEP
-          : (
-          (i_new.kind == NEW_BEFORE_READ) ? KIND_BEFORE_READ : KIND_BACK_INVAL
-          ),
-          unique_snoop: i_new.unique_snoop,
-          held_e: i_new.held_e,
-          zero: i_new.kind == NEW_SWEEP,
-          src: i_new_idx,
-          default: '0
-      };
-      o_gen[i_new_idx] = i_new_gen;
-      o_restart[i_new_idx] = i_new.kind != NEW_SWEEP;
-    end
+  assign cfl_join_before_read = cfl_join_ent.kind == KIND_BEFORE_READ;
+  assign cfl_join_go_now = i_go_take && (i_go_idx == i_cfl_res.join_entry);
+  assign cfl_join_dat_now = i_dat_take && (i_dat_idx == i_cfl_res.join_entry);
+  assign cfl_join_try = i_cfl_res_valid && (cfl_ent.state == ST_CFL_WAIT)
+      && (cfl_ent.kind == KIND_HOME) && (i_cfl_res.outcome == CRES_JOIN)
+      && (cfl_join_ent.state != ST_FREE) && !cfl_join_ent.late
+      && ((cfl_join_ent.kind == KIND_BACK_INVAL) || cfl_join_before_read)
+      && !cfl_join_ent.has_joiner && !(res_join && (i_res.join_idx == i_cfl_res.join_entry));
 
-    // outputs taken
-    if (i_cfl_take) begin
-      o_ent[i_cfl_idx].state = ST_CFL_WAIT;
-      o_ent[i_cfl_idx].cfl   = 1'b1;
-    end
-    if (i_op_take) o_ent[i_op_idx].state = i_op_update ? ST_UPD_WAIT : ST_FLT_WAIT;
-    if (i_send) o_ent[i_send_idx].state = ST_SENT;
-    if (i_cancel_sent) o_cancel[i_cancel_idx][i_cancel_gen] = 1'b0;
-    if (i_wb_take) o_ent[i_wb_idx].state = ST_WB_WAIT;
-    if (i_rsp_take) begin
-      o_ent[i_rsp_idx].state = ST_FREE;
-      if (i_ent[i_rsp_idx].src != i_rsp_idx) o_ent[i_ent[i_rsp_idx].src].hold = 1'b0;
-    end
-    if (i_go_take) o_ent[i_go_idx].state = ST_FREE;
-    if (i_dat_take) begin
-      if (i_ent[i_dat_idx].kind == KIND_BEFORE_READ) o_ent[i_dat_idx].state = ST_GO_DUE;
-      else o_ent[i_dat_idx].state = ST_FREE;
-      // a joined snoop that has been answered releases the entry it joined
-      if (i_ent[i_dat_idx].src != i_dat_idx) o_ent[i_ent[i_dat_idx].src].hold = 1'b0;
-    end
-
-    // pipeline results
-    if (i_res_valid) begin
-      if (i_ent[i_res.entry].state == ST_FLT_WAIT) begin
-        o_ent[i_res.entry].held_e = i_res.held_e;
-        if (i_res.hit && i_drain) begin
-          o_ent[i_res.entry].res_shared = 1'b0;
-          o_ent[i_res.entry].res_data   = i_res.held_e;
-          o_ent[i_res.entry].zero       = i_res.held_e;
-          o_ent[i_res.entry].state      = i_res.held_e ? ST_DAT_DUE : ST_RSP_DUE;
-        end else if (i_res.hit
-                     && !(i_res.join_found && (i_ent[i_res.join_idx].kind == KIND_BEFORE_READ))) begin
-          o_ent[i_res.entry].pin   = 1'b1;
-          o_ent[i_res.entry].state = ST_SEND;
-        end else if (i_res.join_found && !i_ent[i_res.join_idx].has_joiner) begin
-          o_ent[i_res.join_idx].has_joiner = 1'b1;
-          o_ent[i_res.join_idx].joiner     = i_res.entry;
-          if (i_writing[i_res.join_idx]) begin
-            o_ent[i_res.entry].state      = ST_DAT_DUE;
-            o_ent[i_res.entry].src        = i_res.join_idx;
-            o_ent[i_res.entry].res_data   = 1'b1;
-            o_ent[i_res.entry].res_shared = 1'b0;
-            o_ent[i_res.entry].zero       = i_ent[i_res.join_idx].zero;
-            o_ent[i_res.entry].res_poison = i_ent[i_res.join_idx].res_poison;
-            o_ent[i_res.join_idx].hold    = 1'b1;
-          end else begin
-            o_ent[i_res.entry].state = ST_JOINED;
-          end
-        end else if (i_res.inval_held_e) begin
-          o_ent[i_res.entry].state = ST_SEND;
-          // the waiting back-invalidation sends its own snoop only after this one has ended
-          for (int e = 0; e < DEPTH; e++) begin
-            if (i_line_match[e] && i_inval_waiting[e]) begin
-              o_ent[e].behind = 1'b1;
-              o_ent[e].ahead  = i_res.entry;
-            end
-          end
-        end else if (i_res.retry) begin
-          o_ent[i_res.entry].state = ST_FLT_Q;
-        end else begin
-          o_ent[i_res.entry].res_shared = 1'b0;
-          o_ent[i_res.entry].res_data   = 1'b0;
-          o_ent[i_res.entry].state      = ST_RSP_DUE;
+  always_comb begin
+    cfl_join_mode = JOIN_NONE;
+    if (cfl_join_try) begin
+      case (cfl_join_ent.state)
+        ST_CFL_Q, ST_CFL_WAIT, ST_SEND, ST_SENT: cfl_join_mode = JOIN_WAIT;
+        ST_WB_REQ, ST_WB_WAIT: cfl_join_mode = JOIN_WITH_DATA;
+        // the WriteData leaving in this cycle ends the write
+        ST_WD_DUE: begin
+          if (!cfl_join_dat_now) cfl_join_mode = JOIN_WITH_DATA;
+          else if (cfl_join_before_read) cfl_join_mode = JOIN_WITHOUT_DATA;
         end
-      end else if (i_ent[i_res.entry].state == ST_UPD_WAIT) begin
-        o_ent[i_res.entry].state = i_ent[i_res.entry].res_data ? ST_DAT_DUE : ST_RSP_DUE;
-      end
-    end
-
-    // dataless answer kept for late data
-    // The far bridge can hold the first snoop's SnpRespData behind the resent snoop's dataless
-    // answer. That answer is kept until the first SnpCancel is acknowledged or the data arrives.
-    rsp_wait    = i_lrsp_take && i_ent[i_lrsp_idx].expired && i_ent[i_lrsp_idx].held_e
-                  && !i_ent[i_lrsp_idx].late && (i_ent[i_lrsp_idx].first_gen != i_gen[i_lrsp_idx])
-                  && i_stale[i_lrsp_idx][i_ent[i_lrsp_idx].first_gen];
-    rsp_release = i_lrsp_ack && i_ent[i_lrsp_idx].answered
-                  && (i_lrsp.hdr.gen == i_ent[i_lrsp_idx].first_gen);
-    rsp_shared = rsp_release ? i_ent[i_lrsp_idx].res_shared : i_lrsp_shared;
-    if (rsp_wait) begin
-      o_ent[i_lrsp_idx].answered   = 1'b1;
-      o_ent[i_lrsp_idx].res_shared = i_lrsp_shared;
-    end
-
-    // far snoop response without data
-    // Link results are applied ahead of conflict results and read the joiner from the next
-    // state, so a snoop that joins in the cycle its entry's result arrives is still answered.
-    if ((i_lrsp_take && !rsp_wait) || rsp_release) begin
-      j = o_ent[i_lrsp_idx].joiner;
-      o_ent[i_lrsp_idx].answered = 1'b0;
-      case (i_ent[i_lrsp_idx].kind)
-        KIND_HOME: begin
-          o_ent[i_lrsp_idx].res_shared = rsp_shared;
-          o_ent[i_lrsp_idx].res_data   = 1'b0;
-          o_ent[i_lrsp_idx].state      = i_ent[i_lrsp_idx].keep ? ST_RSP_DUE : ST_UPD_Q;
+        ST_GO_DUE: begin
+          if (cfl_join_before_read && !cfl_join_go_now) cfl_join_mode = JOIN_WITHOUT_DATA;
         end
-        KIND_BACK_INVAL: begin
-          if (o_ent[i_lrsp_idx].has_joiner) begin
-            o_ent[j].res_shared = 1'b0;
-            o_ent[j].res_data   = 1'b0;
-            o_ent[j].src        = j;
-            o_ent[j].state      = ST_RSP_DUE;
-          end
-          o_ent[i_lrsp_idx].state = ST_FREE;
-        end
-        default: begin
-          if (o_ent[i_lrsp_idx].has_joiner) begin
-            o_ent[j].res_shared    = 1'b0;
-            o_ent[j].res_data      = 1'b0;
-            o_ent[j].src           = i_lrsp_idx;
-            o_ent[j].state         = ST_RSP_DUE;
-            o_ent[i_lrsp_idx].hold = 1'b1;
-          end
-          o_ent[i_lrsp_idx].state = ST_GO_DUE;
-        end
+        default: ;
       endcase
     end
-    if (i_lrsp_ack) o_stale[i_lrsp_idx][i_lrsp.hdr.gen] = 1'b0;
+  end
 
-    // far snoop data
-    if (i_ldat_take) begin
-      j = o_ent[i_ldat_idx].joiner;
-      o_ent[i_ldat_idx].res_shared = i_ldat_shared;
-      o_ent[i_ldat_idx].res_data = 1'b1;
-      o_ent[i_ldat_idx].res_poison = i_ldat_poison;
-      // Late data of the first snoop answers now, and the entry then waits for the resent one,
-      // also when it leaves in this cycle. A resent snoop already answered is not waited for.
-      if (i_ldat_late) begin
-        o_ent[i_ldat_idx].late = ((i_ent[i_ldat_idx].state == ST_SENT)
-                                  || (i_send && (i_send_idx == i_ldat_idx)))
-                                 && !i_ent[i_ldat_idx].answered;
-      end
-      o_ent[i_ldat_idx].answered = 1'b0;
-      if ((i_ent[i_ldat_idx].kind == KIND_HOME) || !o_ent[i_ldat_idx].has_joiner) begin
-        if (i_ent[i_ldat_idx].kind == KIND_HOME) begin
-          o_ent[i_ldat_idx].state = i_ent[i_ldat_idx].keep ? ST_DAT_DUE : ST_UPD_Q;
-        end else begin
-          o_ent[i_ldat_idx].state = ST_WB_REQ;
-        end
-      end else begin
-        // the joined snoop takes the data and the write is skipped
-        o_ent[j].res_shared = 1'b0;
-        o_ent[j].res_data = 1'b1;
-        o_ent[j].res_poison = i_ldat_poison;
-        o_ent[j].zero = 1'b0;
-        o_ent[j].src = i_ldat_idx;
-        o_ent[j].state = ST_DAT_DUE;
-        o_ent[i_ldat_idx].hold = 1'b1;
-        o_ent[i_ldat_idx].state = (i_ent[i_ldat_idx].kind == KIND_BEFORE_READ) ? ST_GO_DUE : ST_FREE;
-      end
-    end
+  // far snoop responses
+  // The far bridge can hold the first snoop's SnpRespData behind the resent snoop's dataless
+  // answer. That answer is kept until the first SnpCancel is acknowledged or the data arrives.
+  logic lrsp_wait;
+  logic kept_release;
+  logic lrsp_go;
+  logic lrsp_result_shared;
 
-    // the resent snoop answered after the late data, which is not passed on
-    if (i_lrsp_done) begin
-      o_ent[i_lrsp_idx].late = 1'b0;
-      if (i_ent[i_lrsp_idx].state == ST_SENT) o_ent[i_lrsp_idx].state = ST_FREE;
-    end
-    if (i_ldat_done) begin
-      o_ent[i_ldat_idx].late = 1'b0;
-      if (i_ent[i_ldat_idx].state == ST_SENT) o_ent[i_ldat_idx].state = ST_FREE;
-    end
+  assign lrsp_wait = i_lrsp_take && lrsp_ent.expired && lrsp_ent.held_e && !lrsp_ent.late
+      && (lrsp_ent.first_gen != i_gen[i_lrsp_idx]) && i_stale[i_lrsp_idx][lrsp_ent.first_gen];
+  assign kept_release = i_lrsp_ack && lrsp_ent.answered && (i_lrsp.hdr.gen == lrsp_ent.first_gen);
+  assign lrsp_go = (i_lrsp_take && !lrsp_wait) || kept_release;
+  assign lrsp_result_shared = kept_release ? lrsp_ent.res_shared : i_lrsp_shared;
 
-    // conflict results
-    if (i_cfl_res_valid && (i_ent[i_cfl_res.entry].state == ST_CFL_WAIT)) begin
-      if (i_ent[i_cfl_res.entry].kind != KIND_HOME) begin
-        o_ent[i_cfl_res.entry].state = o_ent[i_cfl_res.entry].behind ? ST_BEHIND : ST_SEND;
-      end else begin
-        o_ent[i_cfl_res.entry].keep = i_cfl_res.keep_grant;
-        o_ent[i_cfl_res.entry].state = ST_FLT_Q;
-        j = i_cfl_res.join_entry;
-        if ((i_cfl_res.outcome == CRES_JOIN) && (i_ent[j].state != ST_FREE) && !i_ent[j].late
-            && ((i_ent[j].kind == KIND_BACK_INVAL) || (i_ent[j].kind == KIND_BEFORE_READ))
-            && !o_ent[j].has_joiner) begin
-          case (o_ent[j].state)
-            ST_CFL_Q, ST_CFL_WAIT, ST_SEND, ST_SENT: begin
-              o_ent[i_cfl_res.entry].state = ST_JOINED;
-              o_ent[j].has_joiner          = 1'b1;
-              o_ent[j].joiner              = i_cfl_res.entry;
-            end
-            // the write already holds the data, so the snoop is answered from it at once
-            ST_WB_REQ, ST_WB_WAIT, ST_WD_DUE: begin
-              o_ent[i_cfl_res.entry].state      = ST_DAT_DUE;
-              o_ent[i_cfl_res.entry].src        = j;
-              o_ent[i_cfl_res.entry].res_data   = 1'b1;
-              o_ent[i_cfl_res.entry].res_shared = 1'b0;
-              o_ent[i_cfl_res.entry].zero       = o_ent[j].zero;
-              o_ent[i_cfl_res.entry].res_poison = o_ent[j].res_poison;
-              o_ent[j].hold                     = 1'b1;
-              o_ent[j].has_joiner               = 1'b1;
-              o_ent[j].joiner                   = i_cfl_res.entry;
-            end
-            // a snoop before read that has finished without data or after its write
-            ST_GO_DUE: begin
-              if (i_ent[j].kind == KIND_BEFORE_READ) begin
-                o_ent[i_cfl_res.entry].state      = ST_RSP_DUE;
-                o_ent[i_cfl_res.entry].src        = j;
-                o_ent[i_cfl_res.entry].res_data   = 1'b0;
-                o_ent[i_cfl_res.entry].res_shared = 1'b0;
-                o_ent[j].hold                     = 1'b1;
-                o_ent[j].has_joiner               = 1'b1;
-                o_ent[j].joiner                   = i_cfl_res.entry;
-              end
-            end
-            default: ;
-          endcase
-        end
-      end
-    end
+  // joins made in this cycle, for the answers passed on below
+  logic [DEPTH-1:0] join_now;
 
-    // home answers
-    if (i_hrsp_take) begin
-      if (i_hrsp_dbid) o_ent[i_hrsp_idx].state = ST_WD_DUE;
-      else if (i_ent[i_hrsp_idx].kind == KIND_BEFORE_READ) o_ent[i_hrsp_idx].state = ST_GO_DUE;
-      else o_ent[i_hrsp_idx].state = ST_FREE;
-    end
+  always_comb begin
+    join_now = '0;
+    if (res_join) join_now[i_res.join_idx] = 1'b1;
+    if (cfl_join_mode != JOIN_NONE) join_now[i_cfl_res.join_entry] = 1'b1;
+  end
 
-    // timeouts: resend once, then answer for the line and give up on the link
-    if (i_exp_resend) begin
-      o_stale[i_expire_idx][i_gen[i_expire_idx]]  = 1'b1;
-      o_cancel[i_expire_idx][i_gen[i_expire_idx]] = 1'b1;
-      o_gen[i_expire_idx]                         = i_exp_gen;
-      o_ent[i_expire_idx].first_gen               = i_gen[i_expire_idx];
-      o_ent[i_expire_idx].expired                 = 1'b1;
-      o_ent[i_expire_idx].state                   = ST_SEND;
-      o_restart[i_expire_idx]                     = 1'b1;
-    end else if (i_exp_final) begin
-      if (i_exp_sent) begin
-        o_stale[i_expire_idx][i_gen[i_expire_idx]]  = 1'b1;
-        o_cancel[i_expire_idx][i_gen[i_expire_idx]] = 1'b1;
-      end
-      lost_ent = o_ent[i_expire_idx];
-      if ((lost_ent.kind != KIND_HOME) && lost_ent.has_joiner && !lost_ent.late) begin
-        o_ent[lost_ent.joiner] =
-            lost_joiner(lost_ent.held_e, o_ent[lost_ent.joiner], lost_ent.joiner);
-      end
-      o_ent[i_expire_idx] = lost_self(lost_ent, i_expire_idx);
-      o_lost = 1'b1;
-    end else if (i_exp_valid) begin
-      o_ent[i_expire_idx].expired = 1'b1;
-    end
+  // An entry whose own result or loss ends it answers its joiner in the same cycle, whether
+  // the joiner is registered or joins now. Each joiner compares its index with the one named.
+  logic       lrsp_pass;
+  snoop_idx_t lrsp_pass_idx;
+  logic       ldat_pass;
+  snoop_idx_t ldat_pass_idx;
+  logic       exp_pass;
+  snoop_idx_t exp_pass_idx;
 
-    // drain: nothing more is sent, and outstanding snoops are answered here
-    // Every entry is updated from its own flags and those of the lost entry it joined, so
-    // that no entry is read or written through a variable index here.
-    if (i_drain) begin
-      drain_ent = o_ent;
-      for (int e = 0; e < DEPTH; e++) begin
-        drain_to_joiner[e] = ((drain_ent[e].state == ST_SEND) || (drain_ent[e].state == ST_SENT))
-                             && (drain_ent[e].kind != KIND_HOME) && drain_ent[e].has_joiner
-                             && !drain_ent[e].late;
-      end
-      for (int e = 0; e < DEPTH; e++) begin
-        drain_joined = 1'b0;
-        drain_held_e = 1'b0;
-        for (int k = 0; k < DEPTH; k++) begin
-          if (drain_to_joiner[k] && (32'(drain_ent[k].joiner) == e)) begin
-            drain_joined = 1'b1;
-            drain_held_e = drain_ent[k].held_e;
-          end
-        end
-        if ((drain_ent[e].state == ST_SEND) || (drain_ent[e].state == ST_SENT)) begin
-          o_ent[e] = lost_self(drain_ent[e], snoop_idx_t'(e));
-        end
-        if (drain_joined) begin
-          o_ent[e] = lost_joiner(drain_held_e, drain_ent[e], snoop_idx_t'(e));
-        end
-      end
-    end
+  function automatic snoop_idx_t joiner_of(input logic has_joiner, input snoop_idx_t joiner,
+                                           input logic res_joins, input snoop_idx_t res_entry,
+                                           input snoop_idx_t cfl_entry);
+    if (has_joiner) return joiner;
+    if (res_joins) return res_entry;
+    return cfl_entry;
+  endfunction
 
-    // A joined entry keeps its data until its joiner has been answered, and then skips a
-    // write it has not yet issued. A snoop before read also holds its far read until then.
+  assign lrsp_pass = lrsp_go && (lrsp_ent.kind != KIND_HOME)
+      && (lrsp_ent.has_joiner || join_now[i_lrsp_idx]);
+  assign lrsp_pass_idx = joiner_of(
+      lrsp_ent.has_joiner,
+      lrsp_ent.joiner,
+      res_join && (i_res.join_idx == i_lrsp_idx),
+      i_res.entry,
+      i_cfl_res.entry
+  );
+  assign ldat_pass = i_ldat_take && (ldat_ent.kind != KIND_HOME)
+      && (ldat_ent.has_joiner || join_now[i_ldat_idx]);
+  assign ldat_pass_idx = joiner_of(
+      ldat_ent.has_joiner,
+      ldat_ent.joiner,
+      res_join && (i_res.join_idx == i_ldat_idx),
+      i_res.entry,
+      i_cfl_res.entry
+  );
+  assign exp_pass = i_exp_final && (exp_ent.kind != KIND_HOME) && !exp_ent.late
+      && (exp_ent.has_joiner || join_now[i_expire_idx]);
+  assign exp_pass_idx = joiner_of(
+      exp_ent.has_joiner,
+      exp_ent.joiner,
+      res_join && (i_res.join_idx == i_expire_idx),
+      i_res.entry,
+      i_cfl_res.entry
+  );
+
+  // drain: entries sent or due to be sent answer for the line here, unless a far answer
+  // moves them on in this cycle
+  logic [DEPTH-1:0] drain_lost;
+  logic [DEPTH-1:0] drain_to_joiner;
+  logic [DEPTH-1:0] drain_pass;
+  logic [DEPTH-1:0] drain_pass_held_e;
+
+  always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
-      // a freed entry reads free for at least a cycle before it is allocated again
-      if (o_ent[e].behind && i_free[o_ent[e].ahead]) begin
-        o_ent[e].behind = 1'b0;
-        if (o_ent[e].state == ST_BEHIND) o_ent[e].state = ST_SEND;
-      end
-      if ((o_ent[e].kind == KIND_BACK_INVAL) || (o_ent[e].kind == KIND_SWEEP)) begin
-        if (o_ent[e].hold && (o_ent[e].state == ST_FREE)) o_ent[e].state = ST_HOLD;
-        if (!o_ent[e].hold && (o_ent[e].state == ST_HOLD)) o_ent[e].state = ST_FREE;
-      end
-      if (!o_ent[e].hold && o_ent[e].has_joiner && (o_ent[e].state == ST_WB_REQ)) begin
-        o_ent[e].state = (o_ent[e].kind == KIND_BEFORE_READ) ? ST_GO_DUE : ST_FREE;
-      end
-      if (o_ent[e].late && (o_ent[e].state == ST_FREE)) o_ent[e].state = ST_SENT;
-      if (o_ent[e].state != ST_SENT) o_ent[e].answered = 1'b0;
-      if (o_ent[e].state == ST_FREE) begin
-        o_ent[e].pin        = 1'b0;
-        o_ent[e].has_joiner = 1'b0;
-        o_ent[e].hold       = 1'b0;
-        o_ent[e].cfl        = 1'b0;
-        o_ent[e].behind     = 1'b0;
-      end
-    end
-
-    if (i_stale_clear) begin
-      o_stale  = '0;
-      o_cancel = '0;
+      drain_lost[e] = i_drain && ((i_ent[e].state == ST_SEND) || (i_ent[e].state == ST_SENT))
+          && !(lrsp_go && (32'(i_lrsp_idx) == e)) && !(i_ldat_take && (32'(i_ldat_idx) == e))
+          && !(((i_lrsp_done && (32'(i_lrsp_idx) == e)) || (i_ldat_done && (32'(i_ldat_idx) == e)))
+               && (i_ent[e].state == ST_SENT));
+      drain_to_joiner[e] = drain_lost[e] && (i_ent[e].kind != KIND_HOME) && !i_ent[e].late;
     end
   end
+
+  always_comb begin
+    drain_pass        = '0;
+    drain_pass_held_e = '0;
+    for (int e = 0; e < DEPTH; e++) begin
+      for (int t = 0; t < DEPTH; t++) begin
+        if (drain_to_joiner[t] && i_ent[t].has_joiner && (32'(i_ent[t].joiner) == e)) begin
+          drain_pass[e]        = 1'b1;
+          drain_pass_held_e[e] = i_ent[t].held_e;
+        end
+      end
+    end
+    if (res_join && drain_to_joiner[i_res.join_idx]) begin
+      drain_pass[i_res.entry]        = 1'b1;
+      drain_pass_held_e[i_res.entry] = join_ent.held_e;
+    end
+    if ((cfl_join_mode != JOIN_NONE) && drain_to_joiner[i_cfl_res.join_entry]) begin
+      drain_pass[i_cfl_res.entry]        = 1'b1;
+      drain_pass_held_e[i_cfl_res.entry] = cfl_join_ent.held_e;
+    end
+  end
+
+  // per-entry next state
+  for (genvar e = 0; e < DEPTH; e++) begin : g_entry
+    dcb_filter_snoop_entry_next #(
+        .DEPTH(DEPTH),
+        .INDEX(e)
+    ) u_next (
+        .i_clk                 (i_clk),
+        .i_rst_n               (i_rst_n),
+        .i_ent                 (i_ent[e]),
+        .i_gen                 (i_gen[e]),
+        .i_stale               (i_stale[e]),
+        .i_cancel              (i_cancel[e]),
+        .i_free                (i_free),
+        .i_fsnp_fire           (i_fsnp_fire),
+        .i_fsnp_idx            (i_fsnp_idx),
+        .i_fsnp_unique         (i_fsnp.opcode == FSNP_UNIQUE),
+        .i_fsnp_gen            (i_fsnp_gen),
+        .i_new_valid           (i_new_valid),
+        .i_new_idx             (i_new_idx),
+        .i_new                 (i_new),
+        .i_new_gen             (i_new_gen),
+        .i_cfl_take            (i_cfl_take),
+        .i_cfl_idx             (i_cfl_idx),
+        .i_op_take             (i_op_take),
+        .i_op_idx              (i_op_idx),
+        .i_op_update           (i_op_update),
+        .i_send                (i_send),
+        .i_send_idx            (i_send_idx),
+        .i_cancel_sent         (i_cancel_sent),
+        .i_cancel_idx          (i_cancel_idx),
+        .i_cancel_gen          (i_cancel_gen),
+        .i_wb_take             (i_wb_take),
+        .i_wb_idx              (i_wb_idx),
+        .i_rsp_take            (i_rsp_take),
+        .i_rsp_idx             (i_rsp_idx),
+        .i_go_take             (i_go_take),
+        .i_go_idx              (i_go_idx),
+        .i_dat_take            (i_dat_take),
+        .i_dat_idx             (i_dat_idx),
+        .i_rsp_release         (rsp_release),
+        .i_rsp_release_idx     (rsp_ent.src),
+        .i_dat_release         (dat_release),
+        .i_dat_release_idx     (dat_ent.src),
+        .i_res_valid           (i_res_valid),
+        .i_res                 (i_res),
+        .i_res_join_before_read(res_join_before_read),
+        .i_res_join_mode       (res_join_mode),
+        .i_res_join_zero       (join_ent.zero),
+        .i_res_join_poison     (join_ent.res_poison),
+        .i_res_inval           (res_inval),
+        .i_line_match          (i_line_match[e]),
+        .i_inval_waiting       (i_inval_waiting[e]),
+        .i_cfl_res_valid       (i_cfl_res_valid),
+        .i_cfl_res             (i_cfl_res),
+        .i_cfl_join_mode       (cfl_join_mode),
+        .i_cfl_join_zero       (cfl_join_ent.zero),
+        .i_cfl_join_poison     (cfl_join_ent.res_poison),
+        .i_lrsp_go             (lrsp_go),
+        .i_lrsp_wait           (lrsp_wait),
+        .i_lrsp_ack            (i_lrsp_ack),
+        .i_lrsp_done           (i_lrsp_done),
+        .i_lrsp_idx            (i_lrsp_idx),
+        .i_lrsp_gen            (i_lrsp.hdr.gen),
+        .i_lrsp_shared         (i_lrsp_shared),
+        .i_lrsp_result_shared  (lrsp_result_shared),
+        .i_ldat_take           (i_ldat_take),
+        .i_ldat_late           (i_ldat_late),
+        .i_ldat_done           (i_ldat_done),
+        .i_ldat_idx            (i_ldat_idx),
+        .i_ldat_shared         (i_ldat_shared),
+        .i_ldat_poison         (i_ldat_poison),
+        .i_lrsp_pass           (lrsp_pass),
+        .i_lrsp_pass_idx       (lrsp_pass_idx),
+        .i_lrsp_pass_back_inval(lrsp_ent.kind == KIND_BACK_INVAL),
+        .i_ldat_pass           (ldat_pass),
+        .i_ldat_pass_idx       (ldat_pass_idx),
+        .i_exp_pass            (exp_pass),
+        .i_exp_pass_idx        (exp_pass_idx),
+        .i_exp_pass_held_e     (exp_ent.held_e),
+        .i_drain_pass          (drain_pass[e]),
+        .i_drain_pass_held_e   (drain_pass_held_e[e]),
+        .i_hrsp_take           (i_hrsp_take),
+        .i_hrsp_idx            (i_hrsp_idx),
+        .i_hrsp_dbid           (i_hrsp_dbid),
+        .i_expire_idx          (i_expire_idx),
+        .i_exp_valid           (i_exp_valid),
+        .i_exp_sent            (i_exp_sent),
+        .i_exp_resend          (i_exp_resend),
+        .i_exp_final           (i_exp_final),
+        .i_exp_gen             (i_exp_gen),
+        .i_drain               (i_drain),
+        .i_drain_lost          (drain_lost[e]),
+        .i_stale_clear         (i_stale_clear),
+        .o_ent                 (o_ent[e]),
+        .o_gen                 (o_gen[e]),
+        .o_stale               (o_stale[e]),
+        .o_cancel              (o_cancel[e]),
+        .o_restart             (o_restart[e])
+    );
+  end
+
+  assign o_lost = i_exp_final;
+
+  // assertions
+  property p_one_join_target;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      res_join && (cfl_join_mode != JOIN_NONE) |-> i_res.join_idx != i_cfl_res.join_entry;
+  endproperty
+
+  property p_passes_apart;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      lrsp_pass && ldat_pass |-> (lrsp_pass_idx != ldat_pass_idx) && (i_lrsp_idx != i_ldat_idx);
+  endproperty
+
+  a_one_join_target :
+  assert property (p_one_join_target);
+  a_passes_apart :
+  assert property (p_passes_apart);
 
 endmodule

@@ -32,6 +32,14 @@ package dcb_filter_snoop_pkg;
     KIND_SWEEP
   } snoop_kind_e;
 
+  // how a local-home snoop joins another entry
+  typedef enum logic [1:0] {
+    JOIN_NONE,
+    JOIN_WAIT,
+    JOIN_WITH_DATA,
+    JOIN_WITHOUT_DATA
+  } join_mode_e;
+
   typedef struct packed {
     snoop_state_e state;
     snoop_kind_e kind;

@@ -57,6 +57,7 @@ rtl/dcb_filter_decide.sv
 rtl/dcb_filter_snoop_pkg.sv
 rtl/dcb_filter_snoop_link.sv
 rtl/dcb_filter_snoop_home.sv
+rtl/dcb_filter_snoop_entry_next.sv
 rtl/dcb_filter_snoop_entry.sv
 rtl/dcb_filter_snoop.sv
 rtl/dcb_filter_cfl.sv
