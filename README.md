@@ -72,19 +72,25 @@ corner (256, 4,096, 52), outside CI (see Known issues).
 
     make lint elab test
 
-`.ci/run` installs what it needs and runs `make lint elab test`, then
-`make formal`, `make coverage` and `make mutants` (the deliberate test bugs of
-`dv/mutants/mutants.tsv`, armed in one copy of `rtl/` and selected one at a
-time at run time, never in `rtl/` itself). Other targets, run outside CI:
-`make soak` (a long contention run), `make test-corners`, `make model` (rumur
-protocol models), `make synth` (stock OpenROAD flow synthesis at the default
-size with the units kept as modules, then slow-corner timing), `make pnr` and
-`make pnr-check` (unit-by-unit layout at reduced sizes), `make gl-netlist`,
-`make gl-sta`, `make gl-x` and `make gl-test` (the reduced top at gate level),
-`make formal-one PROOF=<file>:<task>` (one proof) and `make formal-sim` (the
-formal properties as concurrent assertions in Verilator). The test runner
-takes `TEST_LIMIT` (seconds per test, 600 by default) and `TEST_JOBS` (tests
-run at once).
+`.ci/run` installs what it needs and runs three parts side by side, each
+with its own log and exit status: `make lint elab test` followed by
+`make coverage-report`, `make formal`, and `make mutants` (the deliberate test
+bugs of `dv/mutants/mutants.tsv`, armed in one copy of `rtl/` and selected one
+at a time at run time, never in `rtl/` itself). `make test` builds the
+two-socket testbench once, with coverage, and the test results and the
+coverage figures both come from its one run of the list. Other targets, run
+outside CI: `make top-one TEST=<name>` (one test on a build without
+coverage), `make soak` (a long contention run), `make test-corners`,
+`make model` (rumur protocol models), `make synth` (stock OpenROAD flow
+synthesis at the default size with the units kept as modules, then
+slow-corner timing), `make synth-units` (each unit synthesized alone at the
+default sizes and timed at the slow corner against `syn/units/constraint.sdc`),
+`make pnr` and `make pnr-check` (unit-by-unit layout at reduced sizes),
+`make gl-netlist`, `make gl-sta`, `make gl-x` and `make gl-test` (the reduced
+top at gate level), `make formal-one PROOF=<file>:<task>` (one proof) and
+`make formal-sim` (the formal properties as concurrent assertions in
+Verilator). The test runner takes `TEST_LIMIT` (seconds per test, 600 by
+default) and `TEST_JOBS` (tests run at once).
 
 ## Measured results
 
@@ -94,7 +100,7 @@ run at once).
 | link data flit to fabric data, uncontended | at most 8 cycles | 7 cycles | `make test` (test `latency`) |
 | read data cycles, 128 reads outstanding, 100-cycle round trip, footprint within the far filter | at least 95% | 95.2% (20.0 lines per header flit, 128 reads outstanding) | `make test` (test `throughput`) |
 | read data cycles with the far filter full (every read costs a back-invalidation) | reported only | 43.2% (1.0 line per header flit, one back-invalidation per read) | `make test` (test `throughput_filter_full`) |
-| injected bad messages logged with the right cause | at least 99% | 229 of 229 (seed 1), 239 of 239 (seed 2) | `make test` (tests `faults`, `faults_s2`) |
+| injected bad messages logged with the right cause | at least 99% | 210 of 210 (seed 1), 269 of 269 (seed 2), with the testbench link keeping the link's order | `make test` (tests `faults`, `faults_s2`) |
 | RTL line and branch coverage over the CI test list | at least 90% each | 97.5% of lines (1,762 of 1,808), 96.7% of branches (1,286 of 1,330) | `make coverage` |
 | test plan cover points | every point hit | 92 of 94 hit, 2 listed as known misses | `make coverage` |
 | mutant rows killed by the test named in their row | every row killed or proved equivalent, at most two waived | 27 of 30 killed, 1 proved equivalent (M34), 2 waived (M12 killed by `scripts/mutants.py run M12` after the table's run) | `make mutants` |
@@ -102,6 +108,8 @@ run at once).
 | cells after synthesis, default sizes | | 1,192,254 (2.15E+05 µm²), ABC area script, same RTL as the slack above | `make synth` |
 | worst setup slack at 575 MHz, slow corner, reduced top (TRACKER_DEPTH 32, FILTER_SETS 256, PA_WIDTH 52), ABC area script | 0 ps or more | -2,835 ps, on this revision's RTL before the WriteDataCancel and late-answer changes | `make gl-sta` |
 | cells after synthesis, reduced top | | 808,725, same RTL as the slack above | `make gl-netlist` |
+| worst setup slack per unit at 575 MHz, slow corner, default sizes, ABC area script, unit SDC, on the RTL before this revision's redesign | 0 ps or more | conflict unit -960.3, link transmit -924.5, outbound tracker -845.9, inbound tracker -762.1, link receive -308.9, fabric input -188.7, registers -125.3; remote filter, containment and fabric output did not finish | `make synth-units` |
+| cells per unit after synthesis, default sizes, same RTL as the row above | | link receive 304,021 (header pool 186,471), conflict unit 250,772, inbound tracker 170,481, outbound tracker 90,641, link transmit 76,352, fabric input 17,552, registers 7,092 | `make synth-units` |
 | gate-level reset from X in Icarus, reduced top | every control output known | known after 8 reset cycles, on the RTL before this revision's changes | `make gl-x` |
 
 ## Verification
@@ -121,7 +129,7 @@ run at once).
 Tests that fail stay in the suite. Each is listed with its reason in
 `dv/tests/known_failures.list`, as are the cover points no test reaches yet;
 they run in CI and do not fail it. This revision is not releasable: timing at
-575 MHz is not met, layout has signed off only three small units, and the
+575 MHz is not met, no unit has signed off in layout on this revision, and the
 gate-level test has not run.
 
 - A reset of a bridge alone, without a drain first, loses the lines of its
@@ -130,87 +138,118 @@ gate-level test has not run.
   software to clear `CTRL.LINK_EN` and wait for `STATUS.QUIESCED` before such a
   reset, so that the drain poisons those lines. `reset_mid` and
   `reset_first_access` reset without a drain and expect the loss.
-- Timing at 575 MHz is not met, and after two real attempts the miss is listed
-  with its best figure: -1,198 ps worst setup slack at the slow corner after
-  synthesis of the full design (`make synth`, on an older tree). On this
-  revision's RTL before the WriteDataCancel and late-answer changes, the
-  reduced top (TRACKER_DEPTH 32, FILTER_SETS 256, PA_WIDTH 52) mapped with the
-  ABC area script times at -2,835 ps (`make gl-sta`). Its worst paths start at
-  the filter store's write-queue set register and run through the filter's
-  decision logic and the snoop tracker's entry update into the snoop tracker's
-  wake output and its generations-exhausted register, so the filter's lookup
-  result and the snoop tracker's update share one cycle. The full design
-  (`make synth`, ABC area script, 75 minutes, 1,192,254 cells) times at
-  -2,911 ps on the same paths. The area script is what lets the snoop
-  tracker's entry array map at all (the speed script ran for over an hour on
-  it), and it gives slower logic than the speed script that measured -1,198 ps.
-  Paths that also cross two unit boundaries in one cycle: the filter's pin
-  set goes through the inbound tracker's compare and back, the timer start and
+- Timing at 575 MHz is not met. The miss was listed after two real attempts
+  with its best figure, -1,198 ps worst setup slack at the slow corner after
+  synthesis of the full design (`make synth`, on an older tree mapped with
+  the speed script). The full design on the RTL before this revision's
+  redesign times at -2,911 ps (`make synth`, ABC area script, 1,192,254 cells),
+  and the reduced top at -2,835 ps (`make gl-sta`). Those worst paths run
+  from the filter store's write-queue set register through the filter's
+  decision into the snoop tracker's entry update. This revision redesigns that
+  logic: the filter's result stage is split so that the tag compare and the
+  hit, valid and E masks are registered before the decision, the inbound
+  tracker's pin-way compare is registered, the snoop tracker's entry update is
+  per-entry next-state logic, the outbound, inbound and conflict tables decode
+  every event per entry, the header pool writes through a one-hot slot decode
+  and reads queue heads through a one-hot head, and conflict port A offers its
+  result whatever the outbound tracker's hold. Synthesized alone at the
+  default sizes, the decision stage gains 70 ps (+794.0 ps), the filter store
+  keeps +86.3 ps, the outbound tracker table goes from -210.7 to +101.8 ps and
+  the inbound tracker table from +143.7 to +277.9 ps. The header pool at 32
+  entries goes from 52,191 to 32,411 cells and from -10.8 to +8.0 ps. These
+  are module runs with the stock flow and the layout SDC, made by hand during
+  the redesign. `make synth-units`, whose table above was measured on the
+  RTL before the redesign, and a full-size `make synth` have not yet run on
+  this revision, so the redesign's effect on the unit and block figures is not
+  measured. The failing paths of that table are the conflict unit's port B
+  result into the inbound table's successor update (-852.7 ps register to
+  register), link transmit's send queue read pointer into its credit counters
+  (-335 ps), and port paths that cross a neighbouring unit in the same cycle.
+  Paths that still cross two unit boundaries in one cycle: the timer start and
   stop events of all three trackers go through containment and back as the
   expiry, link enable and port A's ready reach the fabric input through the
   outbound tracker's request ready, the request in the fabric input's register
-  reaches port A's stage 1 through the outbound tracker, and an outbound entry
+  reaches port A's stage 1 through the outbound tracker, an outbound entry
   freed by an expiry or the drain reaches the conflict unit's free vector in
-  the cycle of the update.
-- Layout (`make pnr`) runs unit by unit at reduced sizes (TRACKER_DEPTH 32,
-  FILTER_SETS 256, PA_WIDTH 44 where the unit has them). The conflict unit, the
-  inbound tracker and link transmit are laid out as their submodules, and the
-  logic in their own top files is not laid out. Port delays are measured from a
-  clock pin of the unit, because clock insertion delay grows from about 60 ps
-  to 170 ps at the fast corner with unit size. The minimum input delay of 15 ps
-  (clock-to-output only) is an estimate. Three units sign off at both corners
-  with every net routed and no DRC violation (`make pnr-check`): link receive
-  credits (2,357 cells, 44.0 ps worst setup slack at WC), link receive errors
-  (4,843 cells, 575.3 ps) and link transmit credits (1,828 cells, 476.3 ps).
-  The outbound tracker (32,384 cells at global routing) passes after global
-  routing with 7.3 ps setup slack at WC on `o_look_free` from `i_dat_ready`, a
-  same-cycle path through the link-data skid and the response order in
-  `dcb_out_tracker_recv`. Its detailed routing stopped during pin
-  access without a result, so it does not sign off. No
-  other unit has run on this revision, and the remote filter
-  with its macros has never run.
-- Gate level: on the RTL before this revision's changes, `make gl-netlist`
-  synthesizes the reduced top in about 75 minutes (808,725 cells, the header
-  pool alone 186,507) and `make gl-x` passes (every control output known after 8 reset cycles, started from X in
-  Icarus). `make gl-test` has not run: Verilator had not finished building the
-  two-socket testbench around the netlist after 26 minutes and 9 GB.
-- M07 and M23 are waived with their reasons in `dv/mutants/waivers.tsv`. The
-  last whole-table run (498 s with four workers, `make mutants`) came before
-  `wb_taken_unsent`, the test that now kills M12, which was then run alone.
-- Two cover points are not reached. `down.in.poison`: the expired WriteData
-  wait leaves POISON within a few cycles because the write buffer to the home
-  has room, and no test fills that buffer at link down. `down.out.drop`: the
-  drain waits for the WriteData of a WriteBack given CompDBID (the
-  specification's drain section), so no link down yet finds an outbound entry
-  still in DROP. Conflict rows 5 and 13 are reached only
-  by directed tests (`dup_far_tag`, `late_home`), not by random traffic,
-  because the contention tests model no faulty far side and no resent snoop.
-- `.ci/run` took 41 minutes on a clean clone on this 8-core machine while a
-  synthesis and a layout run shared it, against an aim of half an hour. The
-  two top-level testbench builds (test and coverage) and the formal proofs
-  take most of it.
-- Tests other than the late snoop tests hold messages in the testbench link
-  and let later messages pass them, which the specification's link never does.
-  Their results stand, but they also exercise orders that cannot occur.
-- The parameter corners are not in CI. At the small corner `make corner-small`
-  passes all 39 of its tests on this revision. At the large corner
-  `make corner-large` passed all 41 tests with 1,800 s per test
-  (`CORNER_LIMIT_large`) on this revision's RTL before the WriteDataCancel,
-  timeout-record and late-answer changes, and has not run since; the longest
-  test was `throughput_filter_full` at 359 s on a loaded machine.
+  the cycle of the update, the conflict unit's taken-line compare returns to
+  the fabric input (`i_taken_addr` to `o_req_taken`), and the registers'
+  log pop goes to containment and back.
+- The filter holds a lookup of a set in the cycle after a lookup of the same
+  set, so back-to-back accesses to one set run at half rate. Lookups of other
+  sets start every cycle, and the throughput and latency figures above are
+  unchanged.
+- The header pool merges the next-pointer writes of one flit without
+  priority, which relies on the link addresses of one cycle being distinct.
+  An assertion checks it in simulation only, because the pool's proof reads
+  the RTL without assertions.
+- Layout (`make pnr`) now lays out each unit whole at reduced sizes: link
+  transmit (QUEUE_DEPTH 8, DATA_DEPTH 32), registers (TRACKER_DEPTH 32,
+  FILTER_SETS 256, PA_WIDTH 44), fabric input and output (LINE_W 38),
+  containment (TRACKER_DEPTH 32), both trackers and the conflict unit
+  (TRACKER_DEPTH 32, LINE_W 38) and the remote filter with its macros
+  (FILTER_SETS 256, LINE_W 38). Link receive runs at its default sizes,
+  because the header pool depth and the snoop tracker depth are package
+  constants and no unit takes them as parameters, so link receive and the
+  filter cannot yet be reduced below about 40,000 cells. The minimum input
+  delay is 32 ps, the smallest fast-corner clock-to-output delay of the
+  library's flops, and the minimum output delay of 20 ps has no written
+  reason yet. Cells after synthesis (`make pnr-synth-<unit>`): registers
+  4,448, fabric input 14,056, fabric output 16,630. The registers reached
+  detailed routing with 119.2 ps setup slack at WC after clock tree synthesis.
+  No unit has finished layout on this revision, so none signs off. The three
+  units that signed off on earlier trees (link receive credits, link receive
+  errors, link transmit credits) were parts of units now laid out whole.
+- Gate level: `make gl-test` now compiles the netlist model without C++
+  optimization to shorten its build. It has not built or run. On the RTL
+  before this revision's redesign, `make gl-netlist` synthesized the reduced
+  top in about 75 minutes (808,725 cells, the header pool alone 186,507) and
+  `make gl-x` passed (every control output known after 8 reset cycles,
+  started from X in Icarus). Neither has run on this revision.
+- M07 and M23 are waived with their reasons in `dv/mutants/waivers.tsv`. M22
+  left the table because the split filter stage removed its line, and M35 was
+  drawn for the filter in its place.
+- Three contention seeds with a faulty far side (`race_d20_s51_far_faults`,
+  `race_d1_s52_far_faults`, `race_d100_s53_far_faults`) fail. Their far side
+  repeats tags and answers late, and the link goes down several times without
+  an injected cause. After a link up one bridge logs CancelAcks as orphan
+  responses, and two seeds fail the answer-time assertion after such a link
+  down. The likely cause is in the stimulus (WriteBacks queued before the
+  late window reach the held home and time out), but no analysis has
+  confirmed it. The link monitor's check of a CompData_E against a
+  ReadShared compares tags without generations and raises false alarms when
+  a timed-out ReadUnique's tag is reused. Conflict row 5 is hit in random
+  traffic by `race_d20_s51_far_faults`, and row 13 is still reached only by
+  the directed test `late_home`.
+- Two cover points are not reached. `down.out.drop` is unreachable under the
+  specification (Link down and drain): an outbound WriteBack given CompDBID
+  goes to DROP only inside a drain, the drain waits for its WriteData or
+  WriteDataCancel, and a new drain starts only after the last has ended. The
+  state has not yet been removed or shown unreachable by a proof.
+  `down.in.poison` is the aim of the new test `linkdown_poison_full`, which
+  passes, but no coverage run has checked that it reaches the point.
+- The testbench link now keeps the link's order in every test. The cases
+  that used to reach their race only through a message passing an earlier one
+  were reworked (`model_victim_under_snoop` now holds a fabric output
+  instead). RTL that served only such orders has not been looked for.
+- The parameter corners are not in CI and have not run on this revision. At
+  the small corner `make corner-small` passed all 39 of its tests on the
+  previous revision, and at the large corner `make corner-large` passed all 41
+  with 1,800 s per test on an older one.
 - The outbound tracker's timeout proof (depth 27, abc bmc3) takes 240 to 510 s
   against the 540 s limit of its task and can time out on a loaded machine. No
   other engine was faster.
-- The message-level rumur model checks only its configuration without faults and
-  timeouts within five minutes. Its WriteBack-in-fabric variant (`WBFABRIC`,
-  885 s) runs past that limit, is left out of `make model` and was run by
-  hand. The pipeline model does not include the per-line waiter queues or the
-  registered readies of the conflict unit.
+- The message-level rumur model runs its WriteBack-in-fabric variant in
+  `make model` with one requesting core in socket 0 (391,882 states). The cut
+  leaves out the states where both cores of socket 0 hold or request the line
+  while a WriteBack waits in the fabric, which the model still checks without
+  that variant. The pipeline model does not include the per-line waiter
+  queues, the registered readies of the conflict unit or the filter's
+  same-set hold.
 - WriteDataCancel reaches the bridge only from the heavy contention seeds
   (`race_heavy_s7`, `race_heavy_s11`, 7 to 11 cancels each), because the
   directed cases cannot hold a WriteBack in the fabric while a snoop takes its
   data. A far Cancel that names a WriteBack whose WriteDataCancel was already
   taken still removes the filter entry, which a correct far bridge never
   causes.
-- The RTL is about 21,000 lines against the requirements' guide of 7,000 to
+- The RTL is about 21,600 lines against the requirements' guide of 7,000 to
   9,000. Every file is within about 600 lines of logic.
