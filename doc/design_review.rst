@@ -4,7 +4,11 @@ Design review
 The architecture was reviewed twice before its RTL was written, by reviewers
 who had only the requirements and the plan and worked concrete cases through
 it. Findings DR-1 to DR-13 come from the first review and R2-1 to R2-6 from
-the second, which reviewed the revised plan. Findings M1 to M4 are
+the second, which reviewed the revised plan. The split filter stage, the
+per-entry table updates and the port A result were later examined by a
+reviewer who had no part in that change, and the same-set, same-entry and
+same-cycle cases worked through them showed no failing case, so the table
+has no R3 rows. Findings M1 to M4 are
 counterexamples of the message model and P1 to P7 of the pipeline model, and
 every one of them except P7 is now a directed case. Every fix below is part of the interface specification
 and the microarchitecture.
