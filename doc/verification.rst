@@ -352,7 +352,8 @@ any part fails, and each log is printed whole when its part ends.
      - commands
      - cores
    * - tests
-     - ``make lint elab test``, then ``make coverage-report``
+     - ``make lint elab test``, then ``make coverage-report``, at ``nice`` 5
+       and 1,200 s per test
      - ``JOBS`` and ``TEST_JOBS`` equal to the core count
    * - formal
      - ``make formal``
@@ -361,17 +362,21 @@ any part fails, and each log is printed whole when its part ends.
      - ``make mutants``, at ``nice`` 10
      - half the cores
 
-The mutants run at low priority because the outbound tracker's timeout proof
-has taken 240 to 510 s of its 540 s limit, and the mutant builds would
-otherwise share its core. The proofs start longest first. The two-socket
+The tests and the mutants run at lower priority than the proofs because the
+outbound tracker's timeout proof has taken 240 to 510 s of its 540 s limit,
+and their builds would otherwise share its core. The tests run instrumented
+for coverage, so they keep the 1,200 s limit per test of the former separate
+coverage run. The proofs start longest first. The two-socket
 testbench is built once for the tests and coverage, and ``make mutants``
 builds its own copy with the deliberate test bugs armed.
 
-No whole ``.ci/run`` has finished since the parts run side by side. One run on
-a clean clone, on a shared machine under a load of about 60 on 8 cores, was
-stopped after 39 minutes while the tests part was still in its lint builds.
-By then eight proofs had been cut off at their time limits, seven of them
-while Yosys was still reading the design.
+One whole ``.ci/run`` has been timed since the parts run side by side, on a
+clean clone with an empty HOME, before the priorities and the test limit
+above were set. It took 37 minutes (tests 2,214 s, mutants 2,212 s, formal
+615 s), while four unit syntheses, two layouts and three proof runs from
+outside it shared the 8-core machine. The slowest instrumented tests were
+``faults`` (504 s) and ``faults_s2`` (449 s). The timeout proof stopped at
+its limit in that run.
 
 Protocol models
 ---------------

@@ -90,7 +90,8 @@ default sizes and timed at the slow corner against `syn/units/constraint.sdc`),
 top at gate level), `make formal-one PROOF=<file>:<task>` (one proof) and
 `make formal-sim` (the formal properties as concurrent assertions in
 Verilator). The test runner takes `TEST_LIMIT` (seconds per test, 600 by
-default) and `TEST_JOBS` (tests run at once).
+default, 1,200 in `.ci/run` because its tests run instrumented) and
+`TEST_JOBS` (tests run at once).
 
 ## Measured results
 
@@ -101,9 +102,9 @@ default) and `TEST_JOBS` (tests run at once).
 | read data cycles, 128 reads outstanding, 100-cycle round trip, footprint within the far filter | at least 95% | 95.2% (20.0 lines per header flit, 128 reads outstanding) | `make test` (test `throughput`) |
 | read data cycles with the far filter full (every read costs a back-invalidation) | reported only | 43.2% (1.0 line per header flit, one back-invalidation per read) | `make test` (test `throughput_filter_full`) |
 | injected bad messages logged with the right cause | at least 99% | 210 of 210 (seed 1), 269 of 269 (seed 2), with the testbench link keeping the link's order | `make test` (tests `faults`, `faults_s2`) |
-| RTL line and branch coverage over the CI test list | at least 90% each | 97.5% of lines (1,762 of 1,808), 96.7% of branches (1,286 of 1,330) | `make coverage` |
-| test plan cover points | every point hit | 92 of 94 hit, 2 listed as known misses | `make coverage` |
-| mutant rows killed by the test named in their row | every row killed or proved equivalent, at most two waived | 27 of 30 killed, 1 proved equivalent (M34), 2 waived (M12 killed by `scripts/mutants.py run M12` after the table's run) | `make mutants` |
+| RTL line and branch coverage over the CI test list | at least 90% each | 97.1% of lines (1,810 of 1,864), 96.5% of branches (1,295 of 1,342) | `make test` then `make coverage-report` |
+| test plan cover points | every point hit | 92 of 94 hit, 2 listed as known misses | `make test` then `make coverage-report` |
+| mutant rows killed by the test named in their row | every row killed or proved equivalent, at most two waived | 27 of 30 killed (M35, drawn after the table's run, killed by `scripts/mutants.py run M35`), 1 proved equivalent (M34), 2 waived | `make mutants` |
 | worst setup slack at 575 MHz, slow corner, after synthesis | 0 ps or more | -2,911 ps with the ABC area script on this revision's RTL before the late-answer change (best figure -1,198 ps, an older tree mapped with the speed script) | `make synth` |
 | cells after synthesis, default sizes | | 1,192,254 (2.15E+05 µm²), ABC area script, same RTL as the slack above | `make synth` |
 | worst setup slack at 575 MHz, slow corner, reduced top (TRACKER_DEPTH 32, FILTER_SETS 256, PA_WIDTH 52), ABC area script | 0 ps or more | -2,835 ps, on this revision's RTL before the WriteDataCancel and late-answer changes | `make gl-sta` |
@@ -235,9 +236,17 @@ gate-level test has not run.
   the small corner `make corner-small` passed all 39 of its tests on the
   previous revision, and at the large corner `make corner-large` passed all 41
   with 1,800 s per test on an older one.
-- The outbound tracker's timeout proof (depth 27, abc bmc3) takes 240 to 510 s
-  against the 540 s limit of its task and can time out on a loaded machine. No
-  other engine was faster.
+- `.ci/run` took 37 minutes on a clean clone of this revision's RTL with an
+  empty HOME (tests 2,214 s, mutants 2,212 s and formal 615 s side by side),
+  against an aim of half an hour, while four unit syntheses, two layouts and
+  three proof runs from outside it shared the 8-core machine. No unloaded run
+  has been timed. In that run the outbound tracker's timeout proof (depth 27,
+  abc bmc3) stopped at its 540 s limit at depth 25. Of three runs of the same
+  proof made beside it on the same loaded machine, one passed and two stopped
+  at the limit, and one of those was on the RTL before this revision. The
+  proof took 240 to 510 s on earlier revisions and passed in every earlier CI
+  run. The tests now run at lower priority than the proofs so that the proofs
+  keep whole cores. No other engine was faster.
 - The message-level rumur model runs its WriteBack-in-fabric variant in
   `make model` with one requesting core in socket 0 (391,882 states). The cut
   leaves out the states where both cores of socket 0 hold or request the line
