@@ -179,6 +179,11 @@ gate-level test has not run.
   set, so back-to-back accesses to one set run at half rate. Lookups of other
   sets start every cycle, and the throughput and latency figures above are
   unchanged.
+- A far WriteBack that misses the filter while a back-invalidation of its
+  line waits is answered as held E with way 0, and the inbound tracker may
+  then pin way 0 of that set for it. This could keep an unrelated line held E
+  out of the drain sweep's mask while the set is cleared. It was seen by
+  reading the RTL and has not been worked through or tested.
 - The header pool merges the next-pointer writes of one flit without
   priority, which relies on the link addresses of one cycle being distinct.
   An assertion checks it in simulation only, because the pool's proof reads
