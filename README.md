@@ -130,7 +130,8 @@ default, 1,200 in `.ci/run` because its tests run instrumented) and
 Tests that fail stay in the suite. Each is listed with its reason in
 `dv/tests/known_failures.list`, as are the cover points no test reaches yet;
 they run in CI and do not fail it. This revision is not releasable: timing at
-575 MHz is not met, no unit has signed off in layout on this revision, and the
+575 MHz is not met, only the registers have signed off in layout on this
+revision, and the
 gate-level test has not run.
 
 - A reset of a bridge alone, without a drain first, loses the lines of its
@@ -200,9 +201,12 @@ gate-level test has not run.
   delay is 32 ps, the smallest fast-corner clock-to-output delay of the
   library's flops, and the minimum output delay of 20 ps has no written
   reason yet. Cells after synthesis (`make pnr-synth-<unit>`): registers
-  4,448, fabric input 14,056, fabric output 16,630. The registers reached
-  detailed routing with 119.2 ps setup slack at WC after clock tree synthesis.
-  No unit has finished layout on this revision, so none signs off. The three
+  4,448, fabric input 14,056, fabric output 16,630. The registers sign off
+  at both corners on this revision's RTL (`make pnr-regs`, then the check of
+  `make pnr-check` for that unit): 4,573 cells, every net routed, no DRC
+  violation, worst setup slack 115.7 ps at WC and 520.7 ps at BC, worst hold
+  slack 45.7 ps at WC and 38.6 ps at BC. `make pnr-check` as a whole fails,
+  because no other unit has finished layout on this revision. The three
   units that signed off on earlier trees (link receive credits, link receive
   errors, link transmit credits) were parts of units now laid out whole.
 - Gate level: `make gl-test` now compiles the netlist model without C++
