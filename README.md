@@ -131,8 +131,7 @@ Tests that fail stay in the suite. Each is listed with its reason in
 `dv/tests/known_failures.list`, as are the cover points no test reaches yet;
 they run in CI and do not fail it. This revision is not releasable: timing at
 575 MHz is not met, only the registers have signed off in layout on this
-revision, and the
-gate-level test has not run.
+revision, and the gate-level test has not run.
 
 - A reset of a bridge alone, without a drain first, loses the lines of its
   socket that the far socket holds E. They read back later with the home's older
