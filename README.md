@@ -251,9 +251,10 @@ revision, and the gate-level test has not run.
   has been timed. In that run the outbound tracker's timeout proof (depth 27,
   abc bmc3) stopped at its 540 s limit at depth 25. Of three runs of the same
   proof made beside it on the same loaded machine, one passed and two stopped
-  at the limit, and one of those was on the RTL before this revision. The
-  proof took 240 to 510 s on earlier revisions and passed in every earlier CI
-  run. The tests now run at lower priority than the proofs so that the proofs
+  at the limit, and one of those was on the RTL before this revision. On the
+  final tree with the machine nearly idle, `make formal` (four proofs at once)
+  passed all 16 tasks, the timeout proof in 213 s. The proof took 240 to
+  510 s on earlier revisions and passed in every earlier CI run. The tests now run at lower priority than the proofs so that the proofs
   keep whole cores. No other engine was faster.
 - The message-level rumur model runs its WriteBack-in-fabric variant in
   `make model` with one requesting core in socket 0 (391,882 states). The cut
