@@ -12,7 +12,7 @@ ABC_AREA_DEFAULT ?= 1
 units_abc_area = $(or $(ABC_AREA_$(1)),$(ABC_AREA_DEFAULT))
 
 units_netlist = $(UNITS_WORK)/results/asap7/$(1)/base/1_2_yosys.v
-UNITS_RTL := $(shell grep -v '^\s*-' rtl/dcb_top.f 2>/dev/null) syn/units/config.mk
+UNITS_RTL := $(shell grep -v '^\s*-' rtl/dcb_top.f 2>/dev/null) syn/units/config.mk syn/config.mk
 
 .PHONY: synth-units synth-units-sta $(addprefix synth-unit-,$(UNITS))
 
