@@ -66,9 +66,11 @@ def unit_row(work, unit):
     row["cells"] = int(cells.group(1))
     row["area"] = float(area.group(1))
     if unit in PARTS:
+        # the hierarchy lists the part first with the cells under it, and the
+        # flattened totals below list it again as one instance
         counts = re.findall(rf"^\s*(\d+)\s+\S+\s+{PARTS[unit]}\$\S+$", top.group(1), re.M)
-        if len(counts) != 1:
-            raise Missing(f"no single {PARTS[unit]} in synth_stat.txt")
+        if not counts:
+            raise Missing(f"no {PARTS[unit]} in synth_stat.txt")
         row["part"] = (PARTS[unit], int(counts[0]))
 
     text = read(work / f"sta_{unit}.log")

@@ -33,6 +33,9 @@ $(UNITS_WORK)/sta_%.log: $(UNITS_WORK)/results/asap7/%/base/1_2_yosys.v syn/unit
 	  PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 sta -no_init -exit syn/units/sta.tcl > $@.tmp 2>&1
 	mv $@.tmp $@
 
+# make would delete the netlists as intermediate files once timed
+.PRECIOUS: $(UNITS_WORK)/results/asap7/%/base/1_2_yosys.v
+
 # The time limit stops the unit's whole process group and leaves a failure
 # record for the table. It catches a mapping that hangs or runs away.
 $(UNITS_WORK)/results/asap7/%/base/1_2_yosys.v: $(UNITS_RTL)
