@@ -17,7 +17,12 @@ set clock_pin [lindex [all_registers -clock_pins] 0]
 # DFFHQx4_ASAP7_75t_R (46 ps at least), and 32 ps is the smallest entry of
 # DFFHQNx1_ASAP7_75t_R, the fastest flop of the library.
 set in_min 32
-set out_min 20
+
+# Every output is captured by a flop on the far side, so it must not change
+# before that flop's hold time has passed. 34 ps is the largest hold entry of
+# DFFHQx4_ASAP7_75t_R, the flop synthesis maps to, at the fast corner, and the
+# minimum output delay is its negative.
+set out_min -34
 
 set_input_delay -max $io_max -clock core_clock -reference_pin $clock_pin $inputs
 set_input_delay -min $in_min -clock core_clock -reference_pin $clock_pin $inputs
