@@ -414,22 +414,23 @@ task automatic test_linkdown_poison();
   final_checks();
 endtask
 
-// A far WriteBack given CompDBID is cancelled while the home holds back every data output,
-// so its poisoned line finds the write buffer full, and the link goes down before the line
-// is written. The poisoned write cannot come from a timeout here, because no timer counts
-// while the home holds the data output, and the far side sends the Cancel unprompted.
+// The WriteData of one far WriteBack is lost on the link while the home holds back every data
+// output and the WriteData of five more fills the write path to it. The entry's timer expires
+// into a poisoned write that finds the write buffer full, and the link goes down before the
+// line is written. The five go out while the first WriteBack is still live in bridge 0, so no
+// tag of theirs is live in the home bridge under another generation.
 task automatic test_linkdown_poison_full();
   tb_line_t lines[$];
   bit [7:0] tag;
   bit [2:0] gen;
   longint t;
+  int timeout;
   tb_op wb;
   tb_op fill[$];
-  tb_msg cancel;
   int n;
+  timeout = timeout_cycles();
   wait_link(200);
-  take_dirty(0, 1, 'h7400, 5, lines);
-  link.dir[0].log_en = 1;
+  take_dirty(0, 1, 'h7400, 6, lines);
   link.dir[1].log_en = 1;
   link.dir[0].check_credits = 0;
 
@@ -437,43 +438,85 @@ task automatic test_linkdown_poison_full();
   link.dir[0].drop_n[3] = 1;
   wb = new_op(OP_WB, lines[0], 0);
   sock[0].cores[0].queue_op(wb);
-  wait_sent(0, L_WB, lines[0], 1000, tag, gen, t);
-  check(t != 0, "WriteBack never left the requester bridge");
-  wait_done(wb, 2000, "WriteBack whose data is lost");
-  cycles(100);
+  wait_sent(1, L_COMPDBID, '0, 1000, tag, gen, t);
+  check(t != 0, "CompDBID never left the home bridge");
 
-  // far WriteData of the other lines fills the write buffer to the held home
+  // far WriteData of the other lines fills the write path to the held home
   sock[1].hold_dat_out = 1;
   for (int i = 1; i < lines.size(); i++) begin
     tb_op op = new_op(OP_WB, lines[i], 0);
     sock[0].cores[i % 2].queue_op(op);
     fill.push_back(op);
   end
-  cycles(400);
+  wait_done(wb, 2000, "WriteBack whose data is lost");
+  foreach (fill[k]) wait_done(fill[k], 2000, "WriteBack into the held write path");
 
-  cancel = new_full(L_CANCEL, tag, gen, '0, 0);
-  cancel.counted = 1;
-  link.dir[0].steal[T_REQ]++;
-  link.dir[0].inject_q.push_back(cancel);
-  cycles(100);
+  t = cycle;
+  n = 0;
+  while (n == 0 && cycle - t < longint'(2 * timeout)) begin
+    bit [31:0] v;
+    bit err;
+    apb_read(1, 12'h0b4, v, err);
+    n = int'(v[15:0]);
+  end
+  check(n == 1, $sformatf("home bridge counted %0d timeouts of far WriteData, expected 1", n));
+  cycles(20);
   note("link down with a poisoned line owed to a full write buffer");
   link.force_down = 1;
   cycles(50);
   sock[1].hold_dat_out = 0;
-  foreach (fill[k]) wait_done(fill[k], 3000, "WriteBack behind the held write buffer");
   bounce_link("poison behind a full write buffer");
   link.dir[0].check_credits = 1;
 
-  // the cancelled line reads back poisoned from its home
+  // the lost line reads back poisoned from its home
   wb = new_op(OP_RS, lines[0], 0);
   wb.expect_err = 1;
   sock[1].cores[0].queue_op(wb);
-  wait_done(wb, 3000, "read of the cancelled line");
-  check(wb.outcome == OUT_POISON, $sformatf("cancelled line read back with outcome %0d, not poison",
+  wait_done(wb, 3000, "read of the lost line");
+  check(wb.outcome == OUT_POISON, $sformatf("lost line read back with outcome %0d, not poison",
                                             wb.outcome));
   drain_log(1);
+  n = count_recs(1, C_TIMEOUT);
+  check(n == 1, $sformatf("home bridge logged %0d timeouts, expected 1", n));
   n = count_recs(1, C_LINK_DOWN);
   check(n == 1, $sformatf("home bridge logged %0d link-down records, expected 1", n));
+  final_checks();
+endtask
+
+// A local read waits on the CompAck-table entry of another read of its line and times out
+// there, so it is answered without being sent. Its lookup proceeds when the CompAck arrives,
+// and the link goes down at offsets swept around that CompAck.
+task automatic test_linkdown_sweep_drop();
+  int timeout;
+  int lo;
+  int hi;
+  int delay;
+  timeout = timeout_cycles();
+  if (!$value$plusargs("sweep_lo=%d", lo)) lo = -4;
+  if (!$value$plusargs("sweep_hi=%d", hi)) hi = 24;
+  delay = 2 * timeout;
+  wait_link(200);
+  sock[0].compack_delay = delay;
+  for (int offset = lo; offset <= hi; offset++) begin
+    tb_line_t line = home_line(1, 'h7600 + tb_line_t'(offset - lo));
+    tb_op first;
+    tb_op second;
+    longint t_ack;
+    first = new_op(OP_RU, line, 0);
+    sock[0].cores[0].queue_op(first);
+    wait_done(first, 2000, "ReadUnique ahead of the waiting read");
+    t_ack = first.t_data + longint'(delay);
+    second = new_op(OP_RS, line, 0);
+    second.expect_err = 1;
+    sock[0].cores[1].queue_op(second);
+    wait_done(second, 2 * timeout, "read waiting on the CompAck-table entry");
+    check(second.outcome == OUT_ERR, $sformatf("waiting read ended with outcome %0d, not an error",
+                                               second.outcome));
+    check(cycle < t_ack, "waiting read answered after the CompAck it waited for");
+    while (cycle < t_ack + longint'(offset)) @(negedge clk);
+    bounce_link($sformatf("drop sweep at offset %0d", offset));
+  end
+  sock[0].compack_delay = 0;
   final_checks();
 endtask
 
@@ -757,6 +800,10 @@ task automatic run_cover_test(output bit found);
     "linkdown_poison_full":
     fork
       test_linkdown_poison_full();
+    join
+    "linkdown_sweep_drop":
+    fork
+      test_linkdown_sweep_drop();
     join
     "linkdown_sweep_write":
     fork
