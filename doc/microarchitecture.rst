@@ -434,6 +434,14 @@ request takes it in the next cycle. The generation of a new allocation is the
 next one not marked stale in the entry's mask. Answers owed by containment
 use the same picker over their flags.
 
+An entry that is answered while it waits on its conflict lookup (by a timeout,
+by a far snoop that took its WriteBack data, or by the drain) moves to
+WAIT_ANSWERED and keeps its place in the waiting list. When its lookup
+proceeds it is not sent. It moves to ANSWER while its answer is still owed,
+and otherwise to DROP, which frees it in the next cycle. DROP is reached
+outside a drain, so a link that goes down at the right cycle starts the drain
+with an entry in DROP.
+
 The outbound tracker puts a register on its own side of every handshake
 except the request port and conflict port A, which carry the request path.
 The link response and data inputs, the REQ and
@@ -889,6 +897,48 @@ smaller ones in flops.
 
 A data pool line holds the 512 data bits, the 16-bit data header and the
 16-bit flit number.
+
+Message order
+-------------
+
+The link carries each direction as one ordered stream, so a response never
+arrives before its request has left and a data flit never arrives before its
+header flit. The receive pools are the only place where link messages change
+order, because each consumer has its own queue. The logic below depends on
+the order of link messages, and each part is kept for the reason given. None
+of it serves only an order that the link cannot produce.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - logic
+     - reason it is kept
+   * - CancelAck and SnpCancelAck held behind the data announced before them
+       (``dcb_link_rx``, ``dcb_link_rx_dat_pool``), and a CancelAck held while
+       the outbound tracker's data skid holds a message (``dcb_out_tracker_recv``)
+     - The header and data pools have separate queues, so a CancelAck can
+       reach its tracker ahead of a CompData from an earlier header flit.
+   * - Late SnpRespData of a first snoop after the dataless answer of the
+       resent snoop (``dcb_filter_snoop_entry``)
+     - The far transmitter sends RSP while DAT waits for credits, so that
+       data can follow the later SnpResp.
+   * - A far request that waits for its own tag, live under another
+       generation (``dcb_in_tracker_alloc``)
+     - The far bridge reuses a tag once its WriteData has left, before the
+       home-side entry has written the line.
+   * - A queued Cancel dropped when its stale mark has cleared
+       (``dcb_out_tracker_send``)
+     - The CancelAck of the first Cancel, or the drain, can clear the mark
+       while a resent Cancel waits.
+   * - Responses judged against the entry's state and generation: a response
+       or response-arrived mark for an entry not sent, far WriteData for an
+       entry not waiting for it, and an ErrResp and CompData for one read in
+       one cycle (``dcb_out_tracker_check``, ``dcb_out_tracker_table``,
+       ``dcb_in_tracker_write``, ``dcb_out_tracker_recv``)
+     - The link never produces these from a correct far bridge, but a faulty
+       one can. Each is logged as an orphan or duplicate response and leaves
+       the entry unchanged.
 
 Deadlock avoidance
 ------------------

@@ -82,6 +82,18 @@ type and the inbound tracker's state type in the order they are declared. When
 a tracker's states change, ``dv/coverage/dcb_cover_out_drain.sv`` or
 ``dv/coverage/dcb_cover_in_drain.sv`` and the table change with them.
 
+Two of these points need the drain to start in a narrow window. An outbound
+entry holds DROP for one cycle, when a request that timed out while it waited
+on its lookup has been answered and the lookup then proceeds.
+``linkdown_sweep_drop`` makes a read wait on the CompAck-table entry of an
+earlier read whose CompAck the requester holds back, lets it time out there,
+and takes the link down at each offset from 4 cycles before to 24 cycles after
+that CompAck. An inbound entry holds POISON while its poisoned write finds the
+write buffer to the home full. ``linkdown_poison_full`` loses one far
+WriteData on the link while the home holds back its data input and the
+WriteData of five other lines fills the path to it, so the entry expires into
+POISON and stays there until the test takes the link down.
+
 Link model
 ----------
 
@@ -313,8 +325,7 @@ Results
 
 One ``make coverage`` run on a clean clone of this revision, before
 ``wb_taken_unsent`` was added, gave the figures
-below. The 2 missed points are listed with their reasons in
-``dv/tests/known_failures.list``.
+below.
 
 .. list-table::
    :header-rows: 1
@@ -333,9 +344,12 @@ below. The 2 missed points are listed with their reasons in
      - all hit
      - 92 hit, 2 missed
 
-The missed points are the outbound DROP and inbound POISON tracker states at
-the start of a link-down drain. Conflict rows 5 and 13 are hit only by
-directed tests.
+The 2 missed points were the outbound DROP and inbound POISON tracker states
+at the start of a link-down drain. ``linkdown_sweep_drop`` and the present
+``linkdown_poison_full`` were then written for them, and a coverage build of
+this revision that ran only those two tests hit both points. The whole
+coverage run has not been repeated since. Conflict rows 5 and 13 are hit only
+by directed tests.
 
 Continuous integration
 ----------------------
