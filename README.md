@@ -229,17 +229,17 @@ revision, and the gate-level test has not run.
   a timed-out ReadUnique's tag is reused. Conflict row 5 is hit in random
   traffic by `race_d20_s51_far_faults`, and row 13 is still reached only by
   the directed test `late_home`.
-- Two cover points are not reached. `down.out.drop` is unreachable under the
-  specification (Link down and drain): an outbound WriteBack given CompDBID
-  goes to DROP only inside a drain, the drain waits for its WriteData or
-  WriteDataCancel, and a new drain starts only after the last has ended. The
-  state has not yet been removed or shown unreachable by a proof.
-  `down.in.poison` is the aim of the new test `linkdown_poison_full`, which
-  passes, but no coverage run has checked that it reaches the point.
+- The test plan figure above predates `linkdown_sweep_drop` and the present
+  `linkdown_poison_full`, which reach the points `down.out.drop` and
+  `down.in.poison`. A coverage build ran only those two tests and hit both,
+  and the whole coverage run has not been repeated.
 - The testbench link now keeps the link's order in every test. The cases
   that used to reach their race only through a message passing an earlier one
   were reworked (`model_victim_under_snoop` now holds a fabric output
-  instead). RTL that served only such orders has not been looked for.
+  instead). The order-dependent logic found in link receive, both trackers,
+  the conflict unit and the filter is listed in the microarchitecture under
+  Message order, and none of it serves only such orders. The search was not
+  a line-by-line review of those units.
 - The parameter corners are not in CI and have not run on this revision. At
   the small corner `make corner-small` passed all 39 of its tests on the
   previous revision, and at the large corner `make corner-large` passed all 41
