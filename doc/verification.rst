@@ -188,6 +188,93 @@ of cancels sent by the cores and taken by the homes. The two must be equal
 when the test saw no error response and no poisoned line, because a cancel
 lost to containment reaches the home as a poisoned write.
 
+Meeting tests
+-------------
+
+The meeting tests land two events on one entry, line, filter set or error log
+in one cycle. The cycle in which two events meet inside the bridge depends on
+its pipeline depth, which is not visible at the ports. Each test therefore
+sweeps the relative timing of the two events one cycle at a time over a window
+wider than that depth, and checks at every step an outcome that the
+specification allows. Where the outcome changes inside the window, the test
+also checks that the sweep crossed the change. Every step uses new lines, and
+the reference model checks data values and single writer throughout.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - test
+     - meeting and sweep
+     - checked at every step
+   * - ``meet_timeout_data``
+     - The data flit of a far CompData and the expiry of its outbound
+       ReadShared entry, with a timeout of 200 one-cycle ticks
+       (``timeout_cfg=c80001``). The far home's answer is delayed so that the
+       flit arrives from 10 cycles before to 10 cycles after the expiry, from
+       a round trip measured first.
+     - The read ends either with data, no record and no Cancel, or with
+       ErrResp within the answer bound, one timeout record, a Cancel, its
+       CancelAck, and a late-response record exactly when the data came.
+       Both outcomes occur in the sweep.
+   * - ``meet_cancelack_late``
+     - A late CompData and the CancelAck of its generation. The link model
+       holds both and releases them in one header flit (CancelAck in the
+       first slot, ahead of the data group) or with the CancelAck 0 to 4
+       cycles after the data flit.
+     - One timeout and one late-response record per read, and a duplicate
+       response only for a CancelAck of a resent Cancel. A read stream of
+       4,000 cycles afterwards raises no record.
+   * - ``meet_line_free``
+     - A local ReadShared accepted from 7 cycles before to 5 after the free
+       of the line's CompAck-table entry (CompAck held 16 cycles), and from
+       8 before to 5 after its outbound WriteBack entry frees as the
+       WriteData leaves.
+     - The read completes with the right data within 1,000 cycles and leaves
+       on the link after the CompAck or the WriteData. The offsets -1, 0
+       and 1 occur in both sweeps.
+   * - ``meet_snoop_data``
+     - A far SnpUnique that its home ordered after the far read, arriving 1
+       to 6 cycles after the data flit of the read's CompData. The link model
+       holds both and releases them with that spacing.
+     - The snoop is deferred. It reaches the local caches after the CompAck,
+       which the requester holds for 30 cycles, and both requests complete
+       with the right data.
+   * - ``meet_filter_set``
+     - Two operations on two lines of one filter set, for every ordered pair
+       of far ReadShared, ReadUnique and WriteBack and home SnpShared and
+       SnpUnique, reaching bridge 0 0, 1 and 2 cycles apart from delays
+       measured first. Then a back-invalidation, caused by a far ReadShared
+       of a seventeenth line of a full set, beside each far kind, a home
+       SnpUnique and a second eviction.
+     - After each pair the far cores write every line they hold E, and the
+       home's cores read every line unique, which reaches the far copies
+       only through the filter. A lost or wrong filter entry therefore shows
+       as a data or single-writer failure. Link snoops of one line never
+       overlap.
+   * - ``meet_linkdown``
+     - The link goes down from 4 cycles before to 4 cycles after the
+       allocation of a local ReadShared, and around the arrival of its data
+       flit.
+     - ErrResp for every read of the first sweep, data or ErrResp in the
+       second, never both. Every drain ends quiesced, and reads in both
+       directions complete after the last link up.
+   * - ``meet_log_pop``
+     - A pop of ``ERR_LOG_HEAD1`` from 0 to 47 cycles after an orphan Comp is
+       injected, first with one record in the log and then with the log full.
+     - With room, the pop returns the older record and the new one stays.
+       With the log full, the pop returns the oldest record, and the new
+       record is kept (``COUNT`` 32) or lost (``COUNT`` 31 and one
+       ``OVERFLOW``). Once lost at one offset it is lost at every later one.
+       ``ERR_COUNT[4]`` counts every record, lost or kept.
+
+A local Evict is answered at once and never reaches the far filter, so
+``meet_filter_set`` has no Evict pair. The home model never answers ErrResp,
+so ``meet_timeout_data`` meets the expiry with data only. With the log full,
+``meet_log_pop`` cannot tell the offset at which the pop and the new record
+meet in one cycle from the one after it, so it checks the order of the
+outcomes but not the offset at which they change.
+
 Mutants
 -------
 

@@ -686,6 +686,7 @@ module tb_top #(
   `include "tb_tests_filter.svh"
   `include "tb_tests_cover.svh"
   `include "tb_tests_late.svh"
+  `include "tb_tests_meet.svh"
 
   initial begin
     string cases_dir;
