@@ -220,15 +220,15 @@ the reference model checks data values and single writer throughout.
    * - ``meet_cancelack_late``
      - A late CompData and the CancelAck of its generation. The link model
        holds both and releases them in one header flit (CancelAck in the
-       first slot, ahead of the data group) or with the CancelAck 0 to 4
+       first slot, ahead of the data group) or with the CancelAck 1 to 3
        cycles after the data flit.
      - One timeout and one late-response record per read, and a duplicate
        response only for a CancelAck of a resent Cancel. A read stream of
        4,000 cycles afterwards raises no record.
    * - ``meet_line_free``
-     - A local ReadShared accepted from 7 cycles before to 5 after the free
+     - A local ReadShared accepted in 13 consecutive cycles around the free
        of the line's CompAck-table entry (CompAck held 16 cycles), and from
-       8 before to 5 after its outbound WriteBack entry frees as the
+       6 cycles before to 6 after its outbound WriteBack entry frees as the
        WriteData leaves.
      - The read completes with the right data within 1,000 cycles and leaves
        on the link after the CompAck or the WriteData. The offsets -1, 0
@@ -274,6 +274,46 @@ so ``meet_timeout_data`` meets the expiry with data only. With the log full,
 ``meet_log_pop`` cannot tell the offset at which the pop and the new record
 meet in one cycle from the one after it, so it checks the order of the
 outcomes but not the offset at which they change.
+
+One run of each meeting test on this revision passed, on a shared machine under
+a load of about 20 on 8 cores. No test is on the known-failures list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - test
+     - result
+     - wall time
+     - processor time
+   * - ``meet_timeout_data``
+     - pass
+     - 26 s
+     - 13 s
+   * - ``meet_cancelack_late``
+     - pass
+     - 21 s
+     - 10 s
+   * - ``meet_line_free``
+     - pass
+     - 20 s
+     - 9 s
+   * - ``meet_snoop_data``
+     - pass
+     - 6 s
+     - 2 s
+   * - ``meet_filter_set``
+     - pass
+     - 101 s
+     - 46 s
+   * - ``meet_linkdown``
+     - pass
+     - 111 s
+     - 54 s
+   * - ``meet_log_pop``
+     - pass
+     - 58 s
+     - 22 s
 
 Mutants
 -------

@@ -200,8 +200,8 @@ task automatic test_meet_timeout_data();
   final_checks();
 endtask
 
-// a late CompData and the CancelAck of its generation arrive back to back, from the same
-// header flit (gap -1) to four cycles apart
+// a late CompData and the CancelAck of its generation arrive back to back, in one header
+// flit (gap -1) or one to three cycles apart
 task automatic test_meet_cancelack_late();
   int timeout;
   int allocs;
