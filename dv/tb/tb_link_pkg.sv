@@ -19,7 +19,10 @@ package tb_link_pkg;
 
   // placed only by directed tests, never by the random fault stream
   localparam int K_POOL_OVERRUN = 19;
-  localparam int NUM_KINDS = 20;
+
+  // not injected: the answer to a Cancel or SnpCancel that its sender resent
+  localparam int K_CANCEL_AGAIN = 20;
+  localparam int NUM_KINDS = 21;
 
   function automatic string kind_name(int k);
     case (k)
@@ -42,6 +45,7 @@ package tb_link_pkg;
       K_FLAG_DAT: return "flagged data flit";
       K_DUP_REQ: return "reused far tag";
       K_POOL_OVERRUN: return "pool overrun";
+      K_CANCEL_AGAIN: return "answer to a resent cancel";
       default: return "none";
     endcase
   endfunction
@@ -189,6 +193,11 @@ package tb_link_pkg;
     bit cut_ok;
     tb_fault cut_pend;
 
+    // A Cancel or SnpCancel resent before its answer arrived is answered twice, and only the
+    // first answer is taken. Marks the answers delivered since the cancel was last sent.
+    bit predict_cancel_again;
+    bit cancel_answered[2][256][8];
+
     // receiver's view of the output stream
     int rcv_expect;
     int emit_cnt;
@@ -238,6 +247,7 @@ package tb_link_pkg;
       rate_corrupt = 0;
       faults_injected = 0;
       fault_rate = 0;
+      predict_cancel_again = 0;
       kind_next = 1;
       cut_ok = 0;
       for (int k = 0; k < NUM_KINDS; k++) begin
@@ -285,6 +295,7 @@ package tb_link_pkg;
       crd_inj = -1;
       crd_inj_age = 0;
       for (int t = 0; t < TB_NUM_TYPES; t++) steal[t] = 0;
+      foreach (cancel_answered[k, t, g]) cancel_answered[k][t][g] = 0;
       unannounced_run = 0;
       for (int t = 0; t < TB_NUM_TYPES; t++) begin
         in_cnt[t] = 0;
@@ -622,6 +633,21 @@ package tb_link_pkg;
       m.counted = 1;
       kind_count[K_POOL_OVERRUN]++;
       inject_q.push_back(m);
+    endfunction
+
+    function void cancel_answer(tb_msg m);
+      int k = (m.op == L_SNPCANCELACK) ? 1 : 0;
+      if (cancel_answered[k][m.tag][m.gen]) begin
+        tb_fault f = new(K_CANCEL_AGAIN, C_DUPLICATE);
+        f.alt_cause = C_ORPHAN;
+        f.from_msg(m);
+        f.chk_flit = 0;
+        f.t = now;
+        recs.push_back(f);
+        faults_injected++;
+        kind_count[K_CANCEL_AGAIN]++;
+      end
+      cancel_answered[k][m.tag][m.gen] = 1;
     endfunction
 
     function tb_fault line_fault(int k, int cause, tb_msg m);
@@ -1034,6 +1060,10 @@ package tb_link_pkg;
           if (dlv_expect > 0) dlv_expect--;
         end else begin
           int nl = 0;
+          if (predict_cancel_again)
+            foreach (msgs[k])
+              if (!msgs[k].is_dat && (msgs[k].op == L_CANCELACK || msgs[k].op == L_SNPCANCELACK))
+                cancel_answer(msgs[k]);
           foreach (msgs[k]) if (msgs[k].is_dat) nl++;
           if (nl > 0) begin
             dlv_expect = nl;
@@ -1088,7 +1118,7 @@ package tb_link_pkg;
     int granted[TB_NUM_TYPES];
     int spent[TB_NUM_TYPES];
     bit check_credits;
-    bit [4:0] req_op[256];
+    bit [4:0] req_op[256][8];
     tb_link_sock_dir peer;
     bit check_grants;
     bit [4:0] snp_op[256];
@@ -1116,7 +1146,7 @@ package tb_link_pkg;
         granted[t] = 0;
         spent[t] = 0;
       end
-      foreach (req_op[i]) req_op[i] = 0;
+      foreach (req_op[i, g]) req_op[i][g] = 0;
       foreach (snp_op[i]) snp_op[i] = 0;
       pool_size = '{8, 8, 8, 104, 128};
       snpu_hit = 0;
@@ -1135,7 +1165,10 @@ package tb_link_pkg;
     virtual function void on_sent(tb_msg m);
       if (trace) $display("[%0d] link tx%0d %s", now, src, m.str());
       if (keep_events) departed.push_back(m);
-      if (!m.is_dat && m.op[4:3] == 2'd0) req_op[m.tag] = m.op;
+      if (!m.is_dat && (m.op == L_RS || m.op == L_RU || m.op == L_WB))
+        req_op[m.tag][m.gen] = m.op;
+      if (peer != null && !m.is_dat && (m.op == L_CANCEL || m.op == L_SNPCANCEL))
+        peer.cancel_answered[(m.op == L_SNPCANCEL) ? 1 : 0][m.tag][m.gen] = 0;
       if (!m.is_dat && (m.op == L_SNPS || m.op == L_SNPU)) begin
         snp_op[m.tag] = m.op;
         snp_gen[m.tag] = m.gen;
@@ -1147,10 +1180,12 @@ package tb_link_pkg;
         snpu_hit = peer.snp_op[m.tag] == L_SNPU && peer.snp_gen[m.tag] == m.gen;
         peer.snp_op[m.tag] = 0;
       end
+      // a timed-out request's tag can be reused under another generation before its late
+      // answer passes, so the answer is judged against the request of its own generation
       if (m.is_dat && check_grants && peer != null) begin
         if (m.op[2:0] == D_COMPDATA_E)
-          check(peer.req_op[m.tag] != L_RS, $sformatf(
-                "tx%0d CompData_E for a ReadShared (tag %0d)", src, m.tag));
+          check(peer.req_op[m.tag][m.gen] != L_RS, $sformatf(
+                "tx%0d CompData_E for a ReadShared (tag %0d gen %0d)", src, m.tag, m.gen));
       end
     endfunction
 
