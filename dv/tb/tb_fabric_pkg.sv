@@ -39,6 +39,7 @@ package tb_fabric_pkg;
     longint t_queue;
     longint t_issue;
     longint t_accept;
+    longint stall_accept;
     longint t_done;
     longint t_data;
   endclass
@@ -89,6 +90,7 @@ package tb_fabric_pkg;
     // link-down window per far socket, and values its cores wrote inside it
     bit window[2];
     bit [63:0] window_values[tb_line_t][$];
+    bit home_stored[tb_line_t];
     int n_window_stores;
 
     // values the homes granted across the link, in grant order per line
@@ -218,8 +220,15 @@ package tb_fabric_pkg;
         n_window_stores++;
         return;
       end
+      if (home_of(line) == s && window[1-s]) home_stored[line] = 1;
       value[line] = v;
       if (poisoned.exists(line)) poisoned.delete(line);
+    endfunction
+
+    function void start_window();
+      window[0] = 1;
+      window[1] = 1;
+      home_stored.delete();
     endfunction
 
     function void on_done(tb_op op);
@@ -268,12 +277,15 @@ package tb_fabric_pkg;
     endfunction
 
     // answer bound of a request the bridge accepted, once per request
+    // cycles in which the fabric held the bridge's response or data output do not count
     function void check_answer_bound();
       if (answer_bound == 0) return;
       foreach (all_ops[k]) begin
         tb_op op = all_ops[k];
-        if (op.remote && op.issued && !op.done && !op.late && op.t_accept > 0 &&
-            now - op.t_accept > longint'(answer_bound)) begin
+        longint age;
+        if (!op.remote || !op.issued || op.done || op.late || op.t_accept <= 0) continue;
+        age = longint'(now) - op.t_accept - (cores[op.s][op.c].sock.n_stall - op.stall_accept);
+        if (age > longint'(answer_bound)) begin
           op.late = 1;
           check(0, $sformatf("s%0dc%0d op %0d on line %0h accepted at %0d is not answered after %0d cycles",
                              op.s, op.c, op.kind, op.line, op.t_accept, answer_bound));
@@ -315,6 +327,8 @@ package tb_fabric_pkg;
     int max_out;
     bit lenient;
     bit any_order;
+    bit far_wb_guard;
+    bit hold_far_wb;
 
     function new(int s, int c, tb_ref rf);
       this.s = s;
@@ -324,6 +338,8 @@ package tb_fabric_pkg;
       max_out = 256;
       lenient = 0;
       any_order = 0;
+      far_wb_guard = 0;
+      hold_far_wb = 0;
     endfunction
 
     function int state(tb_line_t line);
@@ -382,6 +398,16 @@ package tb_fabric_pkg;
       else home.request(c, fop, {1'b0, 9'(t)}, op.line, op);
     endfunction
 
+    // A far WriteBack that the bridge must queue behind the other core's request of its line
+    // can leave late enough for its answer to be held, so with the guard on it waits instead.
+    function bit far_wb_waits(tb_line_t line);
+      tb_core other;
+      if (!far_wb_guard) return 0;
+      if (hold_far_wb) return 1;
+      other = sock.cores[1-c];
+      return other.busy.exists(line) && other.busy[line] > 0;
+    endfunction
+
     function bit try_issue(tb_op op);
       int cur;
       if (busy.exists(op.line) && busy[op.line] > 0) return 0;
@@ -397,6 +423,7 @@ package tb_fabric_pkg;
           else send(op, F_RU);
         end
         OP_WB, OP_EV: begin
+          if (cur == ST_E && op.remote && far_wb_waits(op.line)) return 0;
           if (cur == ST_E) begin
             set_state(op.line, ST_WB);
             send(op, F_WB);
@@ -895,6 +922,7 @@ package tb_fabric_pkg;
 
     // statistics
     longint n_dat_out;
+    longint n_stall;
     bit in_reset;
     bit reset_next;
     bit send_snoops;
@@ -927,6 +955,7 @@ package tb_fabric_pkg;
       snoop_lat = 2;
       home_snoop_delay = 0;
       n_dat_out = 0;
+      n_stall = 0;
       in_reset = 0;
       reset_next = 0;
       send_snoops = 1;
@@ -1097,10 +1126,15 @@ package tb_fabric_pkg;
       end
       if (trace) trace_sample();
       if (rf.trace_on) trace_line_ports();
+      if ((o_rsp_out_valid && !i_rsp_out_ready) || (o_dat_out_valid && !i_dat_out_ready))
+        n_stall++;
       if (i_req_valid && o_req_in_ready) begin
         tb_fmsg m = q_req.pop_front();
         if (first_req_accept < 0) first_req_accept = now;
-        if (m.owner != null) m.owner.t_accept = now;
+        if (m.owner != null) begin
+          m.owner.t_accept = now;
+          m.owner.stall_accept = n_stall;
+        end
         i_req_valid = 0;
       end
       if (i_snp_valid && o_snp_in_ready) begin
@@ -1245,8 +1279,11 @@ package tb_fabric_pkg;
         foreach (cores[c].st[line]) if (home_of(line) != s && cores[c].st[line] != ST_I)
           lines.push_back(line);
         foreach (lines[k]) begin
-          // the far drain writes held-E lines poisoned, so their value is gone
-          if (cores[c].st[lines[k]] == ST_E || cores[c].st[lines[k]] == ST_WB)
+          // The far drain writes held-E lines poisoned, so their value is gone. A home core
+          // that has stored to the line since the link went down was granted it after that
+          // write, because the home snooped the far drain first, so its value stands.
+          if ((cores[c].st[lines[k]] == ST_E || cores[c].st[lines[k]] == ST_WB) &&
+              !rf.home_stored.exists(lines[k]))
             rf.poisoned[lines[k]] = 1;
           cores[c].set_state(lines[k], ST_I);
           n++;

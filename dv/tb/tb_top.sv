@@ -163,6 +163,7 @@ module tb_top #(
   tb_cover cov;
   bit cov_on;
   bit prev_down;
+  bit prev_link_up;
   tb_link link;
   tb_socket sock[2];
   longint cycle;
@@ -379,13 +380,16 @@ module tb_top #(
 
       rf.link_down = !link.up || !link_en[0] || !link_en[1];
       if (rf.link_down && !prev_down && cycle > 0) begin
-        rf.window[0] = 1;
-        rf.window[1] = 1;
+        rf.start_window();
         cov.link_down();
       end
       prev_down = rf.link_down;
       link.step(link_en[0], link_en[1], link_tx_valid[0], link_tx_flit[0], link_crd_out[0],
                 link_tx_valid[1], link_tx_flit[1], link_crd_out[1]);
+      if (cov_on && link.up != prev_link_up)
+        note(link.up ? "link up" : $sformatf("link down (link enable s0 %0d, s1 %0d)", link_en[0],
+                                             link_en[1]));
+      prev_link_up = link.up;
 
       if (cov_on) cover_step();
       for (int s = 0; s < 2; s++) begin
@@ -710,6 +714,7 @@ module tb_top #(
     cov = new(11);
     cov_on = 0;
     prev_down = 1;
+    prev_link_up = 0;
     link = new(link_delay);
     for (int s = 0; s < 2; s++) sock[s] = new(s, rf);
     link.dir[0].trace = $test$plusargs("trace");
