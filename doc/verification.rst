@@ -85,17 +85,20 @@ a tracker's states change, ``dv/coverage/dcb_cover_out_drain.sv`` or
 Link model
 ----------
 
-The testbench link between the two bridges delays every flit by the link
-delay of the test, and it can drop, duplicate, flag or corrupt a message and
-insert messages and flits of its own. It never lets a message of the far
-transmitter pass an earlier one, because the specification's link controller
-never reorders flits. A message held back by a test (the ``hold`` command of a
-case file) holds every later message of every class behind it, and held
-messages leave in their order of arrival, the messages of one header flit in
-one header flit again. The link model checks this order on every header flit
-it sends. A test that needs one class of a socket to wait while others move
-holds that socket's fabric output instead (``fabhold``), so the far bridge
-itself answers late, or withholds credits.
+The testbench link between the two bridges delays every flit by the link delay
+of the test, and it can drop, duplicate, flag or corrupt a message and insert
+messages and flits of its own. It checks that no CompData_E answers a
+ReadShared, and it matches each answer to the request of its own tag and
+generation, because a late answer can pass after the tag of a timed-out
+request has been reused. It never lets a message of the far transmitter pass
+an earlier one, because the specification's link controller never reorders
+flits. A message held back by a test (the ``hold`` command of a case file)
+holds every later message of every class behind it, and held messages leave in
+their order of arrival, the messages of one header flit in one header flit
+again. The link model checks this order on every header flit it sends. A test
+that needs one class of a socket to wait while others move holds that socket's
+fabric output instead (``fabhold``), so the far bridge itself answers late, or
+withholds credits.
 
 Contention tests
 ----------------
@@ -104,10 +107,12 @@ The contention tests ``race`` and ``race_heavy`` let the cores of both sockets
 issue random operations on a small set of hot lines of both homes, and then
 wait for the traffic to drain. Every state change is checked for single
 writer, every delivery against the reference model's value, and every line
-that crosses the link against the grant order of its home. An error response,
-a poisoned line or a logged fault fails the test unless the table below
-allows it. The options below change the stimulus, and a seed run without
-them gives the same traffic as before they were added.
+that crosses the link against the grant order of its home. Every far request
+must be answered within the specification's bound plus 62 cycles of slack,
+counted without the cycles in which the fabric held the bridge's response or
+data output. An error response, a poisoned line or a logged fault fails the
+test unless the table below allows it. The options below change the stimulus,
+and a seed run without them gives the same traffic as before they were added.
 
 .. list-table::
    :header-rows: 1
@@ -147,18 +152,34 @@ them gives the same traffic as before they were added.
      - from cycle 1,000, every 3N cycles the link output of one socket is
        held for N cycles, and answers that reach it in the last 100 of them
        for 60 cycles more. N is set above the timeout, so far answers come
-       late, snoops are sent again, and the late SnpRespData of a snoop sent
-       again answers the home early. From 300 cycles before a hold until 200
-       after it, the other socket sends no WriteBack to the held socket's home,
-       because a WriteBack answered past the timeout takes the link down.
-       Error responses, poisoned lines, timeouts (cause 13) and late
-       responses (cause 6) are allowed, and the grant order is not checked.
+       late, snoops and Cancels are sent again, and the late SnpRespData of a
+       snoop sent again answers the home early. As a hold ends, a core of the
+       other home reads every line whose snoop was sent again, so that the
+       home can snoop the bridge again while the resent snoop is out. No
+       WriteBack crosses the
+       link, in either direction, from 300 + 2D cycles before a hold until
+       260 + 2D cycles after its N cycles end (D is the link delay), and a
+       core keeps a far WriteBack back while the other core of its socket has
+       a request of the line outstanding. A WriteBack answered past the
+       timeout takes the link down, and the held socket's own WriteBack waits
+       in the link behind its held answers. Error responses, poisoned lines,
+       timeouts (cause 13) and late responses (cause 6) are allowed, and the
+       grant order is not checked. The error logs are drained during the
+       test, and the second answer to a Cancel or SnpCancel that was sent
+       again must be logged as a duplicate or orphan response.
+   * - ``race_far_linkdown``
+     - with ``race_far_late``, a WriteBack is held back only when it is
+       generated, and only one from the other socket to the held socket's
+       home, and no core reads the lines of resent snoops. WriteBacks then
+       time out after they have left, and the link goes down during the
+       holds.
    * - ``race_dup_tags=R``
      - R in 100,000 far requests and snoops are sent twice under the same
        tag and generation. The error logs are drained during the test, and
        at least 99% of the repeats must be logged as duplicate far tags
        (cause 12) with their class, opcode, tag and generation. A record of
-       any other cause than 6, 12 or 13 fails the test.
+       any other cause than 6, 12 or 13 that the test does not expect fails
+       the test.
    * - ``timeout_cfg=H``
      - ``TIMEOUT`` written to both bridges before link up, in hex
 

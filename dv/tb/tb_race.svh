@@ -14,7 +14,9 @@ int race_hold;
 bit race_quiet[2];
 int race_far_late;
 int race_dup_tags;
-bit race_no_wb[2];
+bit race_far_linkdown;
+bit race_no_wb;
+bit race_no_wb_home[2];
 
 // hot lines of one home, in three groups: sharing all low 20 bits, sharing only the filter
 // set, and in distinct sets (with race_one_set, only the first two)
@@ -69,8 +71,10 @@ function automatic void race_ops_of(int s);
     endcase
 
     // a WriteBack whose CompDBID comes back past the timeout takes the link down, so none
-    // goes to a home whose answers are about to be held
-    if (kind == OP_WB && home_of(line) != s && race_no_wb[home_of(line)]) kind = OP_STORE;
+    // crosses the link while either direction may be held
+    if (kind == OP_WB && home_of(line) != s &&
+        (race_far_linkdown ? race_no_wb_home[home_of(line)] : race_no_wb))
+      kind = OP_STORE;
     op = new();
     op.kind = kind;
     op.line = line;
@@ -172,27 +176,73 @@ endtask
 // in the last 100 cycles of the hold wait 60 cycles more, which leaves the home a window to
 // snoop the line again while the resent snoop is out. The link keeps its order, so every
 // message behind a held one waits too.
+//
+// No WriteBack crosses the link from a while before a hold until after it, in either
+// direction. The held socket's own WriteBack waits in the link behind its held answers, and
+// the other socket's waits for a held CompDBID, and either way it times out after it has
+// left, which takes the link down. WriteBacks already queued at a core wait for the window
+// to close.
+//
+// With race_far_linkdown only the other socket's WriteBacks are held back, and only when they
+// are generated, so WriteBacks time out and the link goes down during the holds.
 function automatic void race_late_answers(int elapsed);
   int period = 3 * race_far_late;
+  int lead = 300 + 2 * link_delay;
+  int trail = 200 + 2 * link_delay;
   int start = elapsed - 1000;
   int phase;
   int victim;
   if (start < 0) begin
-    if (start == -300) race_no_wb[0] = 1;
-    return;
+    if (start == -lead) race_no_wb = 1;
+    if (start == -300) race_no_wb_home[0] = 1;
+  end else begin
+    phase = start % period;
+    victim = (start / period) % 2;
+    if (phase == 0) begin
+      link.dir[victim].hold_until[2] = now + longint'(race_far_late);
+      link.dir[victim].hold_until[3] = now + longint'(race_far_late);
+    end else if (phase == race_far_late - 100) begin
+      link.dir[victim].hold_until[2] = now + 160;
+    end else if (phase == race_far_late && !race_far_linkdown) begin
+      race_read_resent(1 - victim);
+    end
+    if (phase == race_far_late + 60 + trail) race_no_wb = 0;
+    if (phase == period - lead) race_no_wb = 1;
+    if (phase == race_far_late + 200) race_no_wb_home[victim] = 0;
+    if (phase == period - 300) race_no_wb_home[1-victim] = 1;
   end
-  phase = start % period;
-  victim = (start / period) % 2;
-  if (phase == 0) begin
-    link.dir[victim].hold_until[2] = now + longint'(race_far_late);
-    link.dir[victim].hold_until[3] = now + longint'(race_far_late);
-  end else if (phase == race_far_late - 100) begin
-    link.dir[victim].hold_until[2] = now + 160;
-  end else if (phase == race_far_late + 200) begin
-    race_no_wb[victim] = 0;
-  end else if (phase == period - 300) begin
-    race_no_wb[1-victim] = 1;
-  end
+  race_guard_writebacks(race_no_wb);
+endfunction
+
+// As the held data leaves, a core of the home reads each line whose snoop was sent again, so
+// that the home can snoop the bridge while the resent snoop is still out.
+function automatic void race_read_resent(int h);
+  cv_bridge x = cov.br[h];
+  bit done[tb_line_t];
+  foreach (x.snoop[i])
+    foreach (x.snoop[j]) begin
+      tb_line_t line = x.snoop[i].line;
+      tb_core core = sock[h].cores[done.size() % 2];
+      tb_op op;
+      if (j <= i || x.snoop[j].line != line || x.snoop[j].tag != x.snoop[i].tag) continue;
+      if (x.snoop[i].kind != SK_HOME || done.exists(line) || home_of(line) != h) continue;
+      if (core.pend_q.size() + core.out_ops.size() >= race_queue) continue;
+      done[line] = 1;
+      op = new();
+      op.kind = OP_RU;
+      op.line = line;
+      op.value = {32'(h * 2), 32'(rnd())};
+      core.queue_op(op);
+      race_ops++;
+    end
+endfunction
+
+function automatic void race_guard_writebacks(bit hold);
+  for (int s = 0; s < 2; s++)
+    for (int c = 0; c < 2; c++) begin
+      sock[s].cores[c].far_wb_guard = race_far_late > 0 && !race_far_linkdown;
+      sock[s].cores[c].hold_far_wb = hold;
+    end
 endfunction
 
 // stall phases: one socket's fabric outputs are blocked for a while, and then its bridge
@@ -229,12 +279,24 @@ task automatic race_wait_ops(int ncycles);
     race_ops_of(0);
     race_ops_of(1);
   end
+
+  // queued far WriteBacks wait until the last hold has passed
+  if (race_far_late > 0 && !race_far_linkdown) begin
+    longint hold_end = 0;
+    for (int d = 0; d < 2; d++)
+      for (int c = 2; c < 4; c++)
+        if (link.dir[d].hold_until[c] > hold_end) hold_end = link.dir[d].hold_until[c];
+    hold_end += longint'(200 + 2 * link_delay);
+    while (longint'(now) < hold_end) @(negedge clk);
+  end
+  race_no_wb = 0;
+  race_no_wb_home = '{0, 0};
+  race_guard_writebacks(0);
   sock[0].bp_out = race_bp;
   sock[1].bp_out = race_bp;
   for (int s = 0; s < 2; s++) begin
     sock[s].hold_snp_out = 0;
     race_quiet[s] = 0;
-    race_no_wb[s] = 0;
   end
 endtask
 
@@ -253,9 +315,11 @@ task automatic race_setup(int lines, int queue, int pct, int bp);
   if (!$value$plusargs("race_snoop_all=%d", snoop_all)) snoop_all = 0;
   if (!$value$plusargs("race_far_late=%d", race_far_late)) race_far_late = 0;
   if (!$value$plusargs("race_dup_tags=%d", race_dup_tags)) race_dup_tags = 0;
+  race_far_linkdown = $test$plusargs("race_far_linkdown");
+  race_no_wb = 0;
+  race_no_wb_home = '{0, 0};
   for (int s = 0; s < 2; s++) begin
     race_quiet[s] = 0;
-    race_no_wb[s] = 0;
     sock[s].home.snoop_all_pct = snoop_all;
     race_max_out[s] = 0;
     race_max_in[s] = 0;
@@ -283,6 +347,7 @@ task automatic race_setup(int lines, int queue, int pct, int bp);
     rf.strict_outcomes = 0;
     rf.grant_order_on = 0;
   end
+  for (int d = 0; d < 2; d++) link.dir[d].predict_cancel_again = race_far_late > 0;
   start_cover();
 endtask
 
@@ -302,9 +367,11 @@ task automatic race_report();
           "%0d WriteDataCancel sent by the caches, %0d taken by the homes", rf.n_cancel_sent,
           rf.n_cancel_taken));
   cov.print();
-  // a held snoop expires once and its old answer arrives late
+  // a held snoop expires once and its old answer arrives late; every record of these causes
+  // has been matched one by one
   if (race_far_late > 0 || race_dup_tags > 0)
-    print_err_counts(1, 17'(1 << C_LATE | 1 << C_DUP_FAR_TAG | 1 << C_TIMEOUT));
+    print_err_counts(1, 17'(1 << C_LATE | 1 << C_DUP_FAR_TAG | 1 << C_TIMEOUT | 1 << C_ORPHAN |
+                            1 << C_DUPLICATE));
   else if (race_hold > 0) print_err_counts(1, 17'(1 << 6 | 1 << 13));
   else print_err_counts(1);
 endtask
@@ -320,7 +387,7 @@ task automatic test_race(int lines, int queue, int pct, int bp, int ncycles);
   fork
     poll_occupancy(64);
   join_none
-  if (race_dup_tags > 0) begin
+  if (race_dup_tags > 0 || race_far_late > 0) begin
     drain_on = 1;
     fork
       drain_loop(256);
@@ -334,12 +401,13 @@ task automatic test_race(int lines, int queue, int pct, int bp, int ncycles);
   end
   wait_idle_bounded((race_hold > 0 || race_far_late > 0) ? 16 * 1024 : 3 * timeout_cycles(),
                     "race");
-  if (race_dup_tags > 0) race_match_faults();
+  if (race_dup_tags > 0 || race_far_late > 0) race_match_faults();
   race_report();
 endtask
 
-// every repeated far tag is logged as a duplicate far tag with its class, opcode, tag and
-// generation; timeouts and late answers of the held answers carry no injected fault
+// every repeated far tag is logged as a duplicate far tag, and every second answer to a resent
+// cancel as a duplicate or orphan response, with its class, opcode, tag and generation;
+// timeouts and late answers of the held answers carry no injected fault
 task automatic race_match_faults();
   int injected;
   int matched;
@@ -349,11 +417,31 @@ task automatic race_match_faults();
   drain_log(0);
   drain_log(1);
   matched = match_faults(injected, 0);
-  $display("race: %0d far tags repeated, %0d logged with the right cause", injected, matched);
-  check(injected > 0, "no far tag was repeated");
+  race_print_timeouts();
+  $display("race: %0d far tags repeated, %0d records expected, %0d logged with the right cause",
+           link.dir[0].kind_count[K_DUP_REQ] + link.dir[1].kind_count[K_DUP_REQ], injected, matched);
+  if (race_dup_tags > 0) check(injected > 0, "no far tag was repeated");
   check(matched * 100 >= injected * 99, $sformatf("%0d of %0d faults logged (at least 99%%)",
                                                   matched, injected));
 endtask
+
+// timeout records by class and opcode, per bridge
+function automatic void race_print_timeouts();
+  for (int s = 0; s < 2; s++) begin
+    int count[int];
+    string line = "";
+    foreach (log_recs[s][i])
+      if (log_recs[s][i].cause == C_TIMEOUT) begin
+        int key = log_recs[s][i].cls * 32 + log_recs[s][i].op;
+        count[key] = count.exists(key) ? count[key] + 1 : 1;
+      end
+    foreach (count[key])
+      line = {line, $sformatf(" %s %02h: %0d,", (key / 32 == 0) ? "REQ" : (key / 32 == 1) ? "SNP" :
+                                                (key / 32 == 2) ? "RSP" : "DAT", key % 32,
+                              count[key])};
+    $display("race: timeouts at bridge %0d by class and opcode:%s", s, line);
+  end
+endfunction
 
 // sixteen requests to one line behind a slow home, answered in the order they arrived
 task automatic test_waiters();
