@@ -723,6 +723,92 @@ task automatic test_credit_timeout_rsp();
   final_checks();
 endtask
 
+// The far bridge keeps its link enable low after a drain while this bridge has set its own,
+// so local requests wait for a link that does not come up. Each must be answered ErrResp by
+// its timer without leaving, so once the link is up no request or Cancel of them is sent and
+// no answer to one is logged.
+task automatic test_linkdown_far_disabled();
+  tb_op ops[$];
+  longint t0;
+  longint t_up;
+  int timeout;
+  int bound;
+  int n_sent;
+  bit ok;
+  timeout = timeout_cycles();
+  bound = timeout + int'(TRACKER_DEPTH) + 17;
+  wait_link(200);
+  start_cover();
+
+  // both drains end, and then only bridge 1 asks for the link again
+  sw_link_want[0] = 0;
+  link.force_down = 1;
+  for (int s = 0; s < 2; s++)
+    poll_reg(s, 12'h020, 32'h6, 32'h4, 20000, "drain ends quiesced", ok);
+  link.force_down = 0;
+  enable_link(1);
+  cycles(50);
+  check(!link.up, "link came up with bridge 0 disabled");
+
+  // a batch, then a read every 4 cycles across the expiries of the batch
+  t0 = cycle;
+  for (int i = 0; i < 8; i++) begin
+    tb_op op = new_op((i % 2 == 0) ? OP_RS : OP_RU, home_line(0, tb_line_t'('h7400 + i)), 0);
+    sock[1].cores[i % 2].queue_op(op);
+    ops.push_back(op);
+  end
+  while (cycle < t0 + longint'(timeout) - 100) @(negedge clk);
+  for (int i = 0; i < 40; i++) begin
+    tb_op op = new_op((i % 2 == 0) ? OP_RS : OP_RU, home_line(0, tb_line_t'('h7500 + i)), 0);
+    sock[1].cores[i % 2].queue_op(op);
+    ops.push_back(op);
+    cycles(4);
+  end
+
+  // every read ends in ErrResp within the bound while the link is down
+  while (cycle < t0 + longint'(2 * timeout + 400)) @(negedge clk);
+  foreach (ops[k]) begin
+    ops[k].expect_err = 1;
+    check(ops[k].done && ops[k].outcome == OUT_ERR, $sformatf(
+          "read %0d of line %0h, accepted at %0d with the link down, ended with outcome %0d (done %0d)",
+          k, ops[k].line, ops[k].t_accept, ops[k].outcome, ops[k].done));
+    if (ops[k].done)
+      check(ops[k].t_done - ops[k].t_accept <= longint'(bound), $sformatf(
+            "read %0d of line %0h answered %0d cycles after acceptance (bound %0d)", k,
+            ops[k].line, ops[k].t_done - ops[k].t_accept, bound));
+  end
+
+  // link up: nothing of the expired reads may follow
+  link.dir[1].log_en = 1;
+  link.dir[1].sent_log.delete();
+  sw_link_want[0] = 1;
+  enable_link(0);
+  wait_link(0);
+  t_up = cycle;
+  cycles(timeout + 400);
+  n_sent = 0;
+  foreach (link.dir[1].sent_log[k]) begin
+    tb_msg m = link.dir[1].sent_log[k].msg;
+    if (!m.is_dat && (m.op == L_RS || m.op == L_RU || m.op == L_CANCEL)) begin
+      if (n_sent < 4)
+        note($sformatf("bridge 1 sends %s at %0d, after link up at %0d", m.str(),
+                       link.dir[1].sent_log[k].t, t_up));
+      n_sent++;
+    end
+  end
+  check(n_sent == 0, $sformatf("bridge 1 sent %0d requests or Cancels of reads answered while the link was down",
+                               n_sent));
+  drain_log(0);
+  drain_log(1);
+  check(count_recs(1, C_ORPHAN) == 0 && count_recs(1, C_DUPLICATE) == 0, $sformatf(
+        "bridge 1 logged %0d orphan and %0d duplicate responses after link up",
+        count_recs(1, C_ORPHAN), count_recs(1, C_DUPLICATE)));
+  print_cause_counts(0);
+  print_cause_counts(1);
+  wait_idle_bounded(3 * timeout, "far disabled");
+  final_checks();
+endtask
+
 task automatic run_cover_test(output bit found);
   found = 1;
   case (test_name)
@@ -781,6 +867,10 @@ task automatic run_cover_test(output bit found);
     "linkdown_sweep_stale":
     fork
       test_linkdown_sweep_stale();
+    join
+    "linkdown_far_disabled":
+    fork
+      test_linkdown_far_disabled();
     join
     default: found = 0;
   endcase
