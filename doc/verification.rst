@@ -355,8 +355,34 @@ below. The 2 missed points are listed with their reasons in
      - 92 hit, 2 missed
 
 The missed points are the outbound DROP and inbound POISON tracker states at
-the start of a link-down drain. Conflict rows 5 and 13 are hit only by
-directed tests.
+the start of a link-down drain.
+
+The contention tests with a faulty far side were run one at a time on this
+revision and printed the row counts below. Row 5 is hit wherever far tags are
+repeated, and every repeat was logged as a duplicate far tag. Row 9 is not hit
+by any of them that passes. ``race_d100_s65_far_faults_stall`` counts every
+row, but fails because the WriteBack rule of ``race_far_late`` does not cover
+the fabric stalls of ``race_stall``. Their counts of rows 3, 4, 5, 6 and 11
+are too high, because the cover monitor kept far requests retired by a Cancel.
+It now drops them at the CancelAck and drops far snoops at the SnpCancelAck,
+and that change has not yet run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - test
+     - rows 1 to 14
+   * - ``race_d20_s51_far_faults``
+     - 1085 99 2365 6486 886 0 443 1904 0 59 1370 249 1 0
+   * - ``race_d1_s52_far_faults``
+     - 1748 176 2794 10301 1441 0 1721 2606 0 63 1983 263 2 0
+   * - ``race_d100_s53_far_faults``
+     - 408 26 919 2771 336 0 116 815 0 17 473 134 2 0
+   * - ``race_d20_s61_far_faults_one_set``
+     - 841 123 2626 8640 984 2503 620 1556 0 120 1324 177 0 15
+   * - ``race_d100_s65_far_faults_stall``
+     - 253 33 452 877 69 58 84 503 4 67 167 67 1 1
 
 Continuous integration
 ----------------------

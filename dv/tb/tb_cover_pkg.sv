@@ -230,6 +230,16 @@ package tb_cover_pkg;
           k = find_tag(x.far_req, m.tag, m.gen);
           if (k >= 0) far_req_end(b, k);
         end
+
+        // a cancelled far transaction sends no answer of its own
+        L_CANCELACK: begin
+          k = find_tag(x.far_req, m.tag, m.gen);
+          if (k >= 0) far_req_end(b, k);
+        end
+        L_SNPCANCELACK: begin
+          k = find_tag(x.far_snp, m.tag, m.gen);
+          if (k >= 0) x.far_snp.delete(k);
+        end
         default: ;
       endcase
     endfunction
