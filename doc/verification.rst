@@ -97,17 +97,20 @@ POISON and stays there until the test takes the link down.
 Link model
 ----------
 
-The testbench link between the two bridges delays every flit by the link
-delay of the test, and it can drop, duplicate, flag or corrupt a message and
-insert messages and flits of its own. It never lets a message of the far
-transmitter pass an earlier one, because the specification's link controller
-never reorders flits. A message held back by a test (the ``hold`` command of a
-case file) holds every later message of every class behind it, and held
-messages leave in their order of arrival, the messages of one header flit in
-one header flit again. The link model checks this order on every header flit
-it sends. A test that needs one class of a socket to wait while others move
-holds that socket's fabric output instead (``fabhold``), so the far bridge
-itself answers late, or withholds credits.
+The testbench link between the two bridges delays every flit by the link delay
+of the test, and it can drop, duplicate, flag or corrupt a message and insert
+messages and flits of its own. It checks that no CompData_E answers a
+ReadShared, and it matches each answer to the request of its own tag and
+generation, because a late answer can pass after the tag of a timed-out
+request has been reused. It never lets a message of the far transmitter pass
+an earlier one, because the specification's link controller never reorders
+flits. A message held back by a test (the ``hold`` command of a case file)
+holds every later message of every class behind it, and held messages leave in
+their order of arrival, the messages of one header flit in one header flit
+again. The link model checks this order on every header flit it sends. A test
+that needs one class of a socket to wait while others move holds that socket's
+fabric output instead (``fabhold``), so the far bridge itself answers late, or
+withholds credits.
 
 Contention tests
 ----------------
@@ -116,10 +119,12 @@ The contention tests ``race`` and ``race_heavy`` let the cores of both sockets
 issue random operations on a small set of hot lines of both homes, and then
 wait for the traffic to drain. Every state change is checked for single
 writer, every delivery against the reference model's value, and every line
-that crosses the link against the grant order of its home. An error response,
-a poisoned line or a logged fault fails the test unless the table below
-allows it. The options below change the stimulus, and a seed run without
-them gives the same traffic as before they were added.
+that crosses the link against the grant order of its home. Every far request
+must be answered within the specification's bound plus 62 cycles of slack,
+counted without the cycles in which the fabric held the bridge's response or
+data output. An error response, a poisoned line or a logged fault fails the
+test unless the table below allows it. The options below change the stimulus,
+and a seed run without them gives the same traffic as before they were added.
 
 .. list-table::
    :header-rows: 1
@@ -159,18 +164,34 @@ them gives the same traffic as before they were added.
      - from cycle 1,000, every 3N cycles the link output of one socket is
        held for N cycles, and answers that reach it in the last 100 of them
        for 60 cycles more. N is set above the timeout, so far answers come
-       late, snoops are sent again, and the late SnpRespData of a snoop sent
-       again answers the home early. From 300 cycles before a hold until 200
-       after it, the other socket sends no WriteBack to the held socket's home,
-       because a WriteBack answered past the timeout takes the link down.
-       Error responses, poisoned lines, timeouts (cause 13) and late
-       responses (cause 6) are allowed, and the grant order is not checked.
+       late, snoops and Cancels are sent again, and the late SnpRespData of a
+       snoop sent again answers the home early. As a hold ends, a core of the
+       other home reads every line whose snoop was sent again, so that the
+       home can snoop the bridge again while the resent snoop is out. No
+       WriteBack crosses the
+       link, in either direction, from 300 + 2D cycles before a hold until
+       260 + 2D cycles after its N cycles end (D is the link delay), and a
+       core keeps a far WriteBack back while the other core of its socket has
+       a request of the line outstanding. A WriteBack answered past the
+       timeout takes the link down, and the held socket's own WriteBack waits
+       in the link behind its held answers. Error responses, poisoned lines,
+       timeouts (cause 13) and late responses (cause 6) are allowed, and the
+       grant order is not checked. The error logs are drained during the
+       test, and the second answer to a Cancel or SnpCancel that was sent
+       again must be logged as a duplicate or orphan response.
+   * - ``race_far_linkdown``
+     - with ``race_far_late``, a WriteBack is held back only when it is
+       generated, and only one from the other socket to the held socket's
+       home, and no core reads the lines of resent snoops. WriteBacks then
+       time out after they have left, and the link goes down during the
+       holds.
    * - ``race_dup_tags=R``
      - R in 100,000 far requests and snoops are sent twice under the same
        tag and generation. The error logs are drained during the test, and
        at least 99% of the repeats must be logged as duplicate far tags
        (cause 12) with their class, opcode, tag and generation. A record of
-       any other cause than 6, 12 or 13 fails the test.
+       any other cause than 6, 12 or 13 that the test does not expect fails
+       the test.
    * - ``timeout_cfg=H``
      - ``TIMEOUT`` written to both bridges before link up, in hex
 
@@ -475,8 +496,34 @@ The 2 missed points were the outbound DROP and inbound POISON tracker states
 at the start of a link-down drain. ``linkdown_sweep_drop`` and the present
 ``linkdown_poison_full`` were then written for them, and a coverage build of
 this revision that ran only those two tests hit both points. The whole
-coverage run has not been repeated since. Conflict rows 5 and 13 are hit only
-by directed tests.
+coverage run has not been repeated since.
+
+The contention tests with a faulty far side were run one at a time on this
+revision and printed the row counts below. Row 5 is hit wherever far tags are
+repeated, and every repeat was logged as a duplicate far tag. Row 9 is not hit
+by any of them that passes. ``race_d100_s65_far_faults_stall`` counts every
+row, but fails because the WriteBack rule of ``race_far_late`` does not cover
+the fabric stalls of ``race_stall``. Their counts of rows 3, 4, 5, 6 and 11
+are too high, because the cover monitor kept far requests retired by a Cancel.
+It now drops them at the CancelAck and drops far snoops at the SnpCancelAck,
+and that change has not yet run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - test
+     - rows 1 to 14
+   * - ``race_d20_s51_far_faults``
+     - 1085 99 2365 6486 886 0 443 1904 0 59 1370 249 1 0
+   * - ``race_d1_s52_far_faults``
+     - 1748 176 2794 10301 1441 0 1721 2606 0 63 1983 263 2 0
+   * - ``race_d100_s53_far_faults``
+     - 408 26 919 2771 336 0 116 815 0 17 473 134 2 0
+   * - ``race_d20_s61_far_faults_one_set``
+     - 841 123 2626 8640 984 2503 620 1556 0 120 1324 177 0 15
+   * - ``race_d100_s65_far_faults_stall``
+     - 253 33 452 877 69 58 84 503 4 67 167 67 1 1
 
 Continuous integration
 ----------------------
