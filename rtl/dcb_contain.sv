@@ -349,6 +349,17 @@ module dcb_contain
     end
   end
 
+  // The log pop from the registers is registered before it reaches the log.
+  // A pop of an empty log is dropped here rather than carried into a cycle in
+  // which a new record may have arrived unseen. The head read by the pop is
+  // still the one shown, because an APB transfer takes at least two cycles.
+  logic log_pop_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) log_pop_r <= 1'b0;
+    else log_pop_r <= i_log_pop && o_log_valid;
+  end
+
   // error log
   dcb_contain_log #(
       .SOURCES    (SOURCES),
@@ -377,7 +388,7 @@ module dcb_contain
       .o_rec_lost(o_rec_lost),
       .o_log_valid(o_log_valid),
       .o_log_head(o_log_head),
-      .i_log_pop(i_log_pop),
+      .i_log_pop(log_pop_r),
       .o_log_count(o_log_count),
       .o_lost_count(o_log_lost),
       .i_lost_clear(i_log_lost_clear)

@@ -113,20 +113,24 @@ module dcb_contain_drain
   assign o_finish_req = state_r != DR_IDLE;
   assign o_flush_req  = ((state_r == DR_FLUSH) || boot_r) && i_rst_n;
 
-  // Quiesced is reported only once the hold has passed the outbound tracker's own register
-  // and a request taken in the cycle before it shows in the idle inputs.
+  // Quiesced is reported only once the hold or the low link enable has passed the
+  // outbound tracker's own register and a request taken in the cycle before it
+  // shows in the idle inputs.
   logic [1:0] hold_seen_r;
+  logic [1:0] link_off_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_hold_new  <= 1'b0;
       hold_seen_r <= '0;
+      link_off_r  <= '1;
       o_quiesced  <= 1'b1;
     end else begin
       o_hold_new <= i_cfg_quiesce;
       hold_seen_r <= {hold_seen_r[0], o_hold_new && i_cfg_quiesce};
+      link_off_r <= {link_off_r[0], !link_en_r};
       o_quiesced  <= (state_nxt == DR_IDLE) && i_idle
-                     && ((i_cfg_quiesce && hold_seen_r[1]) || !link_en_r);
+                     && ((i_cfg_quiesce && hold_seen_r[1]) || (!link_en_r && (link_off_r == '1)));
     end
   end
 

@@ -58,12 +58,21 @@ module dcb_contain_timers
     else last_age_r <= i_tick_count - 1'b1;
   end
 
-  // report stage
-  logic out_valid_r;
-  logic [IDX_W-1:0] out_idx_r;
-  logic out_live;
-  logic out_kill;
+  // expiry stage
+  // The expiry leaves from a register, so a start or stop that arrives in its
+  // cycle does not withdraw it. The tracker drops an expiry whose entry it has
+  // just started or answered.
+  logic cand_valid;
+  logic [IDX_W-1:0] cand_idx;
+  logic cand_live;
+  logic cand_kill;
   logic report;
+  logic exp_valid_r;
+  logic [IDX_W-1:0] exp_idx_r;
+  gen_t exp_gen_r;
+  logic exp_flag_r;
+  logic exp_free;
+  logic exp_kill;
   logic [DEPTH-1:0] start_hit;
   logic [DEPTH-1:0] stop_hit;
 
@@ -77,14 +86,37 @@ module dcb_contain_timers
     if (i_stop_all) stop_hit = '1;
   end
 
-  assign out_kill = start_hit[out_idx_r] || stop_hit[out_idx_r];
-  assign out_live = out_valid_r && due_r[out_idx_r] && !out_kill;
-  assign report = out_live && i_expire_ready;
+  always_comb begin
+    cand_kill = i_stop_all || (i_start_valid && (i_start_idx == cand_idx));
+    exp_kill  = i_stop_all || (i_start_valid && (i_start_idx == exp_idx_r));
+    for (int s = 0; s < STOPS; s++) begin
+      if (i_stop_valid[s] && (i_stop_idx[s] == cand_idx)) cand_kill = 1'b1;
+      if (i_stop_valid[s] && (i_stop_idx[s] == exp_idx_r)) exp_kill = 1'b1;
+    end
+  end
 
-  assign o_expire_valid = out_live;
-  assign o_expire_idx = out_idx_r;
-  assign o_expire_gen = gen_r[out_idx_r];
-  assign o_expire_flag = flag_r[out_idx_r];
+  assign exp_free = !exp_valid_r || i_expire_ready;
+  assign cand_live = cand_valid && due_r[cand_idx] && !cand_kill;
+  assign report = cand_live && exp_free;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) exp_valid_r <= 1'b0;
+    else if (exp_free) exp_valid_r <= cand_live;
+    else if (exp_kill) exp_valid_r <= 1'b0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (report) begin
+      exp_idx_r  <= cand_idx;
+      exp_gen_r  <= gen_r[cand_idx];
+      exp_flag_r <= flag_r[cand_idx];
+    end
+  end
+
+  assign o_expire_valid = exp_valid_r;
+  assign o_expire_idx   = exp_idx_r;
+  assign o_expire_gen   = exp_gen_r;
+  assign o_expire_flag  = exp_flag_r;
 
   // age counters
   always_ff @(posedge i_clk) begin
@@ -101,7 +133,7 @@ module dcb_contain_timers
         end else if (stop_hit[e]) begin
           running_r[e] <= 1'b0;
           due_r[e] <= 1'b0;
-        end else if (report && (out_idx_r == IDX_W'(e))) begin
+        end else if (report && (cand_idx == IDX_W'(e))) begin
           running_r[e] <= RESTART;
           due_r[e] <= 1'b0;
           age_r[e] <= '0;
@@ -122,7 +154,7 @@ module dcb_contain_timers
     end
   end
 
-  // first pick stage: one held candidate per group
+  // pick stage: one held candidate per group
   logic [SPAN-1:0] due_span;
   logic [GROUPS-1:0] slot_valid_r;
   logic [GROUPS-1:0][SUB_W-1:0] slot_sub_r;
@@ -131,9 +163,12 @@ module dcb_contain_timers
   logic [GROUPS-1:0][SUB_W-1:0] slot_pick;
   logic [GROUPS-1:0] grant;
   logic [GRP_W-1:0] grant_idx;
-  logic out_advance;
+  logic advance;
 
-  assign out_advance = !out_valid_r || !out_live || i_expire_ready;
+  // a granted candidate that is no longer due leaves its slot as well
+  assign advance = exp_free || !cand_live;
+  assign cand_valid = slot_valid_r != '0;
+  assign cand_idx = IDX_W'({grant_idx, slot_sub_r[grant_idx]});
 
   always_comb begin
     due_span = '0;
@@ -142,8 +177,7 @@ module dcb_contain_timers
       logic [GROUP-1:0] cand;
       cand = due_span[g*GROUP+:GROUP];
       if (slot_valid_r[g]) cand[slot_sub_r[g]] = 1'b0;
-      if (out_valid_r && ((32'(out_idx_r) >> SUB_W) == g)) cand[out_idx_r[SUB_W-1:0]] = 1'b0;
-      slot_take[g] = grant[g] && out_advance;
+      slot_take[g] = grant[g] && advance;
       slot_load[g] = (cand != '0) && (!slot_valid_r[g] || slot_take[g]);
       slot_pick[g] = '0;
       for (int i = GROUP - 1; i >= 0; i--) begin
@@ -177,24 +211,10 @@ module dcb_contain_timers
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_req      (slot_valid_r),
-      .i_advance  (out_advance),
+      .i_advance  (advance),
       .o_grant    (grant),
       .o_grant_idx(grant_idx)
   );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      out_valid_r <= 1'b0;
-    end else if (out_advance) begin
-      out_valid_r <= slot_valid_r != '0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (out_advance && (slot_valid_r != '0)) begin
-      out_idx_r <= IDX_W'({grant_idx, slot_sub_r[grant_idx]});
-    end
-  end
 
   assign o_busy = running_r != '0;
 
@@ -204,7 +224,7 @@ module dcb_contain_timers
   endproperty
 
   property p_report_due;
-    @(posedge i_clk) disable iff (!i_rst_n) o_expire_valid |-> running_r[o_expire_idx];
+    @(posedge i_clk) disable iff (!i_rst_n) report |-> running_r[cand_idx];
   endproperty
 
   property p_count_legal;
