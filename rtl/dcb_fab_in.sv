@@ -30,15 +30,10 @@ module dcb_fab_in
     input  logic [    POISON_W-1:0] i_dat_poison,
     input  logic [      DATA_W-1:0] i_dat_data,
 
-    // line whose data a far snoop has just taken from the local caches
-    input logic              i_taken_valid,
-    input logic [LINE_W-1:0] i_taken_addr,
-
     // unit side
     output logic     o_req_valid,
     input  logic     i_req_ready,
     output fab_req_t o_req,
-    output logic     o_req_taken,
     output logic     o_snp_valid,
     input  logic     i_snp_ready,
     output fab_snp_t o_snp,
@@ -91,25 +86,13 @@ module dcb_fab_in
           data: i_dat_data
       };
 
+  // Requests are registered in the outbound tracker, which also marks the
+  // WriteBacks waiting there whose data a far snoop took.
+  assign o_req_valid = i_req_valid;
+  assign o_req_ready = i_rst_n && i_req_ready;
+  assign o_req = req_in;
+
   // input registers
-  logic     req_spare_valid;
-  fab_req_t req_spare;
-
-  dcb_skid_spare #(
-      .WIDTH($bits(fab_req_t))
-  ) u_req_skid (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(i_req_valid),
-      .o_ready(o_req_ready),
-      .i_data(req_in),
-      .o_valid(o_req_valid),
-      .i_ready(i_req_ready),
-      .o_data(o_req),
-      .o_spare_valid(req_spare_valid),
-      .o_spare_data(req_spare)
-  );
-
   dcb_skid #(
       .WIDTH($bits(fab_snp_t))
   ) u_snp_skid (
@@ -122,34 +105,6 @@ module dcb_fab_in
       .i_ready(i_snp_ready),
       .o_data (o_snp)
   );
-
-  // WriteBacks waiting in the request registers whose data a far snoop took
-  logic req_main_free;
-  logic req_main_taken_r;
-  logic req_spare_taken_r;
-  logic req_main_hit;
-  logic req_spare_hit;
-
-  assign req_main_free = !o_req_valid || i_req_ready;
-  assign req_main_hit  = i_taken_valid && o_req_valid && (o_req.opcode == FREQ_WRITE_BACK)
-                         && (o_req.addr[LINE_W-1:0] == i_taken_addr);
-  assign req_spare_hit = i_taken_valid && req_spare_valid && (req_spare.opcode == FREQ_WRITE_BACK)
-                         && (req_spare.addr[LINE_W-1:0] == i_taken_addr);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      req_main_taken_r  <= 1'b0;
-      req_spare_taken_r <= 1'b0;
-    end else if (req_main_free) begin
-      req_main_taken_r  <= req_spare_valid && (req_spare_taken_r || req_spare_hit);
-      req_spare_taken_r <= 1'b0;
-    end else begin
-      req_main_taken_r  <= req_main_taken_r || req_main_hit;
-      req_spare_taken_r <= req_spare_taken_r || req_spare_hit;
-    end
-  end
-
-  assign o_req_taken = req_main_taken_r || req_main_hit;
 
   // route by the bridge id unit ahead of the registers, so one stalled unit
   // never holds responses or data meant for another
@@ -238,24 +193,7 @@ module dcb_fab_in
   assume property (p_in_stable(i_rsp_valid, o_rsp_ready, (DATA_W + 64)'(rsp_in)));
   a_dat_in_stable :
   assume property (p_in_stable(i_dat_valid, o_dat_ready, (DATA_W + 64)'(dat_in)));
-  property p_taken_only_writeback;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      o_req_taken |-> o_req_valid && (o_req.opcode == FREQ_WRITE_BACK);
-  endproperty
-
-  // the spare's mark moves with it, so the spare must move whole into the unit register
-  property p_spare_moves_whole;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      req_spare_valid && req_main_free |=> o_req_valid && (o_req == $past(
-        req_spare
-    ));
-  endproperty
-
   a_ready_low_in_reset :
   assert property (p_ready_low_in_reset);
-  a_taken_only_writeback :
-  assert property (p_taken_only_writeback);
-  a_spare_moves_whole :
-  assert property (p_spare_moves_whole);
 
 endmodule

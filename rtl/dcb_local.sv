@@ -174,9 +174,6 @@ module dcb_local
   logic     fin_req_valid;
   logic     fin_req_ready;
   fab_req_t fin_req;
-  logic     fin_req_taken;
-  logic     look_taken_valid;
-  logic [LINE_W-1:0] look_taken_addr;
   logic     fin_snp_valid;
   logic     fin_snp_ready;
   fab_snp_t fin_snp;
@@ -226,12 +223,9 @@ module dcb_local
       .i_dat_idx      (i_dat_in_idx),
       .i_dat_poison   (i_dat_in_poison),
       .i_dat_data     (i_dat_in_data),
-      .i_taken_valid  (look_taken_valid),
-      .i_taken_addr   (look_taken_addr),
       .o_req_valid    (fin_req_valid),
       .i_req_ready    (fin_req_ready),
       .o_req          (fin_req),
-      .o_req_taken    (fin_req_taken),
       .o_snp_valid    (fin_snp_valid),
       .i_snp_ready    (fin_snp_ready),
       .o_snp          (fin_snp),
@@ -295,9 +289,6 @@ module dcb_local
       .i_fin_req_valid        (fin_req_valid),
       .o_fin_req_ready        (fin_req_ready),
       .i_fin_req              (fin_req),
-      .i_fin_req_taken        (fin_req_taken),
-      .o_taken_valid          (look_taken_valid),
-      .o_taken_addr           (look_taken_addr),
       .i_fin_snp_valid        (fin_snp_valid),
       .o_fin_snp_ready        (fin_snp_ready),
       .i_fin_snp              (fin_snp),

@@ -20,7 +20,10 @@ module dcb_out_tracker
     input  logic     i_req_valid,
     output logic     o_req_ready,
     input  fab_req_t i_req,
-    input  logic     i_req_taken,
+
+    // line whose data a far snoop has just taken from the local caches
+    input logic              i_taken_valid,
+    input logic [LINE_W-1:0] i_taken_addr,
 
     // local CompAck
     input  logic     i_ack_valid,
@@ -159,6 +162,28 @@ module dcb_out_tracker
       .o_next_idx    (next_idx)
   );
 
+  // request registers
+  logic req_valid;
+  logic req_take;
+  fab_req_t req;
+  logic req_taken;
+
+  dcb_out_tracker_req #(
+      .LINE_W(LINE_W)
+  ) u_req (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_req_valid  (i_req_valid),
+      .o_req_ready  (o_req_ready),
+      .i_req        (i_req),
+      .i_taken_valid(i_taken_valid),
+      .i_taken_addr (i_taken_addr),
+      .o_head_valid (req_valid),
+      .i_head_take  (req_take),
+      .o_head       (req),
+      .o_head_taken (req_taken)
+  );
+
   // allocation and conflict lookup stage 1; an Evict, and every request while
   // the link is disabled, is answered at once without an entry
   logic req_at_once;
@@ -167,32 +192,39 @@ module dcb_out_tracker
   fab_rsp_t at_once_rsp;
   gen_t alloc_gen;
 
-  // The hold for quiesce is registered again here, so it reaches the fabric input from a
-  // register of this unit. Containment allows for the extra cycle before it reports quiesced.
+  // The hold for quiesce and the link enable are registered again here, so the
+  // lookup request leaves from registers of this unit. Containment allows for
+  // the extra cycle before it reports quiesced or starts the drain.
   logic hold_new_r;
+  logic link_en_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) hold_new_r <= 1'b0;
-    else hold_new_r <= i_hold_new;
+    if (!i_rst_n) begin
+      hold_new_r <= 1'b0;
+      link_en_r  <= 1'b0;
+    end else begin
+      hold_new_r <= i_hold_new;
+      link_en_r  <= i_link_en;
+    end
   end
 
-  assign req_at_once = (i_req.opcode == FREQ_EVICT) || !i_link_en;
-  assign o_req_ready  = i_rst_n
-                        && (req_at_once ? at_once_ready
-                                        : (next_valid && i_look_ready && !hold_new_r));
-  assign alloc_fire = i_req_valid && o_req_ready && !req_at_once;
-  assign at_once_fire = i_req_valid && o_req_ready && req_at_once;
+  // The lookup is offered without regard to the conflict unit's ready, and the
+  // entry is taken in the cycle the ready accepts it.
+  assign req_at_once = (req.opcode == FREQ_EVICT) || !link_en_r;
+  assign o_look_valid = req_valid && !req_at_once && next_valid && !hold_new_r;
+  assign alloc_fire = o_look_valid && i_look_ready;
+  assign at_once_fire = req_valid && req_at_once && at_once_ready;
+  assign req_take = alloc_fire || at_once_fire;
   assign alloc_gen = gen_t'(gen_after(gen_r[next_idx], stale_r[next_idx]));
 
   assign at_once_rsp = '{
-          opcode: (i_req.opcode == FREQ_EVICT) ? FRSP_COMP : FRSP_ERR_RESP,
-          id: i_req.id,
+          opcode: (req.opcode == FREQ_EVICT) ? FRSP_COMP : FRSP_ERR_RESP,
+          id: req.id,
           idx: '0
       };
 
-  assign o_look_valid = alloc_fire;
   assign o_look_entry = next_idx;
-  assign o_look_addr = i_req.addr[LINE_W-1:0];
+  assign o_look_addr = req.addr[LINE_W-1:0];
 
   // lookup stage 2: a request goes to the link only when its line is clear, and
   // an entry already answered leaves without sending
@@ -389,11 +421,10 @@ module dcb_out_tracker
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_alloc_fire(alloc_fire),
-      .i_req_taken(i_req_taken),
+      .i_req_taken(req_taken),
       .i_next_idx(next_idx),
       .i_alloc_gen(alloc_gen),
-      .i_req(i_req),
-      .i_look_send(look_send),
+      .i_req(req),
       .i_look_proceed(look_proceed),
       .i_look_idx(look_idx),
       .i_lrsp_fire(lrsp_fire),
@@ -509,11 +540,6 @@ module dcb_out_tracker
     );
   endproperty
 
-  property p_req_stable;
-    @(posedge i_clk) disable iff (!i_rst_n) i_req_valid && !o_req_ready |=> i_req_valid && $stable(
-        i_req
-    );
-  endproperty
 
   property p_lrsp_stable;
     @(posedge i_clk) disable iff (!i_rst_n) i_lrsp_valid && !o_lrsp_ready |=> i_lrsp_valid
@@ -538,8 +564,6 @@ module dcb_out_tracker
 
   a_rsp_stable :
   assert property (p_rsp_stable);
-  m_req_stable :
-  assume property (p_req_stable);
   m_lrsp_stable :
   assume property (p_lrsp_stable);
   m_ldat_stable :

@@ -60,7 +60,17 @@ module dcb_out_tracker_alloc #(
     end
   end
 
-  assign o_next_valid = next_valid_r;
+  // The conflict unit sees a free one cycle after the update, so an entry
+  // offered straight from its free is held back for that cycle. Its next
+  // lookup would otherwise meet the free in the conflict table.
+  logic bypass_hold_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) bypass_hold_r <= 1'b0;
+    else bypass_hold_r <= load_next && !pick_valid && i_bypass_valid;
+  end
+
+  assign o_next_valid = next_valid_r && !bypass_hold_r;
   assign o_next_idx   = next_idx_r;
 
   // assertions
@@ -73,7 +83,7 @@ module dcb_out_tracker_alloc #(
   endproperty
 
   property p_take_valid;
-    @(posedge i_clk) disable iff (!i_rst_n) i_take |-> next_valid_r;
+    @(posedge i_clk) disable iff (!i_rst_n) i_take |-> o_next_valid;
   endproperty
 
   property p_pick_apart;

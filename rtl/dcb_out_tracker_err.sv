@@ -55,8 +55,22 @@ module dcb_out_tracker_err
   logic     [NUM_SOURCES-1:0] pop;
   err_rec_t [NUM_SOURCES-1:0] pop_data;
 
-  assign offer = {i_exp_valid, i_dat_valid, i_rsp_valid};
-  assign push_data = {exp_rec, i_dat, i_rsp};
+  // Records are registered before their queues, because the timeout record
+  // depends on the readies of the fabric output in its cycle.
+  logic     [NUM_SOURCES-1:0] offer_r;
+  err_rec_t [NUM_SOURCES-1:0] rec_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) offer_r <= '0;
+    else offer_r <= {i_exp_valid, i_dat_valid, i_rsp_valid};
+  end
+
+  always_ff @(posedge i_clk) begin
+    rec_r <= {exp_rec, i_dat, i_rsp};
+  end
+
+  assign offer = offer_r;
+  assign push_data = rec_r;
   assign push = offer & ~full;
   assign drop = offer & full;
 

@@ -22,7 +22,6 @@ module dcb_out_tracker_table
     /* verilator lint_off UNUSEDSIGNAL */
     input fab_req_t             i_req,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                 i_look_send,
     input logic                 i_look_proceed,
     input logic     [IDX_W-1:0] i_look_idx,
 
@@ -186,13 +185,16 @@ module dcb_out_tracker_table
   logic [TRACKER_DEPTH-1:0] expire_sent;
   logic [TRACKER_DEPTH-1:0] wb_taken_hit;
   logic [TRACKER_DEPTH-1:0] taken;
+  logic start_valid_r;
+  idx_t start_idx_r;
+  gen_t start_gen_r;
 
   always_comb begin
     for (int e = 0; e < TRACKER_DEPTH; e++) begin
       alloc_hit[e] = i_alloc_fire && (i_next_idx == IDX_W'(e));
       alloc_taken[e] = alloc_hit[e] && i_req_taken && (i_req.opcode == FREQ_WRITE_BACK);
-      look_send_hit[e] = i_look_send && (i_look_idx == IDX_W'(e));
       look_proceed_hit[e] = i_look_proceed && (i_look_idx == IDX_W'(e));
+      look_send_hit[e] = look_proceed_hit[e] && (state_r[e] == ENT_WAIT);
       lrsp_hit[e] = i_lrsp_take && (i_lrsp_idx == IDX_W'(e));
       lrsp_clear_hit[e] = i_lrsp_fire && i_lrsp_clear_stale && (i_lrsp_idx == IDX_W'(e));
       ldat_hit[e] = i_ldat_take && (i_ldat_idx == IDX_W'(e));
@@ -211,12 +213,16 @@ module dcb_out_tracker_table
       mark_hit[e] = mark_hit[e] && live[e] && (state_r[e] != ENT_WAIT)
                     && (state_r[e] != ENT_WAIT_ANSWERED);
 
-      // timer expiry; a link response taken for the entry in the same cycle wins
+      // Timer expiry. A link response taken for the entry in the same cycle
+      // wins. The expiry is registered in containment and cannot see the start
+      // of the last cycle, so an entry allocated then ignores it even when its
+      // generation was reused.
       expire_hit[e] = i_expire_valid && (i_expire_idx == IDX_W'(e)) && live[e]
                       && (gen_r[e] == i_expire_gen)
                       && ((state_r[e] == ENT_WAIT) || (state_r[e] == ENT_READ)
                           || (state_r[e] == ENT_WRITE))
-                      && !(lrsp_hit[e] && !i_lrsp_cancel_ack) && !ldat_hit[e];
+                      && !(lrsp_hit[e] && !i_lrsp_cancel_ack) && !ldat_hit[e]
+                      && !(start_valid_r && (start_idx_r == IDX_W'(e)));
       expire_sent[e] = (state_r[e] != ENT_WAIT) || look_send_hit[e];
 
       // the far snoop took the data, so the WriteBack is complete without sending
@@ -252,9 +258,6 @@ module dcb_out_tracker_table
   logic stale_clear_valid_r;
   idx_t stale_clear_idx_r;
   gen_t stale_clear_gen_r;
-  logic start_valid_r;
-  idx_t start_idx_r;
-  gen_t start_gen_r;
   logic [STOPS-1:0] stop_valid_r;
   idx_t [STOPS-1:0] stop_idx_r;
 
@@ -390,11 +393,19 @@ module dcb_out_tracker_table
   end
 
   // entry state seen by the conflict unit
-  always_comb begin
-    for (int e = 0; e < TRACKER_DEPTH; e++) begin
-      o_look_free[e] = live[e] && ((state_done[e] == ENT_IDLE) || (state_done[e] == ENT_FREE));
+  logic [TRACKER_DEPTH-1:0] look_free_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      look_free_r <= '0;
+    end else begin
+      for (int e = 0; e < TRACKER_DEPTH; e++) begin
+        look_free_r[e] <= live[e] && ((state_done[e] == ENT_IDLE) || (state_done[e] == ENT_FREE));
+      end
     end
   end
+
+  assign o_look_free = look_free_r;
 
   assign o_look_arrived = arrived_r;
 

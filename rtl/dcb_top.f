@@ -43,6 +43,7 @@ rtl/dcb_out_tracker_table.sv
 rtl/dcb_out_tracker.sv
 rtl/dcb_out_tracker_ack.sv
 rtl/dcb_out_tracker_alloc.sv
+rtl/dcb_out_tracker_req.sv
 rtl/dcb_out_tracker_check.sv
 rtl/dcb_out_tracker_err.sv
 rtl/dcb_out_tracker_answer.sv

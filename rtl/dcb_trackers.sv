@@ -16,9 +16,6 @@ module dcb_trackers
     input  logic     i_fin_req_valid,
     output logic     o_fin_req_ready,
     input  fab_req_t i_fin_req,
-    input  logic     i_fin_req_taken,
-    output logic              o_taken_valid,
-    output logic [LINE_W-1:0] o_taken_addr,
     input  logic     i_fin_snp_valid,
     output logic     o_fin_snp_ready,
     input  fab_snp_t i_fin_snp,
@@ -234,6 +231,8 @@ module dcb_trackers
   logic       [            ENTRY_W-1:0]              look_snp_data_entry;
   logic                                              look_wb_taken_valid;
   logic       [            ENTRY_W-1:0]              look_wb_taken_idx;
+  logic                                              look_taken_valid;
+  logic       [             LINE_W-1:0]              look_taken_addr;
 
   dcb_conflict #(
       .TRACKER_DEPTH(TRACKER_DEPTH),
@@ -291,8 +290,8 @@ module dcb_trackers
       .i_snp_data_entry (look_snp_data_entry),
       .o_wb_taken_valid (look_wb_taken_valid),
       .o_wb_taken_idx   (look_wb_taken_idx),
-      .o_taken_valid    (o_taken_valid),
-      .o_taken_addr     (o_taken_addr)
+      .o_taken_valid    (look_taken_valid),
+      .o_taken_addr     (look_taken_addr)
   );
 
   // outbound tracker
@@ -312,7 +311,8 @@ module dcb_trackers
       .i_req_valid        (i_fin_req_valid),
       .o_req_ready        (o_fin_req_ready),
       .i_req              (i_fin_req),
-      .i_req_taken        (i_fin_req_taken),
+      .i_taken_valid      (look_taken_valid),
+      .i_taken_addr       (look_taken_addr),
       .i_ack_valid        (i_fin_rsp_out_valid),
       .o_ack_ready        (o_fin_rsp_out_ready),
       .i_ack              (i_fin_rsp_out),
@@ -405,6 +405,12 @@ module dcb_trackers
   logic                      far_go_valid;
   dcb_filter_pkg::in_idx_t   far_go_entry;
   logic                      far_wake;
+  logic                      in_expire_valid;
+
+  // The expiry is registered in containment and cannot see the timer start of
+  // the last cycle, so it is dropped for the entry that start names.
+  assign in_expire_valid = i_in_expire_valid
+                           && !(o_in_start_valid && (o_in_start_idx == i_in_expire_idx));
 
   dcb_in_tracker #(
       .TRACKER_DEPTH(TRACKER_DEPTH),
@@ -480,7 +486,7 @@ module dcb_trackers
       .o_start_idx          (o_in_start_idx),
       .o_stop_valid         (o_in_stop_valid),
       .o_stop_idx           (o_in_stop_idx),
-      .i_expire_valid       (i_in_expire_valid),
+      .i_expire_valid       (in_expire_valid),
       .i_expire_idx         (i_in_expire_idx),
       .i_drain              (i_drain_req),
       .i_hold               (i_hold_new),

@@ -1,0 +1,91 @@
+module dcb_out_tracker_req
+  import dcb_pkg::*;
+#(
+    parameter int unsigned LINE_W = LINE_MAX_W
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // fabric requests
+    input  logic     i_req_valid,
+    output logic     o_req_ready,
+    input  fab_req_t i_req,
+
+    // line whose data a far snoop has just taken from the local caches
+    input logic              i_taken_valid,
+    input logic [LINE_W-1:0] i_taken_addr,
+
+    // request at the head
+    output logic     o_head_valid,
+    input  logic     i_head_take,
+    output fab_req_t o_head,
+    output logic     o_head_taken
+);
+
+  // request registers
+  logic     spare_valid;
+  fab_req_t spare;
+
+  dcb_skid_spare #(
+      .WIDTH($bits(fab_req_t))
+  ) u_skid (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (i_req_valid),
+      .o_ready      (o_req_ready),
+      .i_data       (i_req),
+      .o_valid      (o_head_valid),
+      .i_ready      (i_head_take),
+      .o_data       (o_head),
+      .o_spare_valid(spare_valid),
+      .o_spare_data (spare)
+  );
+
+  // WriteBacks waiting here whose data a far snoop took
+  logic head_free;
+  logic head_taken_r;
+  logic spare_taken_r;
+  logic head_hit;
+  logic spare_hit;
+
+  assign head_free = !o_head_valid || i_head_take;
+  assign head_hit  = i_taken_valid && o_head_valid && (o_head.opcode == FREQ_WRITE_BACK)
+                     && (o_head.addr[LINE_W-1:0] == i_taken_addr);
+  assign spare_hit = i_taken_valid && spare_valid && (spare.opcode == FREQ_WRITE_BACK)
+                     && (spare.addr[LINE_W-1:0] == i_taken_addr);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_taken_r  <= 1'b0;
+      spare_taken_r <= 1'b0;
+    end else if (head_free) begin
+      head_taken_r  <= spare_valid && (spare_taken_r || spare_hit);
+      spare_taken_r <= 1'b0;
+    end else begin
+      head_taken_r  <= head_taken_r || head_hit;
+      spare_taken_r <= spare_taken_r || spare_hit;
+    end
+  end
+
+  assign o_head_taken = head_taken_r || head_hit;
+
+  // assertions
+  property p_taken_only_writeback;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      o_head_taken |-> o_head_valid && (o_head.opcode == FREQ_WRITE_BACK);
+  endproperty
+
+  // the spare's mark moves with it, so the spare must move whole into the head
+  property p_spare_moves_whole;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      spare_valid && head_free |=> o_head_valid && (o_head == $past(
+        spare
+    ));
+  endproperty
+
+  a_taken_only_writeback :
+  assert property (p_taken_only_writeback);
+  a_spare_moves_whole :
+  assert property (p_spare_moves_whole);
+
+endmodule
