@@ -21,8 +21,9 @@ Units
    * - module
      - contents
    * - ``dcb_fab_in``
-     - skid buffers on the four fabric inputs, routing of responses and data
-       by the unit field of their bridge id
+     - skid buffers on the snoop, response and data inputs, routing of
+       responses and data by the unit field of their bridge id. Requests pass
+       through to the request registers of the outbound tracker.
    * - ``dcb_fab_out``
      - one merge block (``dcb_fab_out_merge``) per fabric output with a hold
        register per source (``dcb_fab_out_hold``), which gives each source a
@@ -201,12 +202,10 @@ split over two stages, and RAM outputs are registered before use.
    * - unit
      - cycles
      - stages
-   * - ``dcb_fab_in``
-     - 1
-     - input skid register
    * - ``dcb_out_tracker``
-     - 2
-     - allocation with conflict lookup stage 1, lookup stage 2 and send
+     - 3
+     - request register, allocation with conflict lookup stage 1, lookup
+       stage 2 and send
    * - ``dcb_link_tx``
      - 4
      - send queue, arbitration and packing, CRC and scrambling, output register
@@ -396,10 +395,10 @@ the entry. Every entry compares the index of each event with its own and
 applies the events that name it in a fixed priority, so no event depends on
 the result of another through an index. A WriteBack whose data a far snoop
 took is marked by one update, whether the mark comes with its allocation from
-the fabric input stage or later from the conflict unit. The CompAck table has
+the request registers or later from the conflict unit. The CompAck table has
 32 entries with their own free list. A read entry moves to it when its data is
 accepted by the fabric output stage, and the outbound entry can be allocated
-again in the next cycle.
+again two cycles later.
 
 .. list-table::
    :header-rows: 1
@@ -410,6 +409,9 @@ again in the next cycle.
    * - ``dcb_out_tracker``
      - entry table and its updates, allocation and conflict lookup, timer
        expiry, drain, occupancy
+   * - ``dcb_out_tracker_req``
+     - request registers, the mark of a waiting WriteBack whose data a far
+       snoop took
    * - ``dcb_out_tracker_alloc``
      - free-entry offer register
    * - ``dcb_out_tracker_send``
@@ -429,16 +431,18 @@ again in the next cycle.
 The free entry is offered from a register one cycle ahead of need, and the
 shared staged picker (``dcb_pick_staged``) refills it. The offered entry is
 held out of the pick until it is taken. An entry freed in a cycle with no
-other entry free is loaded into the offer register directly, so a waiting
-request takes it in the next cycle. The generation of a new allocation is the
+other entry free is loaded into the offer register directly and is held there
+for one cycle, so a waiting request takes it in the cycle after next. The
+hold is needed because the conflict unit sees the free one cycle after the
+update, and a lookup of the new allocation in that cycle would have its
+table entry cleared by the free. The generation of a new allocation is the
 next one not marked stale in the entry's mask. Answers owed by containment
 use the same picker over their flags.
 
-The outbound tracker puts a register on its own side of every handshake
-except the request port and conflict port A, which carry the request path.
-The link response and data inputs, the REQ and
-WriteData outputs and the at-once answers pass through skid buffers, so each
-ready seen by another unit is a register. A CancelAck waits while the data
+The outbound tracker puts a register on its own side of every handshake.
+The request input, the link response and data inputs, the REQ and WriteData
+outputs and the at-once answers pass through skid buffers, so each ready seen
+by another unit is a register. A CancelAck waits while the data
 skid holds a message in its spare as well as one at its output, because both
 arrived before it. A Cancel is taken into a register before it meets the REQ
 output, and it is dropped there when its stale mark has cleared in the
@@ -447,22 +451,28 @@ clear, WriteBack lost) leave from registers, one cycle after the update that
 caused them. A stale set in the cycle of the drain's clear is dropped, as it
 is in the entry table.
 
-The request path has no cycle to spare, so some paths still cross two unit
-boundaries within one cycle. Port A offers its result whatever the tracker's
-hold, and the tracker takes it only in a cycle without hold, so the hold goes
-into the conflict unit and the result comes back without meeting it. The
-request register of the fabric input stage feeds the port A lookup through
-the tracker, and the request port's ready also takes link enable and the port
-A ready. Containment's hold is registered once more in the tracker before it
-reaches that ready. The
-entry frees seen by the conflict unit (``o_look_free``) are formed in the
-cycle of the update, from the fabric output's readies, the data-flit-sent
-stream and the drain, because a waiter must wake before its entry can be
-allocated again.
+The lookup request to port A is formed from registers of the tracker alone:
+the request register, the offer register, and copies of containment's hold and
+link enable registered once more in the tracker. It is offered without regard
+to the port's ready, and the entry is allocated in the cycle the ready takes
+it. Port A offers its result whatever the tracker's hold, and the tracker
+takes it only in a cycle without hold, so the hold goes into the conflict unit
+and the result comes back without meeting it. The entry frees seen by the
+conflict unit (``o_look_free``) leave from a register one cycle after the
+update.
+
+Timer expiries arrive from a register in containment, which cannot see a
+timer start or stop given in the same cycle. An entry ignores an expiry whose
+generation or state does not match, and an entry allocated in the previous
+cycle ignores every expiry, because a reallocation can reuse the generation
+of an entry whose timer was never stopped. The inbound tracker's expiry input
+is gated the same way in ``dcb_trackers`` with that tracker's registered timer
+start.
 
 The error queue holds four records for each of the link response, link data
-and timeout sources. A record that finds its queue full is dropped, and the
-number dropped in a cycle is sent to containment one cycle later.
+and timeout sources. Records are registered before their queues. A record
+that finds its queue full is dropped, and the number dropped in a cycle is
+sent to containment one cycle later.
 
 When the local caches answer a far snoop with data, the inbound tracker names
 the snoop entry to the conflict unit. Over the next three cycles the conflict
@@ -472,9 +482,9 @@ match goes to the outbound tracker, which answers that WriteBack Comp and frees
 the entry without sending it. The compare runs at data time rather than at the
 snoop's lookup, so a WriteBack that arrives between the two is also caught.
 The same line is compared in the same cycle with the WriteBacks held in the
-request registers of ``dcb_fab_in``, which wait there while the tracker is full
-or quiesced. The fabric input compares the spare entry of its request skid
-(``dcb_skid_spare``) directly. A match marks the request, and the tracker
+tracker's request registers, which wait there while the tracker is full or
+quiesced. The spare entry of the request skid (``dcb_skid_spare``) is compared
+as well. A match marks the request, and the tracker
 answers a marked WriteBack Comp from its allocation on. A cancelled snoop names no entry,
 because its data is discarded and the WriteBack then holds the only copy of
 the line.
@@ -837,7 +847,11 @@ are picked one per cycle per tracker and scheduled as ErrResp, Cancel,
 resend or poisoned write. The expiry pick holds one candidate per group of 16
 entries and serves the groups round-robin rather than lowest first, because
 an entry allocated and expiring again at the shortest timeout could otherwise
-hold back an entry of a higher group without bound.
+hold back an entry of a higher group without bound. The granted candidate is
+checked against its age state and the timer starts and stops of the cycle,
+and the expiry is then registered before it leaves containment. A start or
+stop that arrives while an expiry waits in that register does not withdraw
+it, so the trackers check the entry themselves (see Trackers).
 
 The error log is a 32-entry FIFO fed by a round-robin merge of the unit fault
 streams, each through a four-record queue, with a per-cause saturating
@@ -845,14 +859,19 @@ counter that counts every record that reaches the merge, including records
 lost to a full log. The lost count adds records dropped at a full log, at a
 full merge queue and, reported by the units, at a full queue in the outbound
 tracker, the snoop tracker, link transmit or link receive. The unit counts are summed in a
-register first, which adds one cycle.
+register first, which adds one cycle. The log pop from the registers is taken
+into a register before it reaches the log. The pop therefore acts one cycle
+after the read of ``ERR_LOG_HEAD1``, and the next APB transfer, which starts
+at least two cycles after it, already sees the new head.
 
 The drain sequencer stops the transmitter, asks the trackers to finish their
 entries, sweeps the filter one set per cycle through the write queue, raises
 the fabric flush, and reports quiesced when all steps have finished and link
 up is low. Under quiesce, quiesced is reported no earlier than three cycles
 after the hold rose, because the outbound tracker registers the hold once more
-and a request it took meanwhile must show in its idle output. SnpCancel and
+and a request it took meanwhile must show in its idle output. With link
+enable low, the same three cycles are counted from its fall, because the
+tracker registers link enable too. SnpCancel and
 the snoop-tracker stale marks are kept in the filter, so containment schedules
 Cancels for the outbound tracker only.
 

@@ -10,7 +10,7 @@ module dcb_out_tracker_props
     localparam int unsigned MAX_REQS    = 3,
 `endif
     localparam int unsigned LIVE        = (MAX_REQS < DEPTH) ? MAX_REQS : DEPTH,
-    localparam int unsigned BOUND       = TICK_COUNT * TICK_PERIOD + LIVE + 15,
+    localparam int unsigned BOUND       = TICK_COUNT * TICK_PERIOD + LIVE + 16,
     localparam int unsigned LINE_W      = 8,
     localparam int unsigned IDX_W       = $clog2(DEPTH),
     localparam int unsigned ACK_IDX_W   = $clog2(COMPACK_DEPTH),
@@ -30,7 +30,8 @@ module dcb_out_tracker_props
 
     input logic                 i_req_valid,
     input logic [    REQ_W-1:0] i_req,
-    input logic                 i_req_taken,
+    input logic                 i_taken_valid,
+    input logic [   LINE_W-1:0] i_taken_addr,
     input logic                 i_ack_valid,
     input logic [    RSP_W-1:0] i_ack,
     input logic                 i_wdat_valid,
@@ -96,7 +97,8 @@ module dcb_out_tracker_props
       .i_tick            (i_tick),
       .i_req_valid       (i_req_valid),
       .i_req             (i_req),
-      .i_req_taken       (i_req_taken),
+      .i_taken_valid     (i_taken_valid),
+      .i_taken_addr      (i_taken_addr),
       .o_req_ready       (req_ready),
       .i_ack_valid       (i_ack_valid),
       .i_ack             (i_ack),
@@ -171,7 +173,7 @@ module dcb_out_tracker_props
       if (i_look_res_valid && i_look_res_proceed && !look_hold) begin
         look_pending_r[i_look_res_entry] <= 1'b0;
       end
-      if (look_valid) look_pending_r[look_entry] <= 1'b1;
+      if (look_valid && i_look_ready) look_pending_r[look_entry] <= 1'b1;
     end
   end
 
@@ -302,7 +304,8 @@ module dcb_out_tracker_props
   end
 
   // an entry frees, as reported to the conflict unit, only while allocated, never in the
-  // cycle it is allocated, and it is live exactly from its allocation to its free
+  // cycle it is allocated, and it is live from its allocation to the cycle before the
+  // registered free
   logic alloc_ok;
   logic free_ok;
   logic free_apart;
@@ -331,7 +334,7 @@ module dcb_out_tracker_props
   a_free_apart :
   assert property (@(posedge i_clk) disable iff (!checking_r) alloc |-> !free[alloc_idx]);
   a_live_shadow :
-  assert property (@(posedge i_clk) disable iff (!checking_r) live == busy_r);
+  assert property (@(posedge i_clk) disable iff (!checking_r) live == (busy_r & ~free));
   a_ack_alloc_free :
   assert property (@(posedge i_clk) disable iff (!checking_r)
         ack_alloc |-> !ack_busy_r[ack_alloc_idx]);
@@ -350,7 +353,7 @@ module dcb_out_tracker_props
       a_alloc_free : assert (alloc_ok);
       a_free_live : assert (free_ok);
       a_free_apart : assert (free_apart);
-      a_live_shadow : assert (live == busy_r);
+      a_live_shadow : assert (live == (busy_r & ~free));
       a_ack_alloc_free : assert (ack_alloc_ok);
       a_ack_free_live : assert (ack_free_ok);
       a_ack_once : assert (ack_once);

@@ -1,6 +1,7 @@
 module dcb_entry_once_check #(
-    parameter  int unsigned DEPTH = 32,
-    localparam int unsigned IDX_W = $clog2(DEPTH)
+    parameter  int unsigned DEPTH           = 32,
+    parameter  bit          FREE_REGISTERED = 1'b0,
+    localparam int unsigned IDX_W           = $clog2(DEPTH)
 ) (
     input logic             i_clk,
     input logic             i_rst_n,
@@ -27,8 +28,10 @@ module dcb_entry_once_check #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_free & ~busy_r) == '0);
   a_free_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> !i_free[i_alloc_idx]);
+  // a free reported from a register follows the entry's last live cycle
   a_live_shadow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_live == busy_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_live == (FREE_REGISTERED ? (busy_r & ~i_free) : busy_r));
 
 endmodule
 
@@ -476,7 +479,8 @@ module dcb_answer_time_check
 endmodule
 
 bind dcb_out_tracker dcb_entry_once_check #(
-    .DEPTH(TRACKER_DEPTH)
+    .DEPTH          (TRACKER_DEPTH),
+    .FREE_REGISTERED(1'b1)
 ) u_entry_once_check (
     .i_clk      (i_clk),
     .i_rst_n    (i_rst_n),
@@ -588,7 +592,8 @@ bind dcb_top dcb_answer_time_check #(
     .i_start      (u_local.u_trackers.u_out_tracker.o_start_valid),
     .i_start_idx  (u_local.u_trackers.u_out_tracker.o_start_idx),
     .i_start_gen  (u_local.u_trackers.u_out_tracker.o_start_gen),
-    .i_req_id     (u_local.u_trackers.u_out_tracker.i_req.id),
+    .i_req_id     (u_local.u_trackers.u_out_tracker.requester_r[
+                       u_local.u_trackers.u_out_tracker.o_start_idx]),
     .i_rsp_valid  (u_local.u_trackers.u_out_tracker.o_rsp_valid),
     .i_rsp_ready  (u_local.u_trackers.u_out_tracker.i_rsp_ready),
     .i_rsp        (u_local.u_trackers.u_out_tracker.o_rsp),

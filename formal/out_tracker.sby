@@ -1,9 +1,11 @@
-# Free expiries: an entry is allocated, looked up, sent, answered and freed in five cycles, so
-# ten steps reach the same entry allocated and freed twice, and the CompAck table entry it moved
-# into.
+# Free expiries: a request is taken into the request register, allocated, looked up, sent,
+# answered and freed in six cycles, with the free reported to the conflict unit in the next. A
+# freed entry is offered again two cycles after its free, so twelve steps reach the same entry
+# allocated and freed twice, and the CompAck table entry it moved into.
 # Timed (OUT_TIMEOUT): with ticks at most 2 cycles apart, a count of 2 and at most 3 requests
-# accepted in all, the bound is 22 cycles. After reset in step 0 the three requests can be
-# accepted in steps 1 to 3, the watched one last in step 3. Its answer is due by step 25, so 27
+# accepted in all, the bound is 23 cycles from acceptance into the request register, one more
+# than from the allocation a cycle later. After reset in step 0 the three requests can be
+# accepted in steps 1 to 3, the watched one last in step 3. Its answer is due by step 26, so 28
 # steps show a late one.
 [tasks]
 bmc free prove
@@ -14,10 +16,10 @@ timeout_cover timed reach
 [options]
 prove: mode bmc
 reach: mode cover
-bmc: depth 10
-cover: depth 12
-timeout_bmc: depth 27
-timeout_cover: depth 30
+bmc: depth 12
+cover: depth 14
+timeout_bmc: depth 28
+timeout_cover: depth 31
 timeout 540
 
 [engines]

@@ -166,15 +166,16 @@ revision, and the gate-level test has not run.
   result into the inbound table's successor update (-852.7 ps register to
   register), link transmit's send queue read pointer into its credit counters
   (-335 ps), and port paths that cross a neighbouring unit in the same cycle.
-  Paths that still cross two unit boundaries in one cycle: the timer start and
-  stop events of all three trackers go through containment and back as the
-  expiry, link enable and port A's ready reach the fabric input through the
-  outbound tracker's request ready, the request in the fabric input's register
-  reaches port A's stage 1 through the outbound tracker, an outbound entry
-  freed by an expiry or the drain reaches the conflict unit's free vector in
-  the cycle of the update, the conflict unit's taken-line compare returns to
-  the fabric input (`i_taken_addr` to `o_req_taken`), and the registers'
-  log pop goes to containment and back.
+  The crossings of two unit boundaries in one cycle around the outbound
+  tracker, containment and the registers are now registered. Timer expiries
+  leave containment from a register, and each tracker drops an expiry for the
+  entry whose timer start it gave in the previous cycle. The request register
+  moved from the fabric input into the outbound tracker, which compares its
+  waiting WriteBacks with the taken line itself and offers the port A lookup
+  from its own registers. The outbound entry frees reach the conflict unit
+  from a register, and an entry freed with no other entry free is offered
+  again one cycle later than before. Containment registers the log pop. The
+  conflict unit's side of the free vector is unchanged.
 - The filter holds a lookup of a set in the cycle after a lookup of the same
   set, so back-to-back accesses to one set run at half rate. Lookups of other
   sets start every cycle, and the throughput and latency figures above are
