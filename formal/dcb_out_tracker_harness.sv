@@ -141,8 +141,8 @@ module dcb_out_tracker_harness
       .o_look_free        (o_free),
       .o_look_arrived     (),
       .o_look_write       (),
-      .o_ack_alloc_valid  (o_ack_alloc),
-      .o_ack_alloc_entry  (o_ack_alloc_idx),
+      .o_ack_alloc_valid  (),
+      .o_ack_alloc_entry  (),
       .o_ack_alloc_from   (),
       .o_ack_free_valid   (o_ack_free),
       .o_ack_free_entry   (o_ack_free_idx),
@@ -219,10 +219,12 @@ module dcb_out_tracker_harness
   assign o_dat_id     = dat.id;
 
   always_comb begin
-    o_alloc     = u_dut.alloc_fire;
-    o_alloc_idx = u_dut.next_idx;
-    o_live      = u_dut.live;
-    o_ack_live  = u_dut.ack_live;
+    o_alloc         = u_dut.alloc_fire;
+    o_alloc_idx     = u_dut.next_idx;
+    o_live          = u_dut.live;
+    o_ack_live      = u_dut.ack_live;
+    o_ack_alloc     = u_dut.ack_alloc_valid;
+    o_ack_alloc_idx = u_dut.ack_alloc_entry;
   end
 
 endmodule

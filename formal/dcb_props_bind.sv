@@ -495,8 +495,8 @@ bind dcb_out_tracker dcb_entry_once_check #(
 ) u_ack_once_check (
     .i_clk      (i_clk),
     .i_rst_n    (i_rst_n),
-    .i_alloc    (o_ack_alloc_valid),
-    .i_alloc_idx(o_ack_alloc_entry),
+    .i_alloc    (ack_alloc_valid),
+    .i_alloc_idx(ack_alloc_entry),
     .i_free     (COMPACK_DEPTH'(o_ack_free_valid) << o_ack_free_entry),
     .i_live     (ack_live)
 );

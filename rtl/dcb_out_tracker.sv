@@ -302,6 +302,9 @@ module dcb_out_tracker
   idx_t dat_idx;
   logic [COMPACK_DEPTH-1:0] ack_live;
   logic recv_busy;
+  logic ack_alloc_valid;
+  logic [ACK_IDX_W-1:0] ack_alloc_entry;
+  idx_t ack_alloc_from;
 
   dcb_out_tracker_recv #(
       .DEPTH(TRACKER_DEPTH)
@@ -347,14 +350,35 @@ module dcb_out_tracker
       .i_ack_valid       (i_ack_valid),
       .o_ack_ready       (o_ack_ready),
       .i_ack             (i_ack),
-      .o_ack_alloc_valid (o_ack_alloc_valid),
-      .o_ack_alloc_entry (o_ack_alloc_entry),
-      .o_ack_alloc_from  (o_ack_alloc_from),
+      .o_ack_alloc_valid (ack_alloc_valid),
+      .o_ack_alloc_entry (ack_alloc_entry),
+      .o_ack_alloc_from  (ack_alloc_from),
       .o_ack_free_valid  (o_ack_free_valid),
       .o_ack_free_entry  (o_ack_free_entry),
       .o_ack_live        (ack_live),
       .o_busy            (recv_busy)
   );
+
+  // A read moves into the CompAck table when its data is taken from the link,
+  // which depends on the fabric output's ready, so the conflict unit is told a
+  // cycle later. The outbound entry frees no earlier than that.
+  logic ack_alloc_valid_r;
+  logic [ACK_IDX_W-1:0] ack_alloc_entry_r;
+  idx_t ack_alloc_from_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) ack_alloc_valid_r <= 1'b0;
+    else ack_alloc_valid_r <= ack_alloc_valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    ack_alloc_entry_r <= ack_alloc_entry;
+    ack_alloc_from_r  <= ack_alloc_from;
+  end
+
+  assign o_ack_alloc_valid = ack_alloc_valid_r;
+  assign o_ack_alloc_entry = ack_alloc_entry_r;
+  assign o_ack_alloc_from  = ack_alloc_from_r;
 
   // write data left on the link, or was discarded by a drain
   logic sent_free;
@@ -458,8 +482,8 @@ module dcb_out_tracker
       .i_rsp_ready(i_rsp_ready),
       .i_dat_valid(o_dat_valid),
       .i_dat_ready(i_dat_ready),
-      .i_ack_alloc_valid(o_ack_alloc_valid),
-      .i_ack_alloc_entry(o_ack_alloc_entry),
+      .i_ack_alloc_valid(ack_alloc_valid),
+      .i_ack_alloc_entry(ack_alloc_entry),
       .i_ack_free_valid(o_ack_free_valid),
       .i_ack_free_entry(o_ack_free_entry),
       .i_ack_live(ack_live),
