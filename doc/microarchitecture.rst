@@ -397,8 +397,8 @@ the result of another through an index. A WriteBack whose data a far snoop
 took is marked by one update, whether the mark comes with its allocation from
 the request registers or later from the conflict unit. The CompAck table has
 32 entries with their own free list. A read entry moves to it when its data is
-accepted by the fabric output stage, and the outbound entry can be allocated
-again two cycles later.
+taken from the link, and the outbound entry can be allocated again in the
+cycle after its data is accepted by the fabric output stage.
 
 .. list-table::
    :header-rows: 1
@@ -431,11 +431,12 @@ again two cycles later.
 The free entry is offered from a register one cycle ahead of need, and the
 shared staged picker (``dcb_pick_staged``) refills it. The offered entry is
 held out of the pick until it is taken. An entry freed in a cycle with no
-other entry free is loaded into the offer register directly and is held there
-for one cycle, so a waiting request takes it in the cycle after next. The
-hold is needed because the conflict unit sees the free one cycle after the
-update, and a lookup of the new allocation in that cycle would have its
-table entry cleared by the free. The generation of a new allocation is the
+other entry free is loaded into the offer register directly, so a waiting
+request takes it in the next cycle. The conflict unit sees a free one cycle
+after the update, and a lookup of the new allocation in that cycle would
+have its table entry cleared by the free. A read has already left the
+conflict unit when its data is delivered (see below), but any other entry
+offered this way is held in the offer register for one more cycle. The generation of a new allocation is the
 next one not marked stale in the entry's mask. Answers owed by containment
 use the same picker over their flags.
 
@@ -459,7 +460,10 @@ it. Port A offers its result whatever the tracker's hold, and the tracker
 takes it only in a cycle without hold, so the hold goes into the conflict unit
 and the result comes back without meeting it. The entry frees seen by the
 conflict unit (``o_look_free``) leave from a register one cycle after the
-update.
+update, and so does the CompAck-table allocation. A read is reported free in
+the same cycle as its CompAck-table allocation, because that entry then holds
+the line, and its later free at delivery is not reported again. The read
+loop therefore gains no cycle from the registered free.
 
 Timer expiries arrive from a register in containment, which cannot see a
 timer start or stop given in the same cycle. An entry ignores an expiry whose

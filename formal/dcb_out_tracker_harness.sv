@@ -221,7 +221,7 @@ module dcb_out_tracker_harness
   always_comb begin
     o_alloc         = u_dut.alloc_fire;
     o_alloc_idx     = u_dut.next_idx;
-    o_live          = u_dut.live;
+    o_live          = u_dut.look_live;
     o_ack_live      = u_dut.ack_live;
     o_ack_alloc     = u_dut.ack_alloc_valid;
     o_ack_alloc_idx = u_dut.ack_alloc_entry;

@@ -487,7 +487,7 @@ bind dcb_out_tracker dcb_entry_once_check #(
     .i_alloc    (alloc_fire),
     .i_alloc_idx(next_idx),
     .i_free     (o_look_free),
-    .i_live     (live)
+    .i_live     (look_live)
 );
 
 bind dcb_out_tracker dcb_entry_once_check #(

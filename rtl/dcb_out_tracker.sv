@@ -148,6 +148,7 @@ module dcb_out_tracker
   idx_t                             next_idx;
   logic                             bypass_valid;
   idx_t                             bypass_idx;
+  logic                             bypass_hold;
 
   dcb_out_tracker_alloc #(
       .DEPTH(TRACKER_DEPTH)
@@ -158,6 +159,7 @@ module dcb_out_tracker
       .i_take        (alloc_fire),
       .i_bypass_valid(bypass_valid),
       .i_bypass_idx  (bypass_idx),
+      .i_bypass_hold (bypass_hold),
       .o_next_valid  (next_valid),
       .o_next_idx    (next_idx)
   );
@@ -389,15 +391,18 @@ module dcb_out_tracker
                      && (32'(i_sent.handle) < TRACKER_DEPTH)
                      && (state_r[sent_idx] == ENT_WRITE_SEND);
 
-  // freed entries offered straight to the allocation
+  // freed entries offered straight to the allocation; a delivered read has
+  // left the conflict unit already
   always_comb begin
     bypass_valid = 1'b0;
     bypass_idx   = dat_idx;
+    bypass_hold  = 1'b0;
     if (dat_taken && (stale_r[dat_idx] != '1)) begin
       bypass_valid = 1'b1;
     end else if (sent_free && (stale_r[sent_idx] != '1)) begin
       bypass_valid = 1'b1;
       bypass_idx   = sent_idx;
+      bypass_hold  = 1'b1;
     end
   end
 
@@ -634,6 +639,19 @@ module dcb_out_tracker
     @(posedge i_clk) disable iff (!i_rst_n) stale_set |-> !stale_r[i_expire_idx][i_expire_gen];
   endproperty
 
+  // entries the conflict unit still holds
+  logic [TRACKER_DEPTH-1:0] look_live;
+
+  always_comb begin
+    for (int e = 0; e < TRACKER_DEPTH; e++) begin
+      look_live[e] = live[e] && (state_r[e] != ENT_DELIVER);
+    end
+  end
+
+  property p_look_free_gone;
+    @(posedge i_clk) disable iff (!i_rst_n) (o_look_free & look_live) == '0;
+  endproperty
+
   property p_drained_idle;
     @(posedge i_clk) disable iff (!i_rst_n) o_drained |-> o_idle;
   endproperty
@@ -658,5 +676,7 @@ module dcb_out_tracker
   assert property (p_stale_set_fresh);
   a_drained_idle :
   assert property (p_drained_idle);
+  a_look_free_gone :
+  assert property (p_look_free_gone);
 
 endmodule

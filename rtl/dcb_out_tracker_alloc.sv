@@ -11,9 +11,11 @@ module dcb_out_tracker_alloc #(
     // the allocation takes the offered entry this cycle
     input logic i_take,
 
-    // entry freeing this cycle, offered when no other is ready
+    // entry freeing this cycle, offered when no other is ready, and whether
+    // its free reaches the conflict unit only in the next cycle
     input logic             i_bypass_valid,
     input logic [IDX_W-1:0] i_bypass_idx,
+    input logic             i_bypass_hold,
 
     output logic             o_next_valid,
     output logic [IDX_W-1:0] o_next_idx
@@ -61,13 +63,13 @@ module dcb_out_tracker_alloc #(
   end
 
   // The conflict unit sees a free one cycle after the update, so an entry
-  // offered straight from its free is held back for that cycle. Its next
+  // offered straight from such a free is held back for that cycle. Its next
   // lookup would otherwise meet the free in the conflict table.
   logic bypass_hold_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) bypass_hold_r <= 1'b0;
-    else bypass_hold_r <= load_next && !pick_valid && i_bypass_valid;
+    else bypass_hold_r <= load_next && !pick_valid && i_bypass_valid && i_bypass_hold;
   end
 
   assign o_next_valid = next_valid_r && !bypass_hold_r;

@@ -392,7 +392,9 @@ module dcb_out_tracker_table
     end
   end
 
-  // entry state seen by the conflict unit
+  // Entry frees seen by the conflict unit. A read leaves the conflict unit
+  // when its data is taken from the link, because its CompAck-table entry then
+  // holds the line, so its later free is not reported again.
   logic [TRACKER_DEPTH-1:0] look_free_r;
 
   always_ff @(posedge i_clk) begin
@@ -400,7 +402,9 @@ module dcb_out_tracker_table
       look_free_r <= '0;
     end else begin
       for (int e = 0; e < TRACKER_DEPTH; e++) begin
-        look_free_r[e] <= live[e] && ((state_done[e] == ENT_IDLE) || (state_done[e] == ENT_FREE));
+        look_free_r[e] <= ldat_hit[e]
+            || (live[e] && (state_r[e] != ENT_DELIVER)
+                && ((state_done[e] == ENT_IDLE) || (state_done[e] == ENT_FREE)));
       end
     end
   end

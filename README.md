@@ -172,9 +172,11 @@ revision, and the gate-level test has not run.
   entry whose timer start it gave in the previous cycle. The request register
   moved from the fabric input into the outbound tracker, which compares its
   waiting WriteBacks with the taken line itself and offers the port A lookup
-  from its own registers. The outbound entry frees reach the conflict unit
-  from a register, and an entry freed with no other entry free is offered
-  again one cycle later than before. Containment registers the log pop. The
+  from its own registers. The outbound entry frees and CompAck-table
+  allocations reach the conflict unit from registers. A read is reported free
+  when it moves into the CompAck table, so the read loop keeps its length,
+  and any other entry freed with no other entry free is offered again one
+  cycle later than before. Containment registers the log pop. The
   conflict unit's side of the free vector is unchanged.
 - The filter holds a lookup of a set in the cycle after a lookup of the same
   set, so back-to-back accesses to one set run at half rate. Lookups of other
