@@ -73,6 +73,8 @@ module dcb_out_tracker_harness
     output logic [        GEN_W-1:0] o_start_gen,
     output logic                     o_alloc,
     output logic [        IDX_W-1:0] o_alloc_idx,
+    output logic                     o_take,
+    output logic [     FAB_ID_W-1:0] o_take_id,
     output logic [        DEPTH-1:0] o_free,
     output logic [        DEPTH-1:0] o_live,
     output logic                     o_ack_alloc,
@@ -221,6 +223,8 @@ module dcb_out_tracker_harness
   always_comb begin
     o_alloc         = u_dut.alloc_fire;
     o_alloc_idx     = u_dut.next_idx;
+    o_take          = u_dut.req_take;
+    o_take_id       = u_dut.req.id;
     o_live          = u_dut.look_live;
     o_ack_live      = u_dut.ack_live;
     o_ack_alloc     = u_dut.ack_alloc_valid;

@@ -10,7 +10,7 @@ module dcb_out_tracker_props
     localparam int unsigned MAX_REQS    = 3,
 `endif
     localparam int unsigned LIVE        = (MAX_REQS < DEPTH) ? MAX_REQS : DEPTH,
-    localparam int unsigned BOUND       = TICK_COUNT * TICK_PERIOD + LIVE + 16,
+    localparam int unsigned BOUND       = TICK_COUNT * TICK_PERIOD + LIVE + 15,
     localparam int unsigned LINE_W      = 8,
     localparam int unsigned IDX_W       = $clog2(DEPTH),
     localparam int unsigned ACK_IDX_W   = $clog2(COMPACK_DEPTH),
@@ -67,29 +67,31 @@ module dcb_out_tracker_props
     input logic [    IDX_W-1:0] i_wb_taken_idx
 );
 
-  logic                     req_ready;
-  logic                     look_valid;
-  logic                     look_hold;
-  logic [        IDX_W-1:0] look_entry;
-  logic                     lrsp_ready;
-  logic                     ldat_ready;
-  logic                     rsp_valid;
-  logic [ FAB_RSP_OP_W-1:0] rsp_opcode;
-  logic [     FAB_ID_W-1:0] rsp_id;
-  logic                     dat_valid;
-  logic [     FAB_ID_W-1:0] dat_id;
-  logic                     start_valid;
-  logic [        IDX_W-1:0] start_idx;
-  logic [        GEN_W-1:0] start_gen;
-  logic                     alloc;
-  logic [        IDX_W-1:0] alloc_idx;
-  logic [        DEPTH-1:0] free;
-  logic [        DEPTH-1:0] live;
-  logic                     ack_alloc;
-  logic [    ACK_IDX_W-1:0] ack_alloc_idx;
-  logic                     ack_free;
-  logic [    ACK_IDX_W-1:0] ack_free_idx;
-  logic [COMPACK_DEPTH-1:0] ack_live;
+  logic                        req_ready;
+  logic                        look_valid;
+  logic                        look_hold;
+  logic    [        IDX_W-1:0] look_entry;
+  logic                        lrsp_ready;
+  logic                        ldat_ready;
+  logic                        rsp_valid;
+  logic    [ FAB_RSP_OP_W-1:0] rsp_opcode;
+  logic    [     FAB_ID_W-1:0] rsp_id;
+  logic                        dat_valid;
+  logic    [     FAB_ID_W-1:0] dat_id;
+  logic                        start_valid;
+  logic    [        IDX_W-1:0] start_idx;
+  logic    [        GEN_W-1:0] start_gen;
+  logic                        alloc;
+  logic    [        IDX_W-1:0] alloc_idx;
+  logic                        take;
+  fab_id_t                     take_id;
+  logic    [        DEPTH-1:0] free;
+  logic    [        DEPTH-1:0] live;
+  logic                        ack_alloc;
+  logic    [    ACK_IDX_W-1:0] ack_alloc_idx;
+  logic                        ack_free;
+  logic    [    ACK_IDX_W-1:0] ack_free_idx;
+  logic    [COMPACK_DEPTH-1:0] ack_live;
 
   dcb_out_tracker_harness u_harness (
       .i_clk             (i_clk),
@@ -148,6 +150,8 @@ module dcb_out_tracker_props
       .o_start_gen       (start_gen),
       .o_alloc           (alloc),
       .o_alloc_idx       (alloc_idx),
+      .o_take            (take),
+      .o_take_id         (take_id),
       .o_free            (free),
       .o_live            (live),
       .o_ack_alloc       (ack_alloc),
@@ -196,11 +200,13 @@ module dcb_out_tracker_props
     else if (i_req_valid && req_ready && (accepted_r != '1)) accepted_r <= accepted_r + 1'b1;
   end
 
-  // one watched request at a time, picked by i_watch at its acceptance
+  // One watched request at a time, picked by i_watch when it leaves the request
+  // register for an entry or an at-once answer. A request can wait in that
+  // register without bound while the tracker is full or quiesced, or while
+  // port A is not ready, so the bound starts there.
   fab_req_t             req;
   rx_msg_t              lrsp;
   rx_dat_t              ldat;
-  logic                 accept;
   logic                 watch_start;
   logic                 watching_r;
   logic                 entry_r;
@@ -215,8 +221,7 @@ module dcb_out_tracker_props
   assign req = fab_req_t'(i_req);
   assign lrsp = rx_msg_t'(i_lrsp);
   assign ldat = rx_dat_t'(i_ldat);
-  assign accept = i_req_valid && req_ready;
-  assign watch_start = i_rst_n && accept && i_watch && !watching_r;
+  assign watch_start = i_rst_n && take && i_watch && !watching_r;
 
   // the answer to the requester, or the far response of its entry arriving first
   assign answer = (rsp_valid && i_rsp_ready && (rsp_id == id_r)
@@ -239,7 +244,7 @@ module dcb_out_tracker_props
     end else if (watch_start) begin
       watching_r <= 1'b1;
       entry_r    <= start_valid;
-      id_r       <= req.id;
+      id_r       <= take_id;
       idx_r      <= start_idx;
       gen_r      <= start_gen;
       age_r      <= 8'd1;

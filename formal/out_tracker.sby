@@ -3,10 +3,10 @@
 # freed entry is offered again two cycles after its free, so twelve steps reach the same entry
 # allocated and freed twice, and the CompAck table entry it moved into.
 # Timed (OUT_TIMEOUT): with ticks at most 2 cycles apart, a count of 2 and at most 3 requests
-# accepted in all, the bound is 23 cycles from acceptance into the request register, one more
-# than from the allocation a cycle later. After reset in step 0 the three requests can be
-# accepted in steps 1 to 3, the watched one last in step 3. Its answer is due by step 26, so 28
-# steps show a late one.
+# accepted in all, the bound is 22 cycles from the request's take from the request register.
+# After reset in step 0 the three requests can be accepted in steps 1 to 3 and taken a cycle
+# later, the watched one last in step 4. Its answer is due by step 26, so 28 steps show a late
+# one.
 [tasks]
 bmc free prove
 cover free reach
