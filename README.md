@@ -177,7 +177,12 @@ revision, and the gate-level test has not run.
   when it moves into the CompAck table, so the read loop keeps its length,
   and any other entry freed with no other entry free is offered again one
   cycle later than before. Containment registers the log pop. The
-  conflict unit's side of the free vector is unchanged.
+  conflict unit's side of the free vector is unchanged. Measured alone with
+  `make synth-unit-<unit>` (ABC area script, slow corner) on this revision:
+  outbound tracker 90,438 cells and -281.6 ps (from -758.5 ps on the tree
+  before), its worst paths from the data-flit-sent stream (`i_sent`) through
+  the 128-way state select into the answer flags; fabric input 17,128 cells
+  and +412.6 ps; registers 7,149 cells and +30.5 ps.
 - The filter holds a lookup of a set in the cycle after a lookup of the same
   set, so back-to-back accesses to one set run at half rate. Lookups of other
   sets start every cycle, and the throughput and latency figures above are
