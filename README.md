@@ -182,7 +182,9 @@ revision, and the gate-level test has not run.
   outbound tracker 90,438 cells and -281.6 ps (from -758.5 ps on the tree
   before), its worst paths from the data-flit-sent stream (`i_sent`) through
   the 128-way state select into the answer flags; fabric input 17,128 cells
-  and +412.6 ps; registers 7,149 cells and +30.5 ps.
+  and +412.6 ps; registers 7,149 cells and +30.5 ps; containment 79,225 cells
+  and -498.4 ps (from -607.3 ps), its worst path from the units' fault
+  streams through the drop count of a full merge queue to `o_rec_lost`.
 - The filter holds a lookup of a set in the cycle after a lookup of the same
   set, so back-to-back accesses to one set run at half rate. Lookups of other
   sets start every cycle, and the throughput and latency figures above are
