@@ -21,7 +21,8 @@ module dcb_out_tracker_harness
 
     input  logic                 i_req_valid,
     input  logic [    REQ_W-1:0] i_req,
-    input  logic                 i_req_taken,
+    input  logic                 i_taken_valid,
+    input  logic [   LINE_W-1:0] i_taken_addr,
     output logic                 o_req_ready,
     input  logic                 i_ack_valid,
     input  logic [    RSP_W-1:0] i_ack,
@@ -72,6 +73,8 @@ module dcb_out_tracker_harness
     output logic [        GEN_W-1:0] o_start_gen,
     output logic                     o_alloc,
     output logic [        IDX_W-1:0] o_alloc_idx,
+    output logic                     o_take,
+    output logic [     FAB_ID_W-1:0] o_take_id,
     output logic [        DEPTH-1:0] o_free,
     output logic [        DEPTH-1:0] o_live,
     output logic                     o_ack_alloc,
@@ -98,7 +101,8 @@ module dcb_out_tracker_harness
       .i_req_valid        (i_req_valid),
       .o_req_ready        (o_req_ready),
       .i_req              (fab_req_t'(i_req)),
-      .i_req_taken        (i_req_taken),
+      .i_taken_valid      (i_taken_valid),
+      .i_taken_addr       (i_taken_addr),
       .i_ack_valid        (i_ack_valid),
       .o_ack_ready        (),
       .i_ack              (fab_rsp_t'(i_ack)),
@@ -139,8 +143,8 @@ module dcb_out_tracker_harness
       .o_look_free        (o_free),
       .o_look_arrived     (),
       .o_look_write       (),
-      .o_ack_alloc_valid  (o_ack_alloc),
-      .o_ack_alloc_entry  (o_ack_alloc_idx),
+      .o_ack_alloc_valid  (),
+      .o_ack_alloc_entry  (),
       .o_ack_alloc_from   (),
       .o_ack_free_valid   (o_ack_free),
       .o_ack_free_entry   (o_ack_free_idx),
@@ -217,10 +221,14 @@ module dcb_out_tracker_harness
   assign o_dat_id     = dat.id;
 
   always_comb begin
-    o_alloc     = u_dut.alloc_fire;
-    o_alloc_idx = u_dut.next_idx;
-    o_live      = u_dut.live;
-    o_ack_live  = u_dut.ack_live;
+    o_alloc         = u_dut.alloc_fire;
+    o_alloc_idx     = u_dut.next_idx;
+    o_take          = u_dut.req_take;
+    o_take_id       = u_dut.req.id;
+    o_live          = u_dut.look_live;
+    o_ack_live      = u_dut.ack_live;
+    o_ack_alloc     = u_dut.ack_alloc_valid;
+    o_ack_alloc_idx = u_dut.ack_alloc_entry;
   end
 
 endmodule

@@ -30,7 +30,8 @@ module dcb_out_tracker_props
 
     input logic                 i_req_valid,
     input logic [    REQ_W-1:0] i_req,
-    input logic                 i_req_taken,
+    input logic                 i_taken_valid,
+    input logic [   LINE_W-1:0] i_taken_addr,
     input logic                 i_ack_valid,
     input logic [    RSP_W-1:0] i_ack,
     input logic                 i_wdat_valid,
@@ -66,29 +67,31 @@ module dcb_out_tracker_props
     input logic [    IDX_W-1:0] i_wb_taken_idx
 );
 
-  logic                     req_ready;
-  logic                     look_valid;
-  logic                     look_hold;
-  logic [        IDX_W-1:0] look_entry;
-  logic                     lrsp_ready;
-  logic                     ldat_ready;
-  logic                     rsp_valid;
-  logic [ FAB_RSP_OP_W-1:0] rsp_opcode;
-  logic [     FAB_ID_W-1:0] rsp_id;
-  logic                     dat_valid;
-  logic [     FAB_ID_W-1:0] dat_id;
-  logic                     start_valid;
-  logic [        IDX_W-1:0] start_idx;
-  logic [        GEN_W-1:0] start_gen;
-  logic                     alloc;
-  logic [        IDX_W-1:0] alloc_idx;
-  logic [        DEPTH-1:0] free;
-  logic [        DEPTH-1:0] live;
-  logic                     ack_alloc;
-  logic [    ACK_IDX_W-1:0] ack_alloc_idx;
-  logic                     ack_free;
-  logic [    ACK_IDX_W-1:0] ack_free_idx;
-  logic [COMPACK_DEPTH-1:0] ack_live;
+  logic                        req_ready;
+  logic                        look_valid;
+  logic                        look_hold;
+  logic    [        IDX_W-1:0] look_entry;
+  logic                        lrsp_ready;
+  logic                        ldat_ready;
+  logic                        rsp_valid;
+  logic    [ FAB_RSP_OP_W-1:0] rsp_opcode;
+  logic    [     FAB_ID_W-1:0] rsp_id;
+  logic                        dat_valid;
+  logic    [     FAB_ID_W-1:0] dat_id;
+  logic                        start_valid;
+  logic    [        IDX_W-1:0] start_idx;
+  logic    [        GEN_W-1:0] start_gen;
+  logic                        alloc;
+  logic    [        IDX_W-1:0] alloc_idx;
+  logic                        take;
+  fab_id_t                     take_id;
+  logic    [        DEPTH-1:0] free;
+  logic    [        DEPTH-1:0] live;
+  logic                        ack_alloc;
+  logic    [    ACK_IDX_W-1:0] ack_alloc_idx;
+  logic                        ack_free;
+  logic    [    ACK_IDX_W-1:0] ack_free_idx;
+  logic    [COMPACK_DEPTH-1:0] ack_live;
 
   dcb_out_tracker_harness u_harness (
       .i_clk             (i_clk),
@@ -96,7 +99,8 @@ module dcb_out_tracker_props
       .i_tick            (i_tick),
       .i_req_valid       (i_req_valid),
       .i_req             (i_req),
-      .i_req_taken       (i_req_taken),
+      .i_taken_valid     (i_taken_valid),
+      .i_taken_addr      (i_taken_addr),
       .o_req_ready       (req_ready),
       .i_ack_valid       (i_ack_valid),
       .i_ack             (i_ack),
@@ -146,6 +150,8 @@ module dcb_out_tracker_props
       .o_start_gen       (start_gen),
       .o_alloc           (alloc),
       .o_alloc_idx       (alloc_idx),
+      .o_take            (take),
+      .o_take_id         (take_id),
       .o_free            (free),
       .o_live            (live),
       .o_ack_alloc       (ack_alloc),
@@ -171,7 +177,7 @@ module dcb_out_tracker_props
       if (i_look_res_valid && i_look_res_proceed && !look_hold) begin
         look_pending_r[i_look_res_entry] <= 1'b0;
       end
-      if (look_valid) look_pending_r[look_entry] <= 1'b1;
+      if (look_valid && i_look_ready) look_pending_r[look_entry] <= 1'b1;
     end
   end
 
@@ -194,11 +200,13 @@ module dcb_out_tracker_props
     else if (i_req_valid && req_ready && (accepted_r != '1)) accepted_r <= accepted_r + 1'b1;
   end
 
-  // one watched request at a time, picked by i_watch at its acceptance
+  // One watched request at a time, picked by i_watch when it leaves the request
+  // register for an entry or an at-once answer. A request can wait in that
+  // register without bound while the tracker is full or quiesced, or while
+  // port A is not ready, so the bound starts there.
   fab_req_t             req;
   rx_msg_t              lrsp;
   rx_dat_t              ldat;
-  logic                 accept;
   logic                 watch_start;
   logic                 watching_r;
   logic                 entry_r;
@@ -213,8 +221,7 @@ module dcb_out_tracker_props
   assign req = fab_req_t'(i_req);
   assign lrsp = rx_msg_t'(i_lrsp);
   assign ldat = rx_dat_t'(i_ldat);
-  assign accept = i_req_valid && req_ready;
-  assign watch_start = i_rst_n && accept && i_watch && !watching_r;
+  assign watch_start = i_rst_n && take && i_watch && !watching_r;
 
   // the answer to the requester, or the far response of its entry arriving first
   assign answer = (rsp_valid && i_rsp_ready && (rsp_id == id_r)
@@ -237,7 +244,7 @@ module dcb_out_tracker_props
     end else if (watch_start) begin
       watching_r <= 1'b1;
       entry_r    <= start_valid;
-      id_r       <= req.id;
+      id_r       <= take_id;
       idx_r      <= start_idx;
       gen_r      <= start_gen;
       age_r      <= 8'd1;
@@ -302,7 +309,8 @@ module dcb_out_tracker_props
   end
 
   // an entry frees, as reported to the conflict unit, only while allocated, never in the
-  // cycle it is allocated, and it is live exactly from its allocation to its free
+  // cycle it is allocated, and it is live from its allocation to the cycle before the
+  // registered free
   logic alloc_ok;
   logic free_ok;
   logic free_apart;
@@ -331,7 +339,7 @@ module dcb_out_tracker_props
   a_free_apart :
   assert property (@(posedge i_clk) disable iff (!checking_r) alloc |-> !free[alloc_idx]);
   a_live_shadow :
-  assert property (@(posedge i_clk) disable iff (!checking_r) live == busy_r);
+  assert property (@(posedge i_clk) disable iff (!checking_r) live == (busy_r & ~free));
   a_ack_alloc_free :
   assert property (@(posedge i_clk) disable iff (!checking_r)
         ack_alloc |-> !ack_busy_r[ack_alloc_idx]);
@@ -350,7 +358,7 @@ module dcb_out_tracker_props
       a_alloc_free : assert (alloc_ok);
       a_free_live : assert (free_ok);
       a_free_apart : assert (free_apart);
-      a_live_shadow : assert (live == busy_r);
+      a_live_shadow : assert (live == (busy_r & ~free));
       a_ack_alloc_free : assert (ack_alloc_ok);
       a_ack_free_live : assert (ack_free_ok);
       a_ack_once : assert (ack_once);

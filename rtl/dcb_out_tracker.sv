@@ -20,7 +20,10 @@ module dcb_out_tracker
     input  logic     i_req_valid,
     output logic     o_req_ready,
     input  fab_req_t i_req,
-    input  logic     i_req_taken,
+
+    // line whose data a far snoop has just taken from the local caches
+    input logic              i_taken_valid,
+    input logic [LINE_W-1:0] i_taken_addr,
 
     // local CompAck
     input  logic     i_ack_valid,
@@ -145,6 +148,7 @@ module dcb_out_tracker
   idx_t                             next_idx;
   logic                             bypass_valid;
   idx_t                             bypass_idx;
+  logic                             bypass_hold;
 
   dcb_out_tracker_alloc #(
       .DEPTH(TRACKER_DEPTH)
@@ -155,8 +159,31 @@ module dcb_out_tracker
       .i_take        (alloc_fire),
       .i_bypass_valid(bypass_valid),
       .i_bypass_idx  (bypass_idx),
+      .i_bypass_hold (bypass_hold),
       .o_next_valid  (next_valid),
       .o_next_idx    (next_idx)
+  );
+
+  // request registers
+  logic req_valid;
+  logic req_take;
+  fab_req_t req;
+  logic req_taken;
+
+  dcb_out_tracker_req #(
+      .LINE_W(LINE_W)
+  ) u_req (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_req_valid  (i_req_valid),
+      .o_req_ready  (o_req_ready),
+      .i_req        (i_req),
+      .i_taken_valid(i_taken_valid),
+      .i_taken_addr (i_taken_addr),
+      .o_head_valid (req_valid),
+      .i_head_take  (req_take),
+      .o_head       (req),
+      .o_head_taken (req_taken)
   );
 
   // allocation and conflict lookup stage 1; an Evict, and every request while
@@ -167,32 +194,39 @@ module dcb_out_tracker
   fab_rsp_t at_once_rsp;
   gen_t alloc_gen;
 
-  // The hold for quiesce is registered again here, so it reaches the fabric input from a
-  // register of this unit. Containment allows for the extra cycle before it reports quiesced.
+  // The hold for quiesce and the link enable are registered again here, so the
+  // lookup request leaves from registers of this unit. Containment allows for
+  // the extra cycle before it reports quiesced or starts the drain.
   logic hold_new_r;
+  logic link_en_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) hold_new_r <= 1'b0;
-    else hold_new_r <= i_hold_new;
+    if (!i_rst_n) begin
+      hold_new_r <= 1'b0;
+      link_en_r  <= 1'b0;
+    end else begin
+      hold_new_r <= i_hold_new;
+      link_en_r  <= i_link_en;
+    end
   end
 
-  assign req_at_once = (i_req.opcode == FREQ_EVICT) || !i_link_en;
-  assign o_req_ready  = i_rst_n
-                        && (req_at_once ? at_once_ready
-                                        : (next_valid && i_look_ready && !hold_new_r));
-  assign alloc_fire = i_req_valid && o_req_ready && !req_at_once;
-  assign at_once_fire = i_req_valid && o_req_ready && req_at_once;
+  // The lookup is offered without regard to the conflict unit's ready, and the
+  // entry is taken in the cycle the ready accepts it.
+  assign req_at_once = (req.opcode == FREQ_EVICT) || !link_en_r;
+  assign o_look_valid = req_valid && !req_at_once && next_valid && !hold_new_r;
+  assign alloc_fire = o_look_valid && i_look_ready;
+  assign at_once_fire = req_valid && req_at_once && at_once_ready;
+  assign req_take = alloc_fire || at_once_fire;
   assign alloc_gen = gen_t'(gen_after(gen_r[next_idx], stale_r[next_idx]));
 
   assign at_once_rsp = '{
-          opcode: (i_req.opcode == FREQ_EVICT) ? FRSP_COMP : FRSP_ERR_RESP,
-          id: i_req.id,
+          opcode: (req.opcode == FREQ_EVICT) ? FRSP_COMP : FRSP_ERR_RESP,
+          id: req.id,
           idx: '0
       };
 
-  assign o_look_valid = alloc_fire;
   assign o_look_entry = next_idx;
-  assign o_look_addr = i_req.addr[LINE_W-1:0];
+  assign o_look_addr = req.addr[LINE_W-1:0];
 
   // lookup stage 2: a request goes to the link only when its line is clear, and
   // an entry already answered leaves without sending
@@ -270,6 +304,9 @@ module dcb_out_tracker
   idx_t dat_idx;
   logic [COMPACK_DEPTH-1:0] ack_live;
   logic recv_busy;
+  logic ack_alloc_valid;
+  logic [ACK_IDX_W-1:0] ack_alloc_entry;
+  idx_t ack_alloc_from;
 
   dcb_out_tracker_recv #(
       .DEPTH(TRACKER_DEPTH)
@@ -315,14 +352,35 @@ module dcb_out_tracker
       .i_ack_valid       (i_ack_valid),
       .o_ack_ready       (o_ack_ready),
       .i_ack             (i_ack),
-      .o_ack_alloc_valid (o_ack_alloc_valid),
-      .o_ack_alloc_entry (o_ack_alloc_entry),
-      .o_ack_alloc_from  (o_ack_alloc_from),
+      .o_ack_alloc_valid (ack_alloc_valid),
+      .o_ack_alloc_entry (ack_alloc_entry),
+      .o_ack_alloc_from  (ack_alloc_from),
       .o_ack_free_valid  (o_ack_free_valid),
       .o_ack_free_entry  (o_ack_free_entry),
       .o_ack_live        (ack_live),
       .o_busy            (recv_busy)
   );
+
+  // A read moves into the CompAck table when its data is taken from the link,
+  // which depends on the fabric output's ready, so the conflict unit is told a
+  // cycle later. The outbound entry frees no earlier than that.
+  logic ack_alloc_valid_r;
+  logic [ACK_IDX_W-1:0] ack_alloc_entry_r;
+  idx_t ack_alloc_from_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) ack_alloc_valid_r <= 1'b0;
+    else ack_alloc_valid_r <= ack_alloc_valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    ack_alloc_entry_r <= ack_alloc_entry;
+    ack_alloc_from_r  <= ack_alloc_from;
+  end
+
+  assign o_ack_alloc_valid = ack_alloc_valid_r;
+  assign o_ack_alloc_entry = ack_alloc_entry_r;
+  assign o_ack_alloc_from  = ack_alloc_from_r;
 
   // write data left on the link, or was discarded by a drain
   logic sent_free;
@@ -333,15 +391,18 @@ module dcb_out_tracker
                      && (32'(i_sent.handle) < TRACKER_DEPTH)
                      && (state_r[sent_idx] == ENT_WRITE_SEND);
 
-  // freed entries offered straight to the allocation
+  // freed entries offered straight to the allocation; a delivered read has
+  // left the conflict unit already
   always_comb begin
     bypass_valid = 1'b0;
     bypass_idx   = dat_idx;
+    bypass_hold  = 1'b0;
     if (dat_taken && (stale_r[dat_idx] != '1)) begin
       bypass_valid = 1'b1;
     end else if (sent_free && (stale_r[sent_idx] != '1)) begin
       bypass_valid = 1'b1;
       bypass_idx   = sent_idx;
+      bypass_hold  = 1'b1;
     end
   end
 
@@ -389,11 +450,10 @@ module dcb_out_tracker
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_alloc_fire(alloc_fire),
-      .i_req_taken(i_req_taken),
+      .i_req_taken(req_taken),
       .i_next_idx(next_idx),
       .i_alloc_gen(alloc_gen),
-      .i_req(i_req),
-      .i_look_send(look_send),
+      .i_req(req),
       .i_look_proceed(look_proceed),
       .i_look_idx(look_idx),
       .i_lrsp_fire(lrsp_fire),
@@ -427,8 +487,8 @@ module dcb_out_tracker
       .i_rsp_ready(i_rsp_ready),
       .i_dat_valid(o_dat_valid),
       .i_dat_ready(i_dat_ready),
-      .i_ack_alloc_valid(o_ack_alloc_valid),
-      .i_ack_alloc_entry(o_ack_alloc_entry),
+      .i_ack_alloc_valid(ack_alloc_valid),
+      .i_ack_alloc_entry(ack_alloc_entry),
       .i_ack_free_valid(o_ack_free_valid),
       .i_ack_free_entry(o_ack_free_entry),
       .i_ack_live(ack_live),
@@ -509,11 +569,6 @@ module dcb_out_tracker
     );
   endproperty
 
-  property p_req_stable;
-    @(posedge i_clk) disable iff (!i_rst_n) i_req_valid && !o_req_ready |=> i_req_valid && $stable(
-        i_req
-    );
-  endproperty
 
   property p_lrsp_stable;
     @(posedge i_clk) disable iff (!i_rst_n) i_lrsp_valid && !o_lrsp_ready |=> i_lrsp_valid
@@ -538,8 +593,6 @@ module dcb_out_tracker
 
   a_rsp_stable :
   assert property (p_rsp_stable);
-  m_req_stable :
-  assume property (p_req_stable);
   m_lrsp_stable :
   assume property (p_lrsp_stable);
   m_ldat_stable :
@@ -586,6 +639,19 @@ module dcb_out_tracker
     @(posedge i_clk) disable iff (!i_rst_n) stale_set |-> !stale_r[i_expire_idx][i_expire_gen];
   endproperty
 
+  // entries the conflict unit still holds
+  logic [TRACKER_DEPTH-1:0] look_live;
+
+  always_comb begin
+    for (int e = 0; e < TRACKER_DEPTH; e++) begin
+      look_live[e] = live[e] && (state_r[e] != ENT_DELIVER);
+    end
+  end
+
+  property p_look_free_gone;
+    @(posedge i_clk) disable iff (!i_rst_n) (o_look_free & look_live) == '0;
+  endproperty
+
   property p_drained_idle;
     @(posedge i_clk) disable iff (!i_rst_n) o_drained |-> o_idle;
   endproperty
@@ -610,5 +676,7 @@ module dcb_out_tracker
   assert property (p_stale_set_fresh);
   a_drained_idle :
   assert property (p_drained_idle);
+  a_look_free_gone :
+  assert property (p_look_free_gone);
 
 endmodule

@@ -120,7 +120,7 @@ default, 1,200 in `.ci/run` because its tests run instrumented) and
 | unit testbenches | link receive pools (every consumer stalled in turn), remote filter (three sizes, with the eviction races), conflict unit (waiter order) |
 | register header | `sw/dcb_regs.h` against the register block |
 | two-socket testbench | directed cases in `dv/tests/cases/`, random traffic with backpressure, random contention on hot lines of both homes at link delays of 1, 20 and 100 cycles (with one-set, paired-WriteBack, held-snoop and imprecise-home variants, two heavy-load seeds that make caches cancel WriteBack data, and a link-down seed), directed cover-point tests (pool overrun, credits at zero, exhausted generations, repeated far tags, link down swept across chosen tracker states, each bridge reset alone), late snoop data after a resent snoop, local-home snoops swept across the end of a back-invalidation, the bad-input stream with the fault matcher, registers over APB, latency and throughput, with the formal properties bound as concurrent assertions |
-| formal | SymbiYosys at small sizes: entries freed once (outbound tracker and CompAck table to depth 10, inbound tracker to depth 9), one transaction per line per direction (conflict unit, depth 9), transmit credits (k-induction), receive credit room and both pools (link receive depth 8, header pool depth 5), answer within the timeout bound (outbound tracker with its timers, depth 27), snoop tracker freed once and a joined snoop keeps its entry (12 entries, depth 8), and mutant M34 equivalent to conflict port B under the outbound tracker's arrived rule (abc pdr, unbounded). |
+| formal | SymbiYosys at small sizes: entries freed once (outbound tracker and CompAck table to depth 12, inbound tracker to depth 9), one transaction per line per direction (conflict unit, depth 9), transmit credits (k-induction), receive credit room and both pools (link receive depth 8, header pool depth 5), answer within the timeout bound (outbound tracker with its timers, depth 28), snoop tracker freed once and a joined snoop keeps its entry (12 entries, depth 8), and mutant M34 equivalent to conflict port B under the outbound tracker's arrived rule (abc pdr, unbounded). |
 | coverage | line and branch coverage of `rtl/` and the cover points of `doc/verification.rst` |
 | mutants | `make mutants`: the 30 rows of `dv/mutants/mutants.tsv` against the test or equivalence proof named in each row |
 | protocol models | `make model`: message-level and pipeline-level rumur models |
@@ -166,15 +166,25 @@ revision, and the gate-level test has not run.
   result into the inbound table's successor update (-852.7 ps register to
   register), link transmit's send queue read pointer into its credit counters
   (-335 ps), and port paths that cross a neighbouring unit in the same cycle.
-  Paths that still cross two unit boundaries in one cycle: the timer start and
-  stop events of all three trackers go through containment and back as the
-  expiry, link enable and port A's ready reach the fabric input through the
-  outbound tracker's request ready, the request in the fabric input's register
-  reaches port A's stage 1 through the outbound tracker, an outbound entry
-  freed by an expiry or the drain reaches the conflict unit's free vector in
-  the cycle of the update, the conflict unit's taken-line compare returns to
-  the fabric input (`i_taken_addr` to `o_req_taken`), and the registers'
-  log pop goes to containment and back.
+  The crossings of two unit boundaries in one cycle around the outbound
+  tracker, containment and the registers are now registered. Timer expiries
+  leave containment from a register, and each tracker drops an expiry for the
+  entry whose timer start it gave in the previous cycle. The request register
+  moved from the fabric input into the outbound tracker, which compares its
+  waiting WriteBacks with the taken line itself and offers the port A lookup
+  from its own registers. The outbound entry frees and CompAck-table
+  allocations reach the conflict unit from registers. A read is reported free
+  when it moves into the CompAck table, so the read loop keeps its length,
+  and any other entry freed with no other entry free is offered again one
+  cycle later than before. Containment registers the log pop. The
+  conflict unit's side of the free vector is unchanged. Measured alone with
+  `make synth-unit-<unit>` (ABC area script, slow corner) on this revision:
+  outbound tracker 90,438 cells and -281.6 ps (from -758.5 ps on the tree
+  before), its worst paths from the data-flit-sent stream (`i_sent`) through
+  the 128-way state select into the answer flags; fabric input 17,128 cells
+  and +412.6 ps; registers 7,149 cells and +30.5 ps; containment 79,225 cells
+  and -498.4 ps (from -607.3 ps), its worst path from the units' fault
+  streams through the drop count of a full merge queue to `o_rec_lost`.
 - The filter holds a lookup of a set in the cycle after a lookup of the same
   set, so back-to-back accesses to one set run at half rate. Lookups of other
   sets start every cycle, and the throughput and latency figures above are
