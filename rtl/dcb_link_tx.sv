@@ -71,8 +71,16 @@ module dcb_link_tx
   logic pending_one;
   logic rd_valid;
   logic data_empty;
+  logic drain_r;
 
-  assign link_up = i_link_up && !i_drain;
+  // The drain comes through the whole packer, so it is registered here first and
+  // takes effect one cycle after containment raises it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) drain_r <= 1'b0;
+    else drain_r <= i_drain;
+  end
+
+  assign link_up = i_link_up && !drain_r;
   assign drained = !hdr_valid && !out_busy && pending_zero && !rd_valid;
   assign live = mode_up_r && link_up;
 
@@ -92,40 +100,47 @@ module dcb_link_tx
   slot_t [NUM_SLOTS-1:0] req_slot;
   slot_t [NUM_SLOTS-1:0] snp_slot;
   slot_t [NUM_SLOTS-1:0] rsp_slot;
-  logic [NUM_SLOTS-1:0][SEQ_W-1:0] rsp_stamp;
-  logic [NUM_SLOTS-1:0] req_stamp_unused;
-  logic [NUM_SLOTS-1:0] snp_stamp_unused;
+  logic [2*NUM_SLOTS-1:0] rsp_stamp_valid;
+  logic [2*NUM_SLOTS-1:0][SEQ_W-1:0] rsp_stamp;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [2*NUM_SLOTS-1:0] req_stamp_unused;
+  logic [2*NUM_SLOTS-1:0] snp_stamp_unused;
+  logic [2*NUM_SLOTS-1:0] req_ahead_unused;
+  logic [2*NUM_SLOTS-1:0] snp_ahead_unused;
+  // verilator lint_on UNUSEDSIGNAL
 
   dcb_link_tx_queue #(
       .DEPTH  (QUEUE_DEPTH),
       .STAMP_W(1)
   ) u_req_queue (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_push_valid(i_req_valid),
-      .o_push_ready(o_req_ready),
-      .i_push      (i_req),
-      .i_push_stamp(1'b0),
-      .i_take      (req_take),
-      .o_head_valid(req_valid),
-      .o_head_slot (req_slot),
-      .o_head_stamp(req_stamp_unused)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_push_valid (i_req_valid),
+      .o_push_ready (o_req_ready),
+      .i_push       (i_req),
+      .i_push_stamp (1'b0),
+      .i_take       (req_take),
+      .o_head_valid (req_valid),
+      .o_head_slot  (req_slot),
+      .o_stamp_valid(req_ahead_unused),
+      .o_head_stamp (req_stamp_unused)
   );
 
   dcb_link_tx_queue #(
       .DEPTH  (QUEUE_DEPTH),
       .STAMP_W(1)
   ) u_snp_queue (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_push_valid(i_snp_valid),
-      .o_push_ready(o_snp_ready),
-      .i_push      (i_snp),
-      .i_push_stamp(1'b0),
-      .i_take      (snp_take),
-      .o_head_valid(snp_valid),
-      .o_head_slot (snp_slot),
-      .o_head_stamp(snp_stamp_unused)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_push_valid (i_snp_valid),
+      .o_push_ready (o_snp_ready),
+      .i_push       (i_snp),
+      .i_push_stamp (1'b0),
+      .i_take       (snp_take),
+      .o_head_valid (snp_valid),
+      .o_head_slot  (snp_slot),
+      .o_stamp_valid(snp_ahead_unused),
+      .o_head_stamp (snp_stamp_unused)
   );
 
   // a response is stamped with the count of data messages accepted before it
@@ -133,16 +148,17 @@ module dcb_link_tx
       .DEPTH  (QUEUE_DEPTH),
       .STAMP_W(SEQ_W)
   ) u_rsp_queue (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_push_valid(i_rsp_valid),
-      .o_push_ready(o_rsp_ready),
-      .i_push      (i_rsp),
-      .i_push_stamp(wr_seq),
-      .i_take      (rsp_take),
-      .o_head_valid(rsp_valid),
-      .o_head_slot (rsp_slot),
-      .o_head_stamp(rsp_stamp)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_push_valid (i_rsp_valid),
+      .o_push_ready (o_rsp_ready),
+      .i_push       (i_rsp),
+      .i_push_stamp (wr_seq),
+      .i_take       (rsp_take),
+      .o_head_valid (rsp_valid),
+      .o_head_slot  (rsp_slot),
+      .o_stamp_valid(rsp_stamp_valid),
+      .o_head_stamp (rsp_stamp)
   );
 
   // data buffer and groups
@@ -151,6 +167,7 @@ module dcb_link_tx
   logic [NUM_SLOTS-1:0] group_valid;
   slot_t [NUM_SLOTS-1:0] group_slot;
   logic [NUM_SLOTS-1:0][DCOUNT_W-1:0] group_end;
+  logic [NUM_SLOTS-1:0][DCOUNT_W-1:0] group_end_next;
   logic [DCOUNT_W-1:0] announce;
   logic rd_live;
   line_data_t rd_data;
@@ -159,34 +176,36 @@ module dcb_link_tx
   dcb_link_tx_data #(
       .DEPTH(DATA_DEPTH)
   ) u_data (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_dat_out_valid(i_dat_out_valid),
-      .o_dat_out_ready(o_dat_out_ready),
-      .i_dat_out      (i_dat_out),
-      .i_dat_in_valid (i_dat_in_valid),
-      .o_dat_in_ready (o_dat_in_ready),
-      .i_dat_in       (i_dat_in),
-      .i_group_max    (group_max),
-      .o_wr_seq       (wr_seq),
-      .o_ann_seq      (ann_seq),
-      .o_group_valid  (group_valid),
-      .o_group_slot   (group_slot),
-      .o_group_end    (group_end),
-      .i_live         (live),
-      .i_announce     (announce),
-      .i_hdr_next     (hdr_valid),
-      .o_pending_zero (pending_zero),
-      .o_pending_one  (pending_one),
-      .o_rd_valid     (rd_valid),
-      .o_rd_live      (rd_live),
-      .o_rd_data      (rd_data),
-      .o_rd_sent      (rd_sent),
-      .o_empty        (data_empty)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_dat_out_valid (i_dat_out_valid),
+      .o_dat_out_ready (o_dat_out_ready),
+      .i_dat_out       (i_dat_out),
+      .i_dat_in_valid  (i_dat_in_valid),
+      .o_dat_in_ready  (o_dat_in_ready),
+      .i_dat_in        (i_dat_in),
+      .i_group_max     (group_max),
+      .o_wr_seq        (wr_seq),
+      .o_ann_seq       (ann_seq),
+      .o_group_valid   (group_valid),
+      .o_group_slot    (group_slot),
+      .o_group_end     (group_end),
+      .o_group_end_next(group_end_next),
+      .i_live          (live),
+      .i_announce      (announce),
+      .i_hdr_next      (hdr_valid),
+      .o_pending_zero  (pending_zero),
+      .o_pending_one   (pending_one),
+      .o_rd_valid      (rd_valid),
+      .o_rd_live       (rd_live),
+      .o_rd_data       (rd_data),
+      .o_rd_sent       (rd_sent),
+      .o_empty         (data_empty)
   );
 
   // credits
   logic [NUM_CREDIT_TYPES-1:0][DCOUNT_W-1:0] used;
+  logic [NUM_CREDIT_TYPES-1:0][MAX_DATA_PER_HDR:0] spend;
   logic [NUM_CREDIT_TYPES-1:0][DCOUNT_W-1:0] avail;
   logic [NUM_CREDIT_TYPES-1:0] excess;
   logic [NUM_CLASSES-1:0] credit_wait;
@@ -203,6 +222,7 @@ module dcb_link_tx
       .i_crd_ret   (i_crd_ret),
       .i_pool_cfg  (i_pool_cfg),
       .i_used      (used),
+      .i_spend     (spend),
       .o_avail     (avail),
       .o_excess    (excess),
       .o_group_max (group_max),
@@ -222,39 +242,42 @@ module dcb_link_tx
   dcb_link_tx_pack #(
       .SEQ_W(SEQ_W)
   ) u_pack (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_link_up     (link_up),
-      .i_live        (live),
-      .i_discard     (i_drain),
-      .i_rsp_valid   (rsp_valid),
-      .i_rsp_slot    (rsp_slot),
-      .i_rsp_stamp   (rsp_stamp),
-      .o_rsp_take    (rsp_take),
-      .i_snp_valid   (snp_valid),
-      .i_snp_slot    (snp_slot),
-      .o_snp_take    (snp_take),
-      .i_req_valid   (req_valid),
-      .i_req_slot    (req_slot),
-      .o_req_take    (req_take),
-      .i_group_valid (group_valid),
-      .i_group_slot  (group_slot),
-      .i_group_end   (group_end),
-      .i_ann_seq     (ann_seq),
-      .i_pending_zero(pending_zero),
-      .i_pending_one (pending_one),
-      .o_announce    (announce),
-      .i_avail       (avail),
-      .o_used        (used),
-      .o_wait        (credit_wait),
-      .o_hdr_valid   (hdr_valid),
-      .o_hdr_live    (hdr_live),
-      .o_hdr_slot    (hdr_slot),
-      .o_hdr_fmt     (hdr_fmt),
-      .o_hdr_count   (hdr_count),
-      .o_hdr_rc_type (hdr_rc_type),
-      .o_hdr_rc_base (hdr_rc_base),
-      .o_hdr_rc_used (hdr_rc_used)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_link_up        (link_up),
+      .i_live           (live),
+      .i_discard        (drain_r),
+      .i_rsp_valid      (rsp_valid),
+      .i_rsp_slot       (rsp_slot),
+      .i_rsp_stamp_valid(rsp_stamp_valid),
+      .i_rsp_stamp      (rsp_stamp),
+      .o_rsp_take       (rsp_take),
+      .i_snp_valid      (snp_valid),
+      .i_snp_slot       (snp_slot),
+      .o_snp_take       (snp_take),
+      .i_req_valid      (req_valid),
+      .i_req_slot       (req_slot),
+      .o_req_take       (req_take),
+      .i_group_valid    (group_valid),
+      .i_group_slot     (group_slot),
+      .i_group_end      (group_end),
+      .i_group_end_next (group_end_next),
+      .i_ann_seq        (ann_seq),
+      .i_pending_zero   (pending_zero),
+      .i_pending_one    (pending_one),
+      .o_announce       (announce),
+      .i_avail          (avail),
+      .o_used           (used),
+      .o_spend          (spend),
+      .o_wait           (credit_wait),
+      .o_hdr_valid      (hdr_valid),
+      .o_hdr_live       (hdr_live),
+      .o_hdr_slot       (hdr_slot),
+      .o_hdr_fmt        (hdr_fmt),
+      .o_hdr_count      (hdr_count),
+      .o_hdr_rc_type    (hdr_rc_type),
+      .o_hdr_rc_base    (hdr_rc_base),
+      .o_hdr_rc_used    (hdr_rc_used)
   );
 
   // checks, scrambling and the output register

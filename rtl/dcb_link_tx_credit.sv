@@ -19,10 +19,11 @@ module dcb_link_tx_credit
     input pool_cfg_t i_pool_cfg,
     // verilator lint_on UNUSEDSIGNAL
 
-    input  logic [NUM_CREDIT_TYPES-1:0][DCOUNT_W-1:0] i_used,
-    output logic [NUM_CREDIT_TYPES-1:0][DCOUNT_W-1:0] o_avail,
-    output logic [NUM_CREDIT_TYPES-1:0]               o_excess,
-    output logic [           RUN_W-1:0]               o_group_max,
+    input  logic [NUM_CREDIT_TYPES-1:0][      DCOUNT_W-1:0] i_used,
+    input  logic [NUM_CREDIT_TYPES-1:0][MAX_DATA_PER_HDR:0] i_spend,
+    output logic [NUM_CREDIT_TYPES-1:0][      DCOUNT_W-1:0] o_avail,
+    output logic [NUM_CREDIT_TYPES-1:0]                     o_excess,
+    output logic [           RUN_W-1:0]                     o_group_max,
 
     input  logic [NUM_CLASSES-1:0] i_wait,
     output logic [NUM_CLASSES-1:0] o_timeout
@@ -67,21 +68,43 @@ module dcb_link_tx_credit
     end
   end
 
-  // the header spend arrives late in the cycle, so every possible result is formed
-  // ahead and the spend only selects one
+  // The spend arrives late in the cycle and one-hot, so every possible count and
+  // spendable amount is formed ahead and the spend only selects one. The spendable amount
+  // is registered beside the count, which keeps its clamp off the packing path.
+  logic [NUM_CREDIT_TYPES-1:0][DCOUNT_W-1:0] avail_nxt;
+  logic [NUM_CREDIT_TYPES-1:0][DCOUNT_W-1:0] avail_r;
+  logic [NUM_CREDIT_TYPES-1:0][MAX_DATA_PER_HDR:0][DCOUNT_W-1:0] avail_for;
+
+  function automatic logic [DCOUNT_W-1:0] spendable(input pool_cnt_t count,
+                                                    input logic [DCOUNT_W-1:0] limit);
+    return (count > POOL_CNT_W'(limit)) ? limit : DCOUNT_W'(count);
+  endfunction
+
+  pool_cnt_t [MAX_DATA_PER_HDR:0] dat_after;
+
   always_comb begin
+    avail_for = '0;
+    dat_after = '0;
     for (int t = 0; t < NUM_CREDIT_TYPES; t++) begin
       for (int u = 0; u <= NUM_SLOTS; u++) begin
         after_spend[t][u] = (capped[t] > POOL_CNT_W'(u)) ? capped[t] - POOL_CNT_W'(u) : '0;
+        avail_for[t][u]   = spendable(after_spend[t][u], DCOUNT_W'(NUM_SLOTS));
       end
+      count_nxt[t] = '0;
       if (t == int'(CRD_DAT)) begin
-        count_nxt[t] = (capped[t] > POOL_CNT_W'(i_used[t])) ? capped[t] - POOL_CNT_W'(i_used[t])
-            : '0;
-      end else begin
-        count_nxt[t] = '0;
-        for (int u = 0; u <= NUM_SLOTS; u++) begin
-          if (i_used[t] == DCOUNT_W'(u)) count_nxt[t] = after_spend[t][u];
+        for (int u = 0; u <= MAX_DATA_PER_HDR; u++) begin
+          dat_after[u] = (capped[t] > POOL_CNT_W'(u)) ? capped[t] - POOL_CNT_W'(u) : '0;
+          avail_for[t][u] = spendable(dat_after[u], DCOUNT_W'(MAX_DATA_PER_HDR));
+          if (i_spend[t][u]) count_nxt[t] = count_nxt[t] | dat_after[u];
         end
+      end else begin
+        for (int u = 0; u <= NUM_SLOTS; u++) begin
+          if (i_spend[t][u]) count_nxt[t] = count_nxt[t] | after_spend[t][u];
+        end
+      end
+      avail_nxt[t] = '0;
+      for (int u = 0; u <= MAX_DATA_PER_HDR; u++) begin
+        if (i_spend[t][u]) avail_nxt[t] = avail_nxt[t] | avail_for[t][u];
       end
     end
   end
@@ -89,25 +112,16 @@ module dcb_link_tx_credit
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_link_up) begin
       count_r  <= '0;
+      avail_r  <= '0;
       o_excess <= '0;
     end else begin
       count_r  <= count_nxt;
+      avail_r  <= avail_nxt;
       o_excess <= excess_nxt;
     end
   end
 
-  // spendable credits as the packer sees them
-  always_comb begin
-    for (int t = 0; t < NUM_CREDIT_TYPES; t++) begin
-      if (t == int'(CRD_DAT)) begin
-        o_avail[t] = (count_r[t] > POOL_CNT_W'(MAX_DATA_PER_HDR)) ? DCOUNT_W'(MAX_DATA_PER_HDR)
-            : DCOUNT_W'(count_r[t]);
-      end else begin
-        o_avail[t] = (count_r[t] > POOL_CNT_W'(NUM_SLOTS)) ? DCOUNT_W'(NUM_SLOTS)
-            : DCOUNT_W'(count_r[t]);
-      end
-    end
-  end
+  assign o_avail = avail_r;
 
   // a group never needs more data credits than the far pool holds
   always_comb begin
@@ -151,7 +165,15 @@ module dcb_link_tx_credit
     @(posedge i_clk) disable iff (!i_rst_n) count_r[t] <= size[t];
   endproperty
 
+  property p_avail_matches(int t);
+    @(posedge i_clk) disable iff (!i_rst_n) avail_r[t] == spendable(
+        count_r[t], DCOUNT_W'((t == int'(CRD_DAT)) ? MAX_DATA_PER_HDR : NUM_SLOTS)
+    );
+  endproperty
+
   for (genvar t = 0; t < NUM_CREDIT_TYPES; t++) begin : g_assert
+    a_avail_matches :
+    assert property (p_avail_matches(t));
     a_spend_covered :
     assert property (p_spend_covered(t));
     a_within_size :

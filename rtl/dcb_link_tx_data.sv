@@ -24,6 +24,7 @@ module dcb_link_tx_data
     output logic [NUM_SLOTS-1:0] o_group_valid,
     output slot_t [NUM_SLOTS-1:0] o_group_slot,
     output logic [NUM_SLOTS-1:0][DCOUNT_W-1:0] o_group_end,
+    output logic [NUM_SLOTS-1:0][DCOUNT_W-1:0] o_group_end_next,
 
     // announcement and data flits
     input  logic                      i_live,
@@ -85,6 +86,9 @@ module dcb_link_tx_data
   logic [1:0] src_fire;
   logic [1:0] cand_valid;
   tx_dat_t [1:0] cand_data;
+  logic [1:0][CHECK_W-1:0] src_check;
+  logic [1:0][CHECK_W-1:0] hold_check_r;
+  logic [1:0][CHECK_W-1:0] cand_check;
 
   assign o_dat_out_ready = i_rst_n && !hold_valid_r[0];
   assign o_dat_in_ready = i_rst_n && !hold_valid_r[1];
@@ -96,6 +100,7 @@ module dcb_link_tx_data
     for (int s = 0; s < 2; s++) begin
       cand_valid[s] = hold_valid_r[s] || src_fire[s];
       cand_data[s]  = hold_valid_r[s] ? hold_r[s] : src_data[s];
+      cand_check[s] = hold_valid_r[s] ? hold_check_r[s] : src_check[s];
     end
   end
 
@@ -130,19 +135,28 @@ module dcb_link_tx_data
 
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < 2; s++) begin
-      if (src_fire[s] && !arb_grant[s]) hold_r[s] <= src_data[s];
+      if (src_fire[s] && !arb_grant[s]) begin
+        hold_r[s] <= src_data[s];
+        hold_check_r[s] <= src_check[s];
+      end
     end
   end
 
-  dcb_crc #(
-      .DATA_W(DATA_W),
-      .CRC_W (CHECK_W),
-      .POLY  (CRC7_POLY),
-      .INIT  (CRC7_INIT)
-  ) u_check (
-      .i_data(accepted.data),
-      .o_crc (accepted_check)
-  );
+  // Each source's line check is formed before the write port choice, so a late
+  // valid only steers the mux and never waits on the check tree.
+  for (genvar s = 0; s < 2; s++) begin : g_check
+    dcb_crc #(
+        .DATA_W(DATA_W),
+        .CRC_W (CHECK_W),
+        .POLY  (CRC7_POLY),
+        .INIT  (CRC7_INIT)
+    ) u_check (
+        .i_data(src_data[s].data),
+        .o_crc (src_check[s])
+    );
+  end
+
+  assign accepted_check = cand_check[arb_idx];
 
   // a run of one opcode is cut into groups of at most i_group_max lines
   always_comb begin
@@ -282,6 +296,7 @@ module dcb_link_tx_data
     for (int g = 0; g < NUM_SLOTS; g++) o_group_slot[g] <= slot_t'(group_slot[g]);
   end
 
+  assign o_group_end_next = group_end;
   assign o_wr_seq = wr_seq_r;
   assign o_ann_seq = ann_seq_r;
 

@@ -14,30 +14,33 @@ module dcb_link_tx_pack
     input logic i_discard,
 
     // send queue heads
-    input  logic  [NUM_SLOTS-1:0]            i_rsp_valid,
-    input  slot_t [NUM_SLOTS-1:0]            i_rsp_slot,
-    input  logic  [NUM_SLOTS-1:0][SEQ_W-1:0] i_rsp_stamp,
-    output logic  [   TAKE_W-1:0]            o_rsp_take,
-    input  logic  [NUM_SLOTS-1:0]            i_snp_valid,
-    input  slot_t [NUM_SLOTS-1:0]            i_snp_slot,
-    output logic  [   TAKE_W-1:0]            o_snp_take,
-    input  logic  [NUM_SLOTS-1:0]            i_req_valid,
-    input  slot_t [NUM_SLOTS-1:0]            i_req_slot,
-    output logic  [   TAKE_W-1:0]            o_req_take,
+    input  logic  [  NUM_SLOTS-1:0]            i_rsp_valid,
+    input  slot_t [  NUM_SLOTS-1:0]            i_rsp_slot,
+    input  logic  [2*NUM_SLOTS-1:0]            i_rsp_stamp_valid,
+    input  logic  [2*NUM_SLOTS-1:0][SEQ_W-1:0] i_rsp_stamp,
+    output logic  [     TAKE_W-1:0]            o_rsp_take,
+    input  logic  [  NUM_SLOTS-1:0]            i_snp_valid,
+    input  slot_t [  NUM_SLOTS-1:0]            i_snp_slot,
+    output logic  [     TAKE_W-1:0]            o_snp_take,
+    input  logic  [  NUM_SLOTS-1:0]            i_req_valid,
+    input  slot_t [  NUM_SLOTS-1:0]            i_req_slot,
+    output logic  [     TAKE_W-1:0]            o_req_take,
 
     // data groups
     input  logic  [NUM_SLOTS-1:0]               i_group_valid,
     input  slot_t [NUM_SLOTS-1:0]               i_group_slot,
     input  logic  [NUM_SLOTS-1:0][DCOUNT_W-1:0] i_group_end,
+    input  logic  [NUM_SLOTS-1:0][DCOUNT_W-1:0] i_group_end_next,
     input  logic  [    SEQ_W-1:0]               i_ann_seq,
     input  logic                                i_pending_zero,
     input  logic                                i_pending_one,
     output logic  [ DCOUNT_W-1:0]               o_announce,
 
     // credits
-    input  logic [NUM_CREDIT_TYPES-1:0][DCOUNT_W-1:0] i_avail,
-    output logic [NUM_CREDIT_TYPES-1:0][DCOUNT_W-1:0] o_used,
-    output logic [     NUM_CLASSES-1:0]               o_wait,
+    input  logic [NUM_CREDIT_TYPES-1:0][      DCOUNT_W-1:0] i_avail,
+    output logic [NUM_CREDIT_TYPES-1:0][      DCOUNT_W-1:0] o_used,
+    output logic [NUM_CREDIT_TYPES-1:0][MAX_DATA_PER_HDR:0] o_spend,
+    output logic [     NUM_CLASSES-1:0]                     o_wait,
 
     // packed header flit
     output logic                          o_hdr_valid,
@@ -100,25 +103,21 @@ module dcb_link_tx_pack
   num_t rsp_cr;
   logic [DCOUNT_W-1:0] dat_cr;
 
+  // The link state only gates the flit at the end, so the port stays off the
+  // packing path. While the link is down and not draining nothing is emitted.
   always_comb begin
-    if (i_live) begin
-      shared_cr = num_t'(i_avail[CRD_SHARED]);
-      req_cr = num_t'(i_avail[CRD_REQ]);
-      snp_cr = num_t'(i_avail[CRD_SNP]);
-      rsp_cr = num_t'(i_avail[CRD_RSP]);
-      dat_cr = i_avail[CRD_DAT];
-    end else if (i_discard) begin
+    if (i_discard) begin
       shared_cr = FULL;
       req_cr = FULL;
       snp_cr = FULL;
       rsp_cr = FULL;
       dat_cr = DCOUNT_W'(MAX_DATA_PER_HDR);
     end else begin
-      shared_cr = '0;
-      req_cr = '0;
-      snp_cr = '0;
-      rsp_cr = '0;
-      dat_cr = '0;
+      shared_cr = num_t'(i_avail[CRD_SHARED]);
+      req_cr = num_t'(i_avail[CRD_REQ]);
+      snp_cr = num_t'(i_avail[CRD_SNP]);
+      rsp_cr = num_t'(i_avail[CRD_RSP]);
+      dat_cr = i_avail[CRD_DAT];
     end
   end
 
@@ -172,8 +171,13 @@ module dcb_link_tx_pack
     return (a > b) ? a - b : '0;
   endfunction
 
-  // data groups, held back by an older response still queued
-  logic [NUM_SLOTS-1:0][NUM_SLOTS-1:0] stamp_clear;
+  // Data groups are held back by an older response still queued. Each response's
+  // hold is judged a cycle ahead for the window that every possible take leaves,
+  // and a response pushed meanwhile is newer than every line in the group window.
+  // The hold is only used where a group can be announced, never in the cycle after
+  // an announcement, so the ahead copy can ignore that cycle's announcement.
+  logic [2*NUM_SLOTS-1:0][NUM_SLOTS-1:0] ahead_clear;
+  logic [NUM_SLOTS-1:0][NUM_SLOTS-1:0] stamp_clear_r;
   logic [NUM_SLOTS:0][NUM_SLOTS-1:0] dat_ok;
   num_t [NUM_SLOTS:0] dat_k_for;
   logic [NUM_SLOTS:0][DCOUNT_W-1:0] dat_lines_for;
@@ -181,9 +185,22 @@ module dcb_link_tx_pack
   logic [DCOUNT_W-1:0] dat_lines;
 
   always_comb begin
-    for (int i = 0; i < NUM_SLOTS; i++) begin
+    for (int p = 0; p < 2 * NUM_SLOTS; p++) begin
       for (int g = 0; g < NUM_SLOTS; g++) begin
-        stamp_clear[i][g] = SEQ_W'(i_group_end[g]) <= (i_rsp_stamp[i] - i_ann_seq);
+        ahead_clear[p][g] = !i_rsp_stamp_valid[p]
+            || (SEQ_W'(i_group_end_next[g]) <= (i_rsp_stamp[p] - i_ann_seq));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stamp_clear_r <= '1;
+    end else begin
+      for (int k = 0; k <= NUM_SLOTS; k++) begin
+        if (o_rsp_take == num_t'(k)) begin
+          for (int i = 0; i < NUM_SLOTS; i++) stamp_clear_r[i] <= ahead_clear[i+k];
+        end
       end
     end
   end
@@ -194,7 +211,7 @@ module dcb_link_tx_pack
       for (int g = 0; g < NUM_SLOTS; g++) begin
         dat_ok[r][g] = announce_ok && i_group_valid[g] && (num_t'(r + g) < rsp_slots)
             && (i_group_end[g] <= dat_cr);
-        if ((r < NUM_SLOTS) && i_rsp_valid[r%NUM_SLOTS] && !stamp_clear[r%NUM_SLOTS][g]) begin
+        if ((r < NUM_SLOTS) && i_rsp_valid[r%NUM_SLOTS] && !stamp_clear_r[r%NUM_SLOTS][g]) begin
           dat_ok[r][g] = 1'b0;
         end
       end
@@ -229,11 +246,15 @@ module dcb_link_tx_pack
   num_t [NUM_SLOTS:0][NUM_SLOTS:0] snp_shared_for;
   num_t [NUM_SLOTS:0][NUM_SLOTS:0] req_k_for;
   num_t [NUM_SLOTS:0][NUM_SLOTS:0] req_shared_for;
+  num_t [NUM_SLOTS:0][NUM_SLOTS:0] snp_own_for;
+  num_t [NUM_SLOTS:0][NUM_SLOTS:0] req_own_for;
   logic [NUM_SLOTS:0][NUM_SLOTS:0][DCOUNT_W-1:0] shared_used_for;
   num_t snp_k;
   num_t snp_shared;
   num_t req_k;
   num_t req_shared;
+  num_t snp_own;
+  num_t req_own;
   logic [DCOUNT_W-1:0] shared_used;
 
   assign snp_n = prefix_count(i_snp_valid);
@@ -255,14 +276,48 @@ module dcb_link_tx_pack
         k_shared = min_num(sum_t'(k), sum_t'(cap));
         snp_k_for[r][d] = k;
         snp_shared_for[r][d] = k_shared;
+        snp_own_for[r][d] = k - k_shared;
         shared_left = sub_sat(shared_left, k_shared);
         slots_left = sub_sat(slots_left, k);
         k = min_num(sum_t'(req_n), sum_t'(slots_left));
         k = min_num(sum_t'(k), sum_t'(shared_left) + sum_t'(req_cr));
         req_k_for[r][d] = k;
         req_shared_for[r][d] = min_num(sum_t'(k), sum_t'(shared_left));
+        req_own_for[r][d] = k - req_shared_for[r][d];
         shared_used_for[r][d] = DCOUNT_W'(min_num(sum_t'(r), sum_t'(rsp_shared_cap))) +
             DCOUNT_W'(k_shared) + DCOUNT_W'(req_shared_for[r][d]);
+      end
+    end
+  end
+
+  // each response count first picks by its own group count, then the response count picks
+  num_t [NUM_SLOTS:0] snp_k_at;
+  num_t [NUM_SLOTS:0] snp_shared_at;
+  num_t [NUM_SLOTS:0] req_k_at;
+  num_t [NUM_SLOTS:0] req_shared_at;
+  num_t [NUM_SLOTS:0] snp_own_at;
+  num_t [NUM_SLOTS:0] req_own_at;
+  logic [NUM_SLOTS:0][DCOUNT_W-1:0] shared_used_at;
+
+  always_comb begin
+    for (int r = 0; r <= NUM_SLOTS; r++) begin
+      snp_k_at[r] = '0;
+      snp_shared_at[r] = '0;
+      req_k_at[r] = '0;
+      req_shared_at[r] = '0;
+      snp_own_at[r] = '0;
+      req_own_at[r] = '0;
+      shared_used_at[r] = '0;
+      for (int d = 0; d <= NUM_SLOTS; d++) begin
+        if (dat_k_for[r] == num_t'(d)) begin
+          snp_k_at[r] = snp_k_for[r][d];
+          snp_shared_at[r] = snp_shared_for[r][d];
+          req_k_at[r] = req_k_for[r][d];
+          req_shared_at[r] = req_shared_for[r][d];
+          snp_own_at[r] = snp_own_for[r][d];
+          req_own_at[r] = req_own_for[r][d];
+          shared_used_at[r] = shared_used_for[r][d];
+        end
       end
     end
   end
@@ -272,17 +327,49 @@ module dcb_link_tx_pack
     snp_shared = '0;
     req_k = '0;
     req_shared = '0;
+    snp_own = '0;
+    req_own = '0;
     shared_used = '0;
     for (int r = 0; r <= NUM_SLOTS; r++) begin
+      if (rsp_k == num_t'(r)) begin
+        snp_own = snp_own_at[r];
+        req_own = req_own_at[r];
+        snp_k = snp_k_at[r];
+        snp_shared = snp_shared_at[r];
+        req_k = req_k_at[r];
+        req_shared = req_shared_at[r];
+        shared_used = shared_used_at[r];
+      end
+    end
+  end
+
+  // The spend of each type is also selected as a one-hot code, formed for every
+  // split of the slots, so the credit counters need no decode of the late count.
+  typedef logic [MAX_DATA_PER_HDR:0] spend_t;
+
+  function automatic spend_t spend_code(input logic [DCOUNT_W-1:0] count);
+    return spend_t'(1) << count;
+  endfunction
+
+  spend_t [NUM_SLOTS:0][NUM_CREDIT_TYPES-1:0] spend_at;
+  spend_t [NUM_CREDIT_TYPES-1:0] spend;
+
+  always_comb begin
+    for (int r = 0; r <= NUM_SLOTS; r++) begin
+      spend_at[r] = '0;
       for (int d = 0; d <= NUM_SLOTS; d++) begin
-        if ((rsp_k == num_t'(r)) && (dat_k == num_t'(d))) begin
-          snp_k = snp_k_for[r][d];
-          snp_shared = snp_shared_for[r][d];
-          req_k = req_k_for[r][d];
-          req_shared = req_shared_for[r][d];
-          shared_used = shared_used_for[r][d];
+        if (dat_k_for[r] == num_t'(d)) begin
+          spend_at[r][CRD_SHARED] = spend_code(shared_used_for[r][d]);
+          spend_at[r][CRD_SNP] = spend_code(DCOUNT_W'(snp_own_for[r][d]));
+          spend_at[r][CRD_REQ] = spend_code(DCOUNT_W'(req_own_for[r][d]));
         end
       end
+      spend_at[r][CRD_RSP] = spend_code(DCOUNT_W'(sub_sat(num_t'(r), rsp_shared_cap)));
+      spend_at[r][CRD_DAT] = spend_code(dat_lines_for[r]);
+    end
+    spend = '0;
+    for (int r = 0; r <= NUM_SLOTS; r++) begin
+      if (rsp_k == num_t'(r)) spend = spend_at[r];
     end
   end
 
@@ -316,7 +403,7 @@ module dcb_link_tx_pack
   assign snp_base = rsp_k + dat_k;
   assign req_base = snp_base + snp_k;
   assign used_slots = req_base + req_k;
-  assign emit = emit_ok && (can_send || keepalive);
+  assign emit = emit_ok && (can_send || keepalive) && (i_live || i_discard);
 
   always_comb begin
     for (int p = 0; p < NUM_SLOTS; p++) begin
@@ -353,12 +440,17 @@ module dcb_link_tx_pack
   assign o_announce = emit ? dat_lines : '0;
 
   always_comb begin
+    for (int t = 0; t < NUM_CREDIT_TYPES; t++)
+    o_spend[t] = (emit && i_live) ? spend[t] : spend_t'(1);
+  end
+
+  always_comb begin
     o_used = '0;
     if (emit && i_live) begin
       o_used[CRD_SHARED] = shared_used;
       o_used[CRD_RSP] = DCOUNT_W'(rsp_k - rsp_shared);
-      o_used[CRD_SNP] = DCOUNT_W'(snp_k - snp_shared);
-      o_used[CRD_REQ] = DCOUNT_W'(req_k - req_shared);
+      o_used[CRD_SNP] = DCOUNT_W'(snp_own);
+      o_used[CRD_REQ] = DCOUNT_W'(req_own);
       o_used[CRD_DAT] = dat_lines;
     end
   end
@@ -473,6 +565,31 @@ module dcb_link_tx_pack
     @(posedge i_clk) disable iff (!i_rst_n) emit && (used_slots == '0) |-> i_pending_zero;
   endproperty
 
+  logic [NUM_SLOTS-1:0][NUM_SLOTS-1:0] stamp_clear_match;
+
+  always_comb begin
+    for (int i = 0; i < NUM_SLOTS; i++) begin
+      for (int g = 0; g < NUM_SLOTS; g++) begin
+        stamp_clear_match[i][g] = !i_rsp_valid[i] || (stamp_clear_r[i][g]
+            == (SEQ_W'(i_group_end[g]) <= (i_rsp_stamp[i] - i_ann_seq)));
+      end
+    end
+  end
+
+  property p_stamp_clear_ahead;
+    @(posedge i_clk) disable iff (!i_rst_n) announce_ok |-> (stamp_clear_match == '1);
+  endproperty
+
+  logic [NUM_CREDIT_TYPES-1:0] spend_match;
+
+  always_comb begin
+    for (int t = 0; t < NUM_CREDIT_TYPES; t++) spend_match[t] = o_spend[t] == spend_code(o_used[t]);
+  end
+
+  property p_spend_code;
+    @(posedge i_clk) disable iff (!i_rst_n) spend_match == '1;
+  endproperty
+
   property p_hold_when_down;
     @(posedge i_clk) disable iff (!i_rst_n) !i_live && !i_discard |-> !emit;
   endproperty
@@ -495,5 +612,9 @@ module dcb_link_tx_pack
   assert property (p_empty_flit_no_data_due);
   a_hold_when_down :
   assert property (p_hold_when_down);
+  a_stamp_clear_ahead :
+  assert property (p_stamp_clear_ahead);
+  a_spend_code :
+  assert property (p_spend_code);
 
 endmodule

@@ -5,7 +5,8 @@ module dcb_link_tx_queue
     parameter  int unsigned STAMP_W = 1,
     localparam int unsigned PTR_W   = $clog2(DEPTH),
     localparam int unsigned CNT_W   = $clog2(DEPTH + 1),
-    localparam int unsigned TAKE_W  = $clog2(NUM_SLOTS + 1)
+    localparam int unsigned TAKE_W  = $clog2(NUM_SLOTS + 1),
+    localparam int unsigned AHEAD   = 2 * NUM_SLOTS
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -18,7 +19,8 @@ module dcb_link_tx_queue
     input logic [TAKE_W-1:0] i_take,
     output logic [NUM_SLOTS-1:0] o_head_valid,
     output slot_t [NUM_SLOTS-1:0] o_head_slot,
-    output logic [NUM_SLOTS-1:0][STAMP_W-1:0] o_head_stamp
+    output logic [AHEAD-1:0] o_stamp_valid,
+    output logic [AHEAD-1:0][STAMP_W-1:0] o_head_stamp
 );
 
   if ((DEPTH < NUM_SLOTS) || ((DEPTH & (DEPTH - 1)) != 0)) begin : g_depth_check
@@ -63,15 +65,32 @@ module dcb_link_tx_queue
   assign o_push_ready = i_rst_n && (32'(count_r) < DEPTH);
   assign push = i_push_valid && o_push_ready;
 
+  // The head valids are registered, formed for every take so that the late take
+  // only selects. A take never exceeds the count.
+  logic [NUM_SLOTS-1:0] head_valid_r;
+  logic [NUM_SLOTS:0][NUM_SLOTS-1:0] valid_for;
+
+  always_comb begin
+    for (int k = 0; k <= NUM_SLOTS; k++) begin
+      for (int i = 0; i < NUM_SLOTS; i++) begin
+        valid_for[k][i] = (32'(count_r) > k + i) || (push && (32'(count_r) == k + i));
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wr_ptr_r <= '0;
       rd_ptr_r <= '0;
-      count_r  <= '0;
+      count_r <= '0;
+      head_valid_r <= '0;
     end else begin
       wr_ptr_r <= wr_ptr_r + PTR_W'(push);
       rd_ptr_r <= rd_ptr_r + PTR_W'(i_take);
       count_r  <= count_r + CNT_W'(push) - CNT_W'(i_take);
+      for (int k = 0; k <= NUM_SLOTS; k++) begin
+        if (i_take == TAKE_W'(k)) head_valid_r <= valid_for[k];
+      end
     end
   end
 
@@ -79,12 +98,15 @@ module dcb_link_tx_queue
     if (push) mem_r[wr_ptr_r] <= '{slot: slot_t'(body), stamp: i_push_stamp};
   end
 
-  // head window
+  // head window, and the stamps of the window after any take
   always_comb begin
     for (int i = 0; i < NUM_SLOTS; i++) begin
-      o_head_valid[i] = 32'(count_r) > i;
+      o_head_valid[i] = head_valid_r[i];
       o_head_slot[i]  = mem_r[rd_ptr_r+PTR_W'(i)].slot;
-      o_head_stamp[i] = mem_r[rd_ptr_r+PTR_W'(i)].stamp;
+    end
+    for (int i = 0; i < AHEAD; i++) begin
+      o_stamp_valid[i] = 32'(count_r) > i;
+      o_head_stamp[i]  = mem_r[rd_ptr_r+PTR_W'(i)].stamp;
     end
   end
 
@@ -110,6 +132,18 @@ module dcb_link_tx_queue
     );
   endproperty
 
+  logic [NUM_SLOTS-1:0] head_valid_match;
+
+  always_comb begin
+    for (int i = 0; i < NUM_SLOTS; i++) head_valid_match[i] = head_valid_r[i] == (32'(count_r) > i);
+  end
+
+  property p_head_valid;
+    @(posedge i_clk) disable iff (!i_rst_n) head_valid_match == '1;
+  endproperty
+
+  a_head_valid :
+  assert property (p_head_valid);
   a_take_in_range :
   assert property (p_take_in_range);
   a_count_range :
