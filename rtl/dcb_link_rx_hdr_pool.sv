@@ -129,28 +129,25 @@ module dcb_link_rx_hdr_pool
   end
 
   // entry storage, written per entry from the one slot that took it
-  logic [NUM_SLOTS-1:0][DEPTH-1:0] write_sel;
   logic [DEPTH-1:0] write_en;
   msg_hdr_t [DEPTH-1:0] write_hdr;
   rx_msg_t [DEPTH-1:0] pool_r;
   logic [DEPTH-1:0][STAMP_W-1:0] stamp_r;
   logic [DEPTH-1:0][IDX_W-1:0] next_r;
 
-  always_comb begin
-    for (int k = 0; k < NUM_SLOTS; k++) begin
-      for (int e = 0; e < DEPTH; e++) write_sel[k][e] = o_admit[k] && (slot_idx[k] == IDX_W'(e));
-    end
-    for (int e = 0; e < DEPTH; e++) begin
-      write_en[e]  = 1'b0;
-      write_hdr[e] = '0;
-      for (int k = 0; k < NUM_SLOTS; k++) begin
-        if (write_sel[k][e]) begin
-          write_en[e]  = 1'b1;
-          write_hdr[e] = write_hdr[e] | i_msg[k];
-        end
-      end
-    end
-  end
+  dcb_link_rx_entry_write #(
+      .DEPTH(DEPTH),
+      .PORTS(NUM_SLOTS),
+      .WIDTH($bits(msg_hdr_t))
+  ) u_entry_write (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(o_admit),
+      .i_idx  (slot_idx),
+      .i_data (i_msg),
+      .o_en   (write_en),
+      .o_data (write_hdr)
+  );
 
   always_ff @(posedge i_clk) begin
     for (int e = 0; e < DEPTH; e++) begin
@@ -219,27 +216,23 @@ module dcb_link_rx_hdr_pool
     end
   end
 
-  // Links name distinct entries, the queue tails and the entries taken this
-  // cycle, so each entry merges its link writes without priority.
-  logic [NUM_SLOTS-1:0][DEPTH-1:0] link_sel;
+  // links name distinct entries, the queue tails and the entries taken this cycle
   logic [DEPTH-1:0] link_en;
   logic [DEPTH-1:0][IDX_W-1:0] link_next;
 
-  always_comb begin
-    for (int k = 0; k < NUM_SLOTS; k++) begin
-      for (int e = 0; e < DEPTH; e++) link_sel[k][e] = link_valid[k] && (link_addr[k] == IDX_W'(e));
-    end
-    for (int e = 0; e < DEPTH; e++) begin
-      link_en[e]   = 1'b0;
-      link_next[e] = '0;
-      for (int k = 0; k < NUM_SLOTS; k++) begin
-        if (link_sel[k][e]) begin
-          link_en[e]   = 1'b1;
-          link_next[e] = link_next[e] | slot_idx[k];
-        end
-      end
-    end
-  end
+  dcb_link_rx_entry_write #(
+      .DEPTH(DEPTH),
+      .PORTS(NUM_SLOTS),
+      .WIDTH(IDX_W)
+  ) u_link_write (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(link_valid),
+      .i_idx  (link_addr),
+      .i_data (slot_idx),
+      .o_en   (link_en),
+      .o_data (link_next)
+  );
 
   always_ff @(posedge i_clk) begin
     for (int e = 0; e < DEPTH; e++) begin
@@ -252,24 +245,32 @@ module dcb_link_rx_hdr_pool
   rx_msg_t [NUM_QUEUES-1:0] head_msg;
   logic [NUM_QUEUES-1:0][IDX_W-1:0] head_next;
   logic [1:0][STAMP_W-1:0] head_stamp;
+  logic [DEPTH-1:0][$bits(rx_msg_t)+IDX_W-1:0] entry;
 
   always_comb begin
-    head_msg   = '0;
-    head_next  = '0;
-    head_stamp = '0;
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      for (int e = 0; e < DEPTH; e++) begin
-        if (head_sel_r[q][e]) begin
-          head_msg[q]  = head_msg[q] | pool_r[e];
-          head_next[q] = head_next[q] | next_r[e];
-        end
-      end
-    end
-    for (int r = 0; r < 2; r++) begin
-      for (int e = 0; e < DEPTH; e++) begin
-        if (head_sel_r[Q_RSP_OUT+r][e]) head_stamp[r] = head_stamp[r] | stamp_r[e];
-      end
-    end
+    for (int e = 0; e < DEPTH; e++) entry[e] = {pool_r[e], next_r[e]};
+  end
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_head
+    dcb_link_rx_head_read #(
+        .DEPTH(DEPTH),
+        .WIDTH($bits(rx_msg_t) + IDX_W)
+    ) u_read (
+        .i_sel (head_sel_r[q]),
+        .i_data(entry),
+        .o_data({head_msg[q], head_next[q]})
+    );
+  end
+
+  for (genvar r = 0; r < 2; r++) begin : g_stamp
+    dcb_link_rx_head_read #(
+        .DEPTH(DEPTH),
+        .WIDTH(STAMP_W)
+    ) u_read (
+        .i_sel (head_sel_r[Q_RSP_OUT+r]),
+        .i_data(stamp_r),
+        .o_data(head_stamp[r])
+    );
   end
 
   assign init = !i_link_up && (out_valid_r == '0);
@@ -409,30 +410,12 @@ module dcb_link_rx_hdr_pool
     @(posedge i_clk) !i_rst_n |=> !i_rst_n || (out_valid_r == '0);
   endproperty
 
-  logic [DEPTH-1:0] write_ports_apart;
-  logic [DEPTH-1:0] link_ports_apart;
   logic [NUM_QUEUES-1:0] head_sel_match;
 
   always_comb begin
-    for (int e = 0; e < DEPTH; e++) begin
-      logic [RANK_W-1:0] writes;
-      logic [RANK_W-1:0] links;
-      writes = '0;
-      links  = '0;
-      for (int k = 0; k < NUM_SLOTS; k++) begin
-        writes = writes + RANK_W'(write_sel[k][e]);
-        links  = links + RANK_W'(link_sel[k][e]);
-      end
-      write_ports_apart[e] = writes <= RANK_W'(1);
-      link_ports_apart[e]  = links <= RANK_W'(1);
-    end
     for (int q = 0; q < NUM_QUEUES; q++)
     head_sel_match[q] = head_sel_r[q] == (DEPTH'(1) << head_r[q]);
   end
-
-  property p_ports_apart;
-    @(posedge i_clk) disable iff (!i_rst_n) (write_ports_apart & link_ports_apart) == '1;
-  endproperty
 
   property p_head_sel;
     @(posedge i_clk) disable iff (!i_rst_n) head_sel_match == '1;
@@ -452,8 +435,6 @@ module dcb_link_rx_hdr_pool
   assert property (p_free_in_range);
   a_ready_low_in_reset :
   assert property (p_ready_low_in_reset);
-  a_ports_apart :
-  assert property (p_ports_apart);
   a_head_sel :
   assert property (p_head_sel);
 

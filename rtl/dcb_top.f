@@ -29,9 +29,11 @@ rtl/dcb_link_rx_check.sv
 rtl/dcb_link_rx_classify.sv
 rtl/dcb_link_rx_credit.sv
 rtl/dcb_link_rx_dat_pool.sv
+rtl/dcb_link_rx_entry_write.sv
 rtl/dcb_link_rx_err.sv
 rtl/dcb_link_rx_free_list.sv
 rtl/dcb_link_rx_hdr_pool.sv
+rtl/dcb_link_rx_head_read.sv
 rtl/dcb_link_tx.sv
 rtl/dcb_link_tx_credit.sv
 rtl/dcb_link_tx_data.sv
