@@ -44,13 +44,17 @@ elab:
 test: test-unit test-regs test-top
 
 # unit testbenches: name and parameter overrides
-UNIT_TESTS := link_rx.default filter.256_44 filter.2048_52 filter.4096_44 conflict.default
+UNIT_TESTS := link_rx.default link_rx.32_32 filter.256_44 filter.2048_52 filter.4096_44 conflict.default
 
 test-unit: $(foreach u,$(UNIT_TESTS),unit-$(u))
 
 unit-%:
 	@set -e; name=$(word 1,$(subst ., ,$*)); size=$(word 2,$(subst ., ,$*)); \
-	  case $$size in default) g="";; *) g="-GFILTER_SETS=$${size%_*} -GPA_WIDTH=$${size#*_}";; esac; \
+	  case $$name.$$size in \
+	    *.default) g="";; \
+	    link_rx.*) g="-GHDR_DEPTH=$${size%_*} -GDAT_DEPTH=$${size#*_}";; \
+	    *) g="-GFILTER_SETS=$${size%_*} -GPA_WIDTH=$${size#*_}";; \
+	  esac; \
 	  dir=$(BUILD)/unit_$${name}_$$size; mkdir -p $$dir; \
 	  $(VERILATOR) --binary --timing $(VFLAGS) -Wno-fatal -j $(JOBS) $$g --top-module tb_$$name \
 	    -Mdir $$dir -f rtl/dcb_top.f dv/unit/tb_$$name.sv > $$dir/build.log; \

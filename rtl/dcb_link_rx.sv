@@ -1,7 +1,9 @@
 module dcb_link_rx
   import dcb_pkg::*;
 #(
-    localparam int unsigned COUNT_W = $clog2(NUM_SLOTS + 1)
+    parameter  int unsigned HDR_DEPTH = HDR_POOL_DEPTH,
+    parameter  int unsigned DAT_DEPTH = DAT_POOL_DEPTH,
+    localparam int unsigned COUNT_W   = $clog2(NUM_SLOTS + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -66,6 +68,18 @@ module dcb_link_rx
   localparam int unsigned HDR_REL_W = 3;
   localparam int unsigned STAMP_W = 16;
 
+  // The free lists deal out whole rows of lanes, and a pool's room must fit its
+  // credit counters.
+  if (((HDR_DEPTH & (HDR_DEPTH - 1)) != 0) || (HDR_DEPTH < 2 * NUM_SLOTS)
+      || (HDR_DEPTH >= (1 << POOL_CNT_W))) begin : g_hdr_depth_check
+    $error("header pool depth must be a power of two from 8 to 128");
+  end
+
+  if (((DAT_DEPTH & (DAT_DEPTH - 1)) != 0) || (DAT_DEPTH < 8)
+      || (DAT_DEPTH >= (1 << POOL_CNT_W))) begin : g_dat_depth_check
+    $error("data pool depth must be a power of two from 8 to 128");
+  end
+
   // a drain looks like link down to every stage
   logic link_up;
 
@@ -88,9 +102,9 @@ module dcb_link_rx
     cfg_cap[CRD_REQ] = i_pool_cfg.req_floor;
     cfg_cap[CRD_SNP] = i_pool_cfg.snp_floor;
     cfg_cap[CRD_RSP] = i_pool_cfg.rsp_floor;
-    cfg_cap[CRD_SHARED] = (32'(floor_sum) < HDR_POOL_DEPTH)
-        ? POOL_CNT_W'(HDR_POOL_DEPTH - 32'(floor_sum)) : '0;
-    cfg_cap[CRD_DAT] = POOL_CNT_W'(DAT_POOL_DEPTH);
+    cfg_cap[CRD_SHARED] = (32'(floor_sum) < HDR_DEPTH)
+        ? POOL_CNT_W'(HDR_DEPTH - 32'(floor_sum)) : '0;
+    cfg_cap[CRD_DAT] = POOL_CNT_W'(DAT_DEPTH);
   end
 
   // The floors follow POOL_LOCAL only while the link is down and both pools are
@@ -239,6 +253,7 @@ module dcb_link_rx
   pool_cnt_t [NUM_HDR_TYPES-1:0]                 hdr_free;
 
   dcb_link_rx_hdr_pool #(
+      .DEPTH  (HDR_DEPTH),
       .STAMP_W(STAMP_W)
   ) u_hdr_pool (
       .i_clk          (i_clk),
@@ -280,6 +295,7 @@ module dcb_link_rx
   pool_cnt_t                 dat_free;
 
   dcb_link_rx_dat_pool #(
+      .DEPTH  (DAT_DEPTH),
       .STAMP_W(STAMP_W)
   ) u_dat_pool (
       .i_clk           (i_clk),
@@ -439,7 +455,7 @@ module dcb_link_rx
   endproperty
 
   property p_floors_fit;
-    @(posedge i_clk) disable iff (!i_rst_n) 32'(floor_sum) <= HDR_POOL_DEPTH;
+    @(posedge i_clk) disable iff (!i_rst_n) 32'(floor_sum) <= HDR_DEPTH;
   endproperty
 
   property p_rsp_out_stable;

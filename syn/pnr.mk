@@ -13,6 +13,7 @@ PNR_PARAMS_out_tracker := TRACKER_DEPTH 32 LINE_W 38
 PNR_PARAMS_in_tracker := TRACKER_DEPTH 32 LINE_W 38
 PNR_PARAMS_conflict := TRACKER_DEPTH 32 LINE_W 38
 PNR_PARAMS_filter := FILTER_SETS 256 LINE_W 38
+PNR_PARAMS_link_rx := HDR_DEPTH 32 DAT_DEPTH 32
 
 pnr_size = $(if $(PNR_PARAMS_$(1)),$(subst $(eval) ,_,$(PNR_PARAMS_$(1))),default)
 pnr_stage = $(or $(PNR_STAGE_$(1)),finish)

@@ -1,5 +1,12 @@
-module tb_link_rx;
+module tb_link_rx #(
+    parameter int HDR_DEPTH = 128,
+    parameter int DAT_DEPTH = 128
+);
   import dcb_pkg::*;
+
+  // pool sizes as link receive is built, with the default floors
+  localparam int FLOOR = 8;
+  localparam int SHARED = HDR_DEPTH - 3 * FLOOR;
 
   // flit layout, retyped from the link format
   localparam int SYNC_LSB = 0;
@@ -61,7 +68,10 @@ module tb_link_rx;
 
   assign pool_cfg = POOL_CFG_DEFAULT;
 
-  dcb_link_rx u_dut (
+  dcb_link_rx #(
+      .HDR_DEPTH(HDR_DEPTH),
+      .DAT_DEPTH(DAT_DEPTH)
+  ) u_dut (
       .i_clk          (clk),
       .i_rst_n        (rst_n),
       .i_link_up      (link_up),
@@ -633,8 +643,8 @@ module tb_link_rx;
     ret_exp[T_REQ] = 8;
     ret_exp[T_SNP] = 8;
     ret_exp[T_RSP] = 8;
-    ret_exp[T_SHARED] = 104;
-    ret_exp[T_DAT] = 128;
+    ret_exp[T_SHARED] = SHARED;
+    ret_exp[T_DAT] = DAT_DEPTH;
     @(posedge clk);
     #1;
     link_up = 1'b1;
@@ -874,9 +884,9 @@ module tb_link_rx;
     link_cycle();
     ready_pct[0] = 0;
     tag = 0;
-    for (int n = 0; n < 28; n++) begin
+    for (int n = 0; n < (SHARED + FLOOR) / 4; n++) begin
       for (int i = 0; i < 4; i++) begin
-        s[i] = full_slot(5'h01, (tag < 104), 8'(tag), 3'(tag));
+        s[i] = full_slot(5'h01, (tag < SHARED), 8'(tag), 3'(tag));
         tag++;
       end
       fn = send_hdr(s, no_opt(), 1'b0, 1'b1);
@@ -919,10 +929,11 @@ module tb_link_rx;
       fn = send_hdr(s, no_opt(), 1'b0, 1'b0);
       count_lines_parsed(s);
       for (int i = 0; i < 4; i++) begin
-        if (line + 5 > 128) expect_err(ERR_POOL_OVERRUN, fn, 1'b1, s[i].ltag[0], s[i].lgen[0]);
+        if (line + 5 > DAT_DEPTH)
+          expect_err(ERR_POOL_OVERRUN, fn, 1'b1, s[i].ltag[0], s[i].lgen[0]);
         for (int j = 0; j < 5; j++) begin
           send_data(s[i].ldata[j], 1'b0);
-          if (line < 128) begin
+          if (line < DAT_DEPTH) begin
             expect_line(3'd1, s[i].ltag[j], s[i].lgen[j], s[i].lpois[j], s[i].ldata[j], fn, 1'b0);
             mark_exp.push_back({s[i].ltag[j], s[i].lgen[j]});
             ret_exp[T_DAT]++;
@@ -1297,8 +1308,8 @@ module tb_link_rx;
     ret_exp[T_REQ] = 8;
     ret_exp[T_SNP] = 8;
     ret_exp[T_RSP] = 8;
-    ret_exp[T_SHARED] = 104;
-    ret_exp[T_DAT] = 128;
+    ret_exp[T_SHARED] = SHARED;
+    ret_exp[T_DAT] = DAT_DEPTH;
     @(posedge clk);
     #1;
     rst_n = 1'b1;
