@@ -272,8 +272,22 @@ module dcb_link_rx_dat_pool
   assign rd_issue = (rd_grant != '0);
   assign rd_idx   = head_r[rd_queue];
 
-  // free entries, taken at arrival and returned when the line is read out
+  // Free entries are taken at arrival and returned in the cycle after their line
+  // is read out. The return is registered because the read choice waits on the
+  // consumers' readies, and a line is accepted no earlier than that cycle, so the
+  // free list never holds fewer entries than the DAT room.
   logic [CNT_W-1:0] free_count;
+  logic free_valid_r;
+  logic [IDX_W-1:0] free_idx_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) free_valid_r <= 1'b0;
+    else free_valid_r <= rd_issue;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rd_issue) free_idx_r <= rd_idx;
+  end
 
   dcb_link_rx_free_list #(
       .DEPTH (DEPTH),
@@ -285,8 +299,8 @@ module dcb_link_rx_dat_pool
       .i_init      (init),
       .o_window    (window),
       .i_pop_count (take_count),
-      .i_push_valid(rd_issue),
-      .i_push_idx  (rd_idx),
+      .i_push_valid(free_valid_r),
+      .i_push_idx  (free_idx_r),
       .o_count     (free_count)
   );
 
