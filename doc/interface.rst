@@ -109,7 +109,9 @@ Parameters
      - physical address width in bits
 
 ``LINE_W`` is ``PA_WIDTH`` - 6, the width of a line address. The following
-sizes are fixed.
+sizes are fixed. Link receive also takes its two pool depths as parameters,
+so that it can be laid out alone at reduced size, but the top level always
+builds the pools at the sizes below.
 
 .. list-table::
    :header-rows: 1

@@ -278,8 +278,13 @@ its next entry. Both can happen in one cycle on the same queue, and a message
 that arrives at an empty queue whose consumer has room bypasses the list.
 
 The header pool has 128 entries in registers, each holding a decoded
-``msg_hdr_t`` and its flit number. A free list hands out up to four indices
-per cycle, one per slot of a header flit, and takes back up to four. There are
+``msg_hdr_t`` and its flit number. Its depth is the parameter ``HDR_DEPTH`` of
+``dcb_link_rx`` and the data pool's is ``DAT_DEPTH``, both defaulting to the
+package sizes, which the top level keeps. Each must be a power of two from 8
+to 128. The shared part's room is ``HDR_DEPTH`` less the three floors, so the
+floors must add up to no more than ``HDR_DEPTH``. A free list hands out up to
+four indices per cycle, one per slot of a header flit, and takes back up to
+four. There are
 four queues: REQ and SNP to the inbound tracker, and RSP split by opcode at
 arrival into one queue to the outbound tracker and one to the snoop tracker.
 Occupancy is counted per credit type, so a message marked shared counts
@@ -293,10 +298,14 @@ The store has no write-port multiplexers. Each entry decodes the four slot
 indices and loads the message of the one slot that took it, and the flit
 number and stamp, which are common to the whole header flit, go to every
 entry written. Next pointers are written the same way from the four link
-addresses, which always name distinct entries. Each queue keeps a one-hot copy
-of its head index, registered together with the binary index, and the head's
+addresses, which always name distinct entries. Both writes use one module
+(``dcb_link_rx_entry_write``) that decodes the indices and ors together the
+data of the ports that name each entry. Each queue keeps a one-hot copy of
+its head index, registered together with the binary index, and the head's
 message, stamp and next pointer are read as an and-or over the entries
-rather than through a binary multiplexer.
+(``dcb_link_rx_head_read``) rather than through a binary multiplexer. The
+writes and the head reads sit in their own modules so that synthesis maps
+them one at a time, and the reads of the four queues share one mapping.
 
 The data pool has 128 lines in a 1R1W RAM, with each line's header, flit
 number and sequence number in flops beside it. A data flit takes an index from
@@ -306,8 +315,9 @@ to the snoop tracker. A poisoned line of a burst cut short can arrive in the sam
 so the free list hands out two indices per cycle. Each consumer has an output
 queue two lines deep. One RAM read per cycle is given round-robin among the
 queues whose output queue has room, and the index goes back to the free list
-as the read is issued. The credit is returned only when the consumer accepts
-the line. A line whose queue and output queue are empty goes straight into the
+in the cycle after the read is issued, which keeps the consumers' readies off
+the free list's write path. The credit is returned only when the consumer
+accepts the line. A line whose queue and output queue are empty goes straight into the
 output queue, which keeps the data flit within five cycles of the link.
 
 .. list-table:: Data pool state
@@ -371,6 +381,25 @@ transmit data buffer, one flit per cycle. CRCs and the scrambler mask are
 computed in the stage after packing, and the flit is registered at the
 output. A data line's header leaves on the link 5 cycles after the line is
 accepted, and its data flit 6 cycles after.
+
+The packer decides every count in one cycle, and the credit counters take
+its spend in the same cycle. To keep that loop short, every later choice is
+formed for each possible count of the earlier slots, responses and groups
+alike, and the real counts select among them, the group count first and the
+response count last. The spendable credit of each type (at most four for a
+header type and 24 for DAT) is registered beside its counter, with the result
+for every possible spend formed ahead, and the packer gives each spend as a
+one-hot code as well as a count, so the counters select without a decode. The
+send queues register their head valids, formed for every possible take. Whether an older response holds back a
+data group is judged one cycle ahead, for the window that each possible
+response take leaves. That judgement is only used where a group can be
+announced, which is never the cycle after an announcement, so it can ignore
+that cycle's announcement. Each data source's line check is formed before the
+write port is chosen.
+
+The link state reaches the packer only as the final gate on the flit. The
+drain is registered at the input and takes effect one cycle after
+containment raises it and ends one cycle after it falls.
 
 Credit returns on ``i_link_crd_ret`` are registered at the port, which adds
 one cycle to the credit loop.
