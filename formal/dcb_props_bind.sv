@@ -338,6 +338,7 @@ module dcb_rx_pool_check
     input pool_cnt_t [NUM_CREDIT_TYPES-1:0]                i_room,
     input pool_cnt_t [NUM_CREDIT_TYPES-1:0]                i_cap,
     input logic      [           CNT_W-1:0]                i_store_free,
+    input logic                                            i_store_returning,
     input logic      [          QUEUES-1:0][OUT_CNT_W-1:0] i_out_count,
     input logic      [          QUEUES-1:0]                i_inflight
 );
@@ -373,11 +374,12 @@ module dcb_rx_pool_check
     assert property (@(posedge i_clk) disable iff (!i_rst_n) checked |-> i_room[t] <= i_cap[t]);
   end
 
-  // data lines in the shared store, in flight to the consumer queues and in those queues
+  // data lines in the shared store, in flight to the consumer queues and in those queues; the
+  // index of a line just read reaches the free list a cycle later
   logic [31:0] dat_held;
 
   always_comb begin
-    dat_held = DAT_POOL_DEPTH - 32'(i_store_free);
+    dat_held = DAT_POOL_DEPTH - 32'(i_store_free) - 32'(i_store_returning);
     for (int q = 0; q < QUEUES; q++) dat_held = dat_held + 32'(i_out_count[q]) + 32'(i_inflight[q]);
   end
 
@@ -566,18 +568,19 @@ bind dcb_link_tx_credit dcb_tx_credit_check u_tx_credit_check (
 );
 
 bind dcb_link_rx dcb_rx_pool_check u_rx_pool_check (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_link_up   (link_up),
-    .i_pool_cfg  (i_pool_cfg),
-    .i_crd_ret   (o_crd_ret),
-    .i_parsed    (crd_parsed),
-    .i_lost      (u_credit.lost),
-    .i_room      (crd_free),
-    .i_cap       (cap),
-    .i_store_free(u_dat_pool.free_count),
-    .i_out_count (u_dat_pool.out_count_r),
-    .i_inflight  (u_dat_pool.inflight_r)
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_link_up        (link_up),
+    .i_pool_cfg       (i_pool_cfg),
+    .i_crd_ret        (o_crd_ret),
+    .i_parsed         (crd_parsed),
+    .i_lost           (u_credit.lost),
+    .i_room           (crd_free),
+    .i_cap            (cap),
+    .i_store_free     (u_dat_pool.free_count),
+    .i_store_returning(u_dat_pool.free_valid_r),
+    .i_out_count      (u_dat_pool.out_count_r),
+    .i_inflight       (u_dat_pool.inflight_r)
 );
 
 bind dcb_top dcb_answer_time_check #(
