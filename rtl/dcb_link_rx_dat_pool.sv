@@ -489,7 +489,7 @@ module dcb_link_rx_dat_pool
   logic [CNT_W+1:0] held;
 
   always_comb begin
-    held = (CNT_W + 2)'(DEPTH) - (CNT_W + 2)'(free_count);
+    held = (CNT_W + 2)'(DEPTH) - (CNT_W + 2)'(free_count) - (CNT_W + 2)'(free_valid_r);
     for (int q = 0; q < NUM_QUEUES; q++) begin
       out_in_range[q] = (32'(out_count_r[q]) <= OUT_DEPTH);
       held = held + (CNT_W + 2)'(out_count_r[q]) + (CNT_W + 2)'(inflight_r[q]);
