@@ -305,7 +305,7 @@ its head index, registered together with the binary index, and the head's
 message, stamp and next pointer are read as an and-or over the entries
 (``dcb_link_rx_head_read``) rather than through a binary multiplexer. The
 writes and the head reads sit in their own modules so that synthesis maps
-them one at a time, and the reads of the four queues share one mapping.
+them one at a time.
 
 The data pool has 128 lines in a 1R1W RAM, with each line's header, flit
 number and sequence number in flops beside it. A data flit takes an index from
