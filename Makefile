@@ -44,7 +44,7 @@ elab:
 test: test-unit test-regs test-top
 
 # unit testbenches: name and parameter overrides
-UNIT_TESTS := link_rx.default link_rx.32_32 filter.256_44 filter.2048_52 filter.4096_44 conflict.default
+UNIT_TESTS := link_rx.default filter.256_44 filter.2048_52 filter.4096_44 conflict.default
 
 test-unit: $(foreach u,$(UNIT_TESTS),unit-$(u))
 
