@@ -50,7 +50,11 @@ test-unit: $(foreach u,$(UNIT_TESTS),unit-$(u))
 
 unit-%:
 	@set -e; name=$(word 1,$(subst ., ,$*)); size=$(word 2,$(subst ., ,$*)); \
-	  case $$size in default) g="";; *) g="-GFILTER_SETS=$${size%_*} -GPA_WIDTH=$${size#*_}";; esac; \
+	  case $$name.$$size in \
+	    *.default) g="";; \
+	    link_rx.*) g="-GHDR_DEPTH=$${size%_*} -GDAT_DEPTH=$${size#*_}";; \
+	    *) g="-GFILTER_SETS=$${size%_*} -GPA_WIDTH=$${size#*_}";; \
+	  esac; \
 	  dir=$(BUILD)/unit_$${name}_$$size; mkdir -p $$dir; \
 	  $(VERILATOR) --binary --timing $(VFLAGS) -Wno-fatal -j $(JOBS) $$g --top-module tb_$$name \
 	    -Mdir $$dir -f rtl/dcb_top.f dv/unit/tb_$$name.sv > $$dir/build.log; \
