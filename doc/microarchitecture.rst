@@ -559,7 +559,7 @@ once, behind the message of that step.
 Conflict unit
 -------------
 
-The unit is split into five modules.
+The unit is split into seven modules.
 
 .. list-table::
    :header-rows: 1
@@ -580,6 +580,9 @@ The unit is split into five modules.
    * - ``dcb_conflict_wake``
      - the blockers waited on in one table and the registered wake-up
        broadcast, used four times
+   * - ``dcb_conflict_first``, ``dcb_conflict_encode``
+     - the lowest set bit of a vector as a one-hot, found by a prefix OR of
+       log2 depth, and the index of a one-hot
 
 Port A serves the outbound tracker, whose lines are homed in the far socket.
 Port B is shared by the inbound tracker and the filter, whose far-snoop
@@ -595,10 +598,11 @@ Stage 1 compares the low four bits of the line address with every allocated
 entry and registers a candidate vector. Stage 2 compares the remaining bits
 for the candidates, qualifies each candidate by its state at stage 2 (done,
 sent, response arrived, answered by the home, back-invalidation, queued tail)
-and reduces the result to one blocker index. A lookup also compares with the
-allocations of the same cycle on port A, on the other half of port B and in
-the snoop tracker without lookup, and two new entries of one line never both
-proceed.
+and reduces the result to one blocker index. Every pick takes the lowest set
+bit as a one-hot, so the table updates need no index decode. A lookup also
+compares with the allocations of the same cycle on port A, on the other half
+of port B and in the snoop tracker without lookup, and two new entries of one
+line never both proceed.
 
 .. list-table:: Lookup latency
    :header-rows: 1
@@ -626,11 +630,30 @@ picked only when the fabric queue of its kind has room, and it goes back among
 the woken entries if that room has gone by the time it reaches stage 1.
 
 The results leave the unit from the stage-2 registers through the compare and
-the candidate reduction. The frees reported by the trackers reach only
-registers inside the unit. A port A result is offered in every cycle in which
-stage 2 holds a live lookup, and the port A hold decides only whether it is
-committed inside the unit, so the result does not depend on the hold. The
-commit of a port B result depends only on the unit's own state and the
+the candidate reduction. The table update of a result (done or waiting, the
+blocker recorded, and the successor bit of the tail it queues behind) is
+registered and applied in the next cycle. In that cycle the tables present
+done and tail with the pending update already applied, so the lookup then in
+stage 2 sees the same state as if the update had been made with the result.
+The blocker mark goes to the wake modules in the cycle of the result, so a
+blocker freed in that cycle still wakes its waiter. A tail freed in the cycle
+of the result takes no successor.
+
+The answered and WriteBack bits of inbound entries (``i_in_answered``,
+``i_in_write``) are registered on entry to the unit, so stage 2 judges them as
+they stood one cycle earlier. The WriteBack bit is fixed from the entry's
+allocation, which is at least a cycle before port B takes its lookup, so its
+copy is exact. A far request that the home answers in the cycle before a
+local-home snoop reaches stage 2 is still taken as not answered, and the snoop
+proceeds. A snoop that the home sends after its answer passes the fabric
+input, the filter lookup and the snoop tracker before its own lookup, which is
+several cycles longer than the answer's path into the inbound tracker, so the
+order the home gave them is kept.
+
+The frees reported by the trackers reach only registers inside the unit. A
+port A result is offered in every cycle in which stage 2 holds a live lookup,
+and the port A hold decides only whether it is committed inside the unit, so
+the result does not depend on the hold. The commit of a port B result depends only on the unit's own state and the
 snoop-tracker frees, which the filter registers. The trackers never free an
 outbound or inbound entry that is in lookup or waiting, which the unit
 asserts. A snoop-tracker entry can time

@@ -66,31 +66,33 @@ module dcb_conflict_port_b_equiv
 
   // the outputs of one copy
   typedef struct packed {
-    logic               bi_ready;
-    logic               bf_ready;
-    logic               res_valid;
-    logic [1:0]         res_kind;
-    logic [ENTRY_W-1:0] res_entry;
-    logic [1:0]         res_outcome;
-    logic [ST_W-1:0]    res_join;
-    logic               res_keep;
-    logic [LINE_W-1:0]  res_addr;
-    logic               bi_alloc;
-    logic               bf_alloc;
-    logic               retry_in_take;
-    logic [ENTRY_W-1:0] retry_in_idx;
-    logic               retry_st_take;
-    logic [ST_W-1:0]    retry_st_idx;
-    logic               retry_return;
-    logic [1:0]         retry_return_tbl;
-    logic [ENTRY_W-1:0] retry_return_idx;
-    logic               commit;
-    logic [1:0]         commit_tbl;
-    logic [ENTRY_W-1:0] commit_entry;
-    logic               commit_wait;
-    logic [1:0]         wait_tbl;
-    logic [ENTRY_W-1:0] wait_idx;
-    logic               wait_tail;
+    logic                bi_ready;
+    logic                bf_ready;
+    logic                res_valid;
+    logic [1:0]          res_kind;
+    logic [ENTRY_W-1:0]  res_entry;
+    logic [1:0]          res_outcome;
+    logic [ST_W-1:0]     res_join;
+    logic                res_keep;
+    logic [LINE_W-1:0]   res_addr;
+    logic                bi_alloc;
+    logic                bf_alloc;
+    logic [DEPTH-1:0]    retry_in_take;
+    logic [ST_DEPTH-1:0] retry_st_take;
+    logic                retry_return;
+    logic [1:0]          retry_return_tbl;
+    logic [ENTRY_W-1:0]  retry_return_idx;
+    logic                mark;
+    logic [1:0]          mark_tbl;
+    logic [ENTRY_W-1:0]  mark_idx;
+    logic                commit;
+    logic [1:0]          commit_tbl;
+    logic [ENTRY_W-1:0]  commit_entry;
+    logic                commit_wait;
+    logic [1:0]          commit_blk_tbl;
+    logic [ENTRY_W-1:0]  commit_blk_idx;
+    logic [DEPTH-1:0]    in_link;
+    logic [ST_DEPTH-1:0] st_link;
   } side_t;
 
   side_t gold;
@@ -155,19 +157,21 @@ module dcb_conflict_port_b_equiv
       .o_bi_alloc        (gold.bi_alloc),
       .o_bf_alloc        (gold.bf_alloc),
       .o_retry_in_take   (gold.retry_in_take),
-      .o_retry_in_idx    (gold.retry_in_idx),
       .o_retry_st_take   (gold.retry_st_take),
-      .o_retry_st_idx    (gold.retry_st_idx),
       .o_retry_return    (gold.retry_return),
       .o_retry_return_tbl(gold.retry_return_tbl),
       .o_retry_return_idx(gold.retry_return_idx),
+      .o_mark            (gold.mark),
+      .o_mark_tbl        (gold.mark_tbl),
+      .o_mark_idx        (gold.mark_idx),
       .o_commit          (gold.commit),
       .o_commit_tbl      (gold.commit_tbl),
       .o_commit_entry    (gold.commit_entry),
       .o_commit_wait     (gold.commit_wait),
-      .o_wait_tbl        (gold.wait_tbl),
-      .o_wait_idx        (gold.wait_idx),
-      .o_wait_tail       (gold.wait_tail)
+      .o_commit_blk_tbl  (gold.commit_blk_tbl),
+      .o_commit_blk_idx  (gold.commit_blk_idx),
+      .o_in_link         (gold.in_link),
+      .o_st_link         (gold.st_link)
   );
 
   dcb_conflict_port_b_gate u_gate (
@@ -229,19 +233,21 @@ module dcb_conflict_port_b_equiv
       .o_bi_alloc        (gate.bi_alloc),
       .o_bf_alloc        (gate.bf_alloc),
       .o_retry_in_take   (gate.retry_in_take),
-      .o_retry_in_idx    (gate.retry_in_idx),
       .o_retry_st_take   (gate.retry_st_take),
-      .o_retry_st_idx    (gate.retry_st_idx),
       .o_retry_return    (gate.retry_return),
       .o_retry_return_tbl(gate.retry_return_tbl),
       .o_retry_return_idx(gate.retry_return_idx),
+      .o_mark            (gate.mark),
+      .o_mark_tbl        (gate.mark_tbl),
+      .o_mark_idx        (gate.mark_idx),
       .o_commit          (gate.commit),
       .o_commit_tbl      (gate.commit_tbl),
       .o_commit_entry    (gate.commit_entry),
       .o_commit_wait     (gate.commit_wait),
-      .o_wait_tbl        (gate.wait_tbl),
-      .o_wait_idx        (gate.wait_idx),
-      .o_wait_tail       (gate.wait_tail)
+      .o_commit_blk_tbl  (gate.commit_blk_tbl),
+      .o_commit_blk_idx  (gate.commit_blk_idx),
+      .o_in_link         (gate.in_link),
+      .o_st_link         (gate.st_link)
   );
 
   logic checking_r = 1'b0;
@@ -279,14 +285,14 @@ module dcb_conflict_port_b_equiv
         && (gold.res_valid == gate.res_valid) && (gold.bi_alloc == gate.bi_alloc)
         && (gold.bf_alloc == gate.bf_alloc) && (gold.retry_in_take == gate.retry_in_take)
         && (gold.retry_st_take == gate.retry_st_take)
-        && (gold.retry_return == gate.retry_return) && (gold.commit == gate.commit);
+        && (gold.retry_return == gate.retry_return) && (gold.mark == gate.mark)
+        && (gold.commit == gate.commit) && (gold.in_link == gate.in_link)
+        && (gold.st_link == gate.st_link);
     if (gold.res_valid) begin
       same = same && (gold.res_kind == gate.res_kind) && (gold.res_entry == gate.res_entry)
           && (gold.res_outcome == gate.res_outcome) && (gold.res_join == gate.res_join)
           && (gold.res_keep == gate.res_keep) && (gold.res_addr == gate.res_addr);
     end
-    if (gold.retry_in_take) same = same && (gold.retry_in_idx == gate.retry_in_idx);
-    if (gold.retry_st_take) same = same && (gold.retry_st_idx == gate.retry_st_idx);
     if (gold.retry_return) begin
       same = same && (gold.retry_return_tbl == gate.retry_return_tbl)
           && (gold.retry_return_idx == gate.retry_return_idx);
@@ -295,9 +301,12 @@ module dcb_conflict_port_b_equiv
       same = same && (gold.commit_tbl == gate.commit_tbl)
           && (gold.commit_entry == gate.commit_entry) && (gold.commit_wait == gate.commit_wait);
     end
+    if (gold.mark) begin
+      same = same && (gold.mark_tbl == gate.mark_tbl) && (gold.mark_idx == gate.mark_idx);
+    end
     if (gold.commit && gold.commit_wait) begin
-      same = same && (gold.wait_tbl == gate.wait_tbl) && (gold.wait_idx == gate.wait_idx)
-          && (gold.wait_tail == gate.wait_tail);
+      same = same && (gold.commit_blk_tbl == gate.commit_blk_tbl)
+          && (gold.commit_blk_idx == gate.commit_blk_idx);
     end
   end
 
@@ -308,7 +317,7 @@ module dcb_conflict_port_b_equiv
       a_same : assert (same);
       c_far_snoop_blocked :
       cover (gold.res_valid && (look_kind_e'(gold.res_kind) == LOOK_FAR_SNP)
-             && (table_e'(gold.wait_tbl) == TBL_OUT) && gold.commit_wait);
+             && (table_e'(gold.mark_tbl) == TBL_OUT) && gold.mark);
     end
   end
 

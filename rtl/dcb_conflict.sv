@@ -128,14 +128,15 @@ module dcb_conflict
   end
 
   // port A
-  logic     a_alloc;
-  logic     a_retry_take;
-  entry_t   a_retry_idx;
-  logic     a_commit;
-  entry_t   a_commit_entry;
-  logic     a_commit_wait;
-  blocker_t a_blocker;
-  logic     a_wait_tail;
+  logic                 a_alloc;
+  logic     [DEPTH-1:0] a_retry_take;
+  logic                 a_mark;
+  blocker_t             a_blocker;
+  logic                 a_commit;
+  entry_t               a_commit_entry;
+  logic                 a_commit_wait;
+  blocker_t             a_commit_blk;
+  logic     [DEPTH-1:0] out_link;
 
   dcb_conflict_port_a #(
       .DEPTH (DEPTH),
@@ -166,31 +167,51 @@ module dcb_conflict
       .i_ack_alloc_from (i_ack_alloc_from),
       .o_alloc          (a_alloc),
       .o_retry_take     (a_retry_take),
-      .o_retry_idx      (a_retry_idx),
+      .o_mark           (a_mark),
+      .o_mark_tbl       (a_blocker.tbl),
+      .o_mark_idx       (a_blocker.idx),
       .o_commit         (a_commit),
       .o_commit_entry   (a_commit_entry),
       .o_commit_wait    (a_commit_wait),
-      .o_wait_tbl       (a_blocker.tbl),
-      .o_wait_idx       (a_blocker.idx),
-      .o_wait_tail      (a_wait_tail)
+      .o_commit_blk_tbl (a_commit_blk.tbl),
+      .o_commit_blk_idx (a_commit_blk.idx),
+      .o_link           (out_link)
   );
 
+  // The answered and WriteBack bits of inbound entries are registered on entry,
+  // so a lookup judges them as they stood a cycle before its stage 2. The
+  // WriteBack bit is fixed from allocation, which is at least a cycle before
+  // the entry's lookup is taken.
+  logic [DEPTH-1:0] in_answered_r;
+  logic [DEPTH-1:0] in_write_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_answered_r <= '0;
+      in_write_r    <= '0;
+    end else begin
+      in_answered_r <= i_in_answered;
+      in_write_r    <= i_in_write;
+    end
+  end
+
   // port B
-  logic                bi_alloc;
-  logic                bf_alloc;
-  logic                b_retry_in_take;
-  entry_t              b_retry_in_idx;
-  logic                b_retry_st_take;
-  logic     [ST_W-1:0] b_retry_st_idx;
-  logic                b_retry_return;
-  table_e              b_retry_return_tbl;
-  entry_t              b_retry_return_idx;
-  logic                b_commit;
-  table_e              b_commit_tbl;
-  entry_t              b_commit_entry;
-  logic                b_commit_wait;
-  blocker_t            b_blocker;
-  logic                b_wait_tail;
+  logic                    bi_alloc;
+  logic                    bf_alloc;
+  logic     [   DEPTH-1:0] b_retry_in_take;
+  logic     [ST_DEPTH-1:0] b_retry_st_take;
+  logic                    b_retry_return;
+  table_e                  b_retry_return_tbl;
+  entry_t                  b_retry_return_idx;
+  logic                    b_mark;
+  blocker_t                b_blocker;
+  logic                    b_commit;
+  table_e                  b_commit_tbl;
+  entry_t                  b_commit_entry;
+  logic                    b_commit_wait;
+  blocker_t                b_commit_blk;
+  logic     [   DEPTH-1:0] in_link;
+  logic     [ST_DEPTH-1:0] st_link;
 
   dcb_conflict_port_b #(
       .DEPTH (DEPTH),
@@ -237,8 +258,8 @@ module dcb_conflict
       .i_in_tail         (in_tail),
       .i_in_woken        (in_woken),
       .i_in_addr         (in_addr_r),
-      .i_in_answered     (i_in_answered),
-      .i_in_write        (i_in_write),
+      .i_in_answered     (in_answered_r),
+      .i_in_write        (in_write_r),
       .i_in_free         (i_in_free),
       .i_st_valid        (st_valid),
       .i_st_back_inv     (st_back_inv_r),
@@ -254,26 +275,26 @@ module dcb_conflict
       .o_bi_alloc        (bi_alloc),
       .o_bf_alloc        (bf_alloc),
       .o_retry_in_take   (b_retry_in_take),
-      .o_retry_in_idx    (b_retry_in_idx),
       .o_retry_st_take   (b_retry_st_take),
-      .o_retry_st_idx    (b_retry_st_idx),
       .o_retry_return    (b_retry_return),
       .o_retry_return_tbl(b_retry_return_tbl),
       .o_retry_return_idx(b_retry_return_idx),
+      .o_mark            (b_mark),
+      .o_mark_tbl        (b_blocker.tbl),
+      .o_mark_idx        (b_blocker.idx),
       .o_commit          (b_commit),
       .o_commit_tbl      (b_commit_tbl),
       .o_commit_entry    (b_commit_entry),
       .o_commit_wait     (b_commit_wait),
-      .o_wait_tbl        (b_blocker.tbl),
-      .o_wait_idx        (b_blocker.idx),
-      .o_wait_tail       (b_wait_tail)
+      .o_commit_blk_tbl  (b_commit_blk.tbl),
+      .o_commit_blk_idx  (b_commit_blk.idx),
+      .o_in_link         (in_link),
+      .o_st_link         (st_link)
   );
 
   // freed blockers, one broadcast per table a cycle
   logic   [NUM_TABLES-1:0]              wake_valid;
   entry_t [NUM_TABLES-1:0]              wake_idx;
-  logic                                 a_mark;
-  logic                                 b_mark;
   logic   [NUM_TABLES-1:0][        1:0] mark_valid;
   logic   [           1:0][ENTRY_W-1:0] out_mark_idx;
   logic   [           1:0][ENTRY_W-1:0] in_mark_idx;
@@ -281,9 +302,6 @@ module dcb_conflict
   logic   [           1:0][   ST_W-1:0] st_mark_idx;
   logic   [     ACK_W-1:0]              ack_wake_idx;
   logic   [      ST_W-1:0]              st_wake_idx;
-
-  assign a_mark = a_commit && a_commit_wait;
-  assign b_mark = b_commit && b_commit_wait;
 
   always_comb begin
     for (int t = 0; t < NUM_TABLES; t++) begin
@@ -348,22 +366,6 @@ module dcb_conflict
   assign wake_idx[TBL_ACK] = ENTRY_W'(ack_wake_idx);
   assign wake_idx[TBL_ST]  = ENTRY_W'(st_wake_idx);
 
-  // a waiter that queued behind the last waiter of its line becomes its successor
-  logic [DEPTH-1:0] out_link;
-  logic [DEPTH-1:0] in_link;
-  logic [ST_DEPTH-1:0] st_link;
-
-  always_comb begin
-    out_link = '0;
-    in_link  = '0;
-    st_link  = '0;
-    if (a_mark && a_wait_tail) out_link[a_blocker.idx] = 1'b1;
-    if (b_mark && b_wait_tail) begin
-      if (b_blocker.tbl == TBL_ST) st_link[ST_W'(b_blocker.idx)] = 1'b1;
-      else in_link[b_blocker.idx] = 1'b1;
-    end
-  end
-
   // Line reads leave from a register. The tracker gives the entry of the next cycle, and a
   // line written in this cycle is passed on, so the read matches the table as before.
   addr_t [1:0] in_rd_addr_r;
@@ -389,14 +391,13 @@ module dcb_conflict
       .i_live_valid      (1'b0),
       .i_live_idx        ('0),
       .i_retry_take      (a_retry_take),
-      .i_retry_idx       (a_retry_idx),
       .i_retry_return    (1'b0),
       .i_retry_return_idx('0),
       .i_commit          (a_commit),
       .i_commit_idx      (a_commit_entry),
       .i_commit_wait     (a_commit_wait),
-      .i_commit_blk_tbl  (a_blocker.tbl),
-      .i_commit_blk_idx  (a_blocker.idx),
+      .i_commit_blk_tbl  (a_commit_blk.tbl),
+      .i_commit_blk_idx  (a_commit_blk.idx),
       .i_link            (out_link),
       .i_free            (i_out_free),
       .i_wake_valid      (wake_valid),
@@ -435,14 +436,13 @@ module dcb_conflict
       .i_live_valid      (1'b0),
       .i_live_idx        ('0),
       .i_retry_take      (b_retry_in_take),
-      .i_retry_idx       (b_retry_in_idx),
       .i_retry_return    (b_retry_return && (b_retry_return_tbl == TBL_IN)),
       .i_retry_return_idx(b_retry_return_idx),
       .i_commit          (b_commit_in),
       .i_commit_idx      (b_commit_entry),
       .i_commit_wait     (b_commit_wait),
-      .i_commit_blk_tbl  (b_blocker.tbl),
-      .i_commit_blk_idx  (b_blocker.idx),
+      .i_commit_blk_tbl  (b_commit_blk.tbl),
+      .i_commit_blk_idx  (b_commit_blk.idx),
       .i_link            (in_link),
       .i_free            (i_in_free),
       .i_wake_valid      (wake_valid),
@@ -472,14 +472,13 @@ module dcb_conflict
       .i_live_valid      (i_st_alloc_valid),
       .i_live_idx        (i_st_alloc_entry),
       .i_retry_take      (b_retry_st_take),
-      .i_retry_idx       (b_retry_st_idx),
       .i_retry_return    (b_retry_return && (b_retry_return_tbl == TBL_ST)),
       .i_retry_return_idx(ST_W'(b_retry_return_idx)),
       .i_commit          (b_commit_st),
       .i_commit_idx      (ST_W'(b_commit_entry)),
       .i_commit_wait     (b_commit_wait),
-      .i_commit_blk_tbl  (b_blocker.tbl),
-      .i_commit_blk_idx  (b_blocker.idx),
+      .i_commit_blk_tbl  (b_commit_blk.tbl),
+      .i_commit_blk_idx  (b_commit_blk.idx),
       .i_link            (st_link),
       .i_free            (i_st_free),
       .i_wake_valid      (wake_valid),
@@ -511,6 +510,7 @@ module dcb_conflict
   addr_t              take2_addr_r;
   logic   [DEPTH-1:0] take2_hit;
   logic               take2_any;
+  logic   [DEPTH-1:0] take2_hit_first;
   entry_t             take2_first;
   logic               take3_valid_r;
   entry_t             take3_idx_r;
@@ -521,12 +521,19 @@ module dcb_conflict
     end
   end
 
-  dcb_pick #(
+  dcb_conflict_first #(
       .WIDTH(DEPTH)
   ) u_first_taken (
       .i_bits (take2_hit),
       .o_valid(take2_any),
-      .o_idx  (take2_first)
+      .o_first(take2_hit_first)
+  );
+
+  dcb_conflict_encode #(
+      .WIDTH(DEPTH)
+  ) u_encode_taken (
+      .i_one_hot(take2_hit_first),
+      .o_idx    (take2_first)
   );
 
   always_ff @(posedge i_clk) begin
@@ -597,7 +604,8 @@ module dcb_conflict
   // request, far request or far snoop proceeds only when no other transaction
   // of its line has crossed in its direction
   property p_one_per_line_out;
-    @(posedge i_clk) disable iff (!i_rst_n) !(a_commit && o_a_res_proceed && out_line_busy);
+    @(posedge i_clk) disable iff (!i_rst_n)
+      !(o_a_res_valid && !i_a_hold && o_a_res_proceed && out_line_busy);
   endproperty
 
   property p_one_per_line_in;

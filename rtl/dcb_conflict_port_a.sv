@@ -39,40 +39,54 @@ module dcb_conflict_port_a
     input logic [  ENTRY_W-1:0]             i_ack_alloc_from,
 
     // table updates
-    output logic                 o_alloc,
-    output logic                 o_retry_take,
-    output logic   [ENTRY_W-1:0] o_retry_idx,
+    output logic             o_alloc,
+    output logic [DEPTH-1:0] o_retry_take,
+
+    // blocker marks, in the cycle of the result
+    output logic                 o_mark,
+    output table_e               o_mark_tbl,
+    output logic   [ENTRY_W-1:0] o_mark_idx,
+
+    // results and successor links, one cycle after the result
     output logic                 o_commit,
     output logic   [ENTRY_W-1:0] o_commit_entry,
     output logic                 o_commit_wait,
-    output table_e               o_wait_tbl,
-    output logic   [ENTRY_W-1:0] o_wait_idx,
-    output logic                 o_wait_tail
+    output table_e               o_commit_blk_tbl,
+    output logic   [ENTRY_W-1:0] o_commit_blk_idx,
+    output logic   [  DEPTH-1:0] o_link
 );
 
   typedef logic [LINE_W-1:0] addr_t;
   typedef logic [ENTRY_W-1:0] entry_t;
 
   // retry: woken entry picked, then its line read
-  logic   pick_valid;
-  entry_t pick_idx;
-  logic   ra1_valid_r;
-  entry_t ra1_idx_r;
-  logic   ra2_valid_r;
-  entry_t ra2_idx_r;
-  addr_t  ra2_addr_r;
-  logic   ra1_load;
-  logic   ra2_load;
-  logic   advance;
-  logic   retry_go;
-  logic   ra2_valid_nxt;
+  logic               pick_valid;
+  logic   [DEPTH-1:0] woken_first;
+  entry_t             pick_idx;
+  logic               ra1_valid_r;
+  entry_t             ra1_idx_r;
+  logic               ra2_valid_r;
+  entry_t             ra2_idx_r;
+  addr_t              ra2_addr_r;
+  logic               ra1_load;
+  logic               ra2_load;
+  logic               advance;
+  logic               retry_go;
+  logic               ra2_valid_nxt;
 
-  dcb_pick #(
+  dcb_conflict_first #(
       .WIDTH(DEPTH)
-  ) u_pick_woken (
+  ) u_first_woken (
       .i_bits (i_out_woken),
       .o_valid(pick_valid),
-      .o_idx  (pick_idx)
+      .o_first(woken_first)
+  );
+
+  dcb_conflict_encode #(
+      .WIDTH(DEPTH)
+  ) u_encode_woken (
+      .i_one_hot(woken_first),
+      .o_idx    (pick_idx)
   );
 
   assign ra2_load = !ra2_valid_r || retry_go;
@@ -96,8 +110,7 @@ module dcb_conflict_port_a
     end
   end
 
-  assign o_retry_take = ra1_load && pick_valid;
-  assign o_retry_idx  = pick_idx;
+  assign o_retry_take = ra1_load ? woken_first : '0;
 
   // accepted requests that find stage 1 busy wait in the spare register
   logic   ready_r;
@@ -225,35 +238,59 @@ module dcb_conflict_port_a
   assign s2_done_hit = s2_line & i_out_done;
   assign s2_tail_hit = s2_retry_r ? '0 : (s2_line & i_out_tail);
 
-  logic               done_any;
-  entry_t             done_first;
-  logic               tail_any;
-  entry_t             tail_first;
-  logic               ack_any;
-  logic   [ACK_W-1:0] ack_first;
+  logic                   done_any;
+  logic   [    DEPTH-1:0] s2_done_hit_first;
+  entry_t                 done_first;
+  logic                   tail_any;
+  logic   [    DEPTH-1:0] s2_tail_hit_first;
+  entry_t                 tail_first;
+  logic                   ack_any;
+  logic   [ACK_DEPTH-1:0] s2_ack_hit_first;
+  logic   [    ACK_W-1:0] ack_first;
 
-  dcb_pick #(
+  dcb_conflict_first #(
       .WIDTH(DEPTH)
-  ) u_pick_done (
+  ) u_first_done (
       .i_bits (s2_done_hit),
       .o_valid(done_any),
-      .o_idx  (done_first)
+      .o_first(s2_done_hit_first)
   );
 
-  dcb_pick #(
+  dcb_conflict_encode #(
       .WIDTH(DEPTH)
-  ) u_pick_tail (
+  ) u_encode_done (
+      .i_one_hot(s2_done_hit_first),
+      .o_idx    (done_first)
+  );
+
+  dcb_conflict_first #(
+      .WIDTH(DEPTH)
+  ) u_first_tail (
       .i_bits (s2_tail_hit),
       .o_valid(tail_any),
-      .o_idx  (tail_first)
+      .o_first(s2_tail_hit_first)
   );
 
-  dcb_pick #(
+  dcb_conflict_encode #(
+      .WIDTH(DEPTH)
+  ) u_encode_tail (
+      .i_one_hot(s2_tail_hit_first),
+      .o_idx    (tail_first)
+  );
+
+  dcb_conflict_first #(
       .WIDTH(ACK_DEPTH)
-  ) u_pick_ack (
+  ) u_first_ack (
       .i_bits (s2_ack_hit),
       .o_valid(ack_any),
-      .o_idx  (ack_first)
+      .o_first(s2_ack_hit_first)
+  );
+
+  dcb_conflict_encode #(
+      .WIDTH(ACK_DEPTH)
+  ) u_encode_ack (
+      .i_one_hot(s2_ack_hit_first),
+      .o_idx    (ack_first)
   );
 
   logic commit;
@@ -261,31 +298,68 @@ module dcb_conflict_port_a
 
   // The result is offered whatever the hold, and the tracker applies its own hold to take
   // it, so the hold never reaches the tracker back through this unit in one cycle.
-  assign commit         = s2_valid_r && !i_hold && s2_live;
-  assign blocked        = done_any || ack_any || tail_any;
+  assign commit        = s2_valid_r && !i_hold && s2_live;
+  // one reduction for done and tail, to shorten the result path
+  assign blocked       = ((s2_done_hit | s2_tail_hit) != '0) || ack_any;
 
-  assign o_res_valid    = s2_valid_r && s2_live;
-  assign o_res_entry    = s2_entry_r;
-  assign o_res_proceed  = !blocked;
-  assign o_res_addr     = s2_addr_r;
+  assign o_res_valid   = s2_valid_r && s2_live;
+  assign o_res_entry   = s2_entry_r;
+  assign o_res_proceed = !blocked;
+  assign o_res_addr    = s2_addr_r;
 
-  assign o_commit       = commit;
-  assign o_commit_entry = s2_entry_r;
-  assign o_commit_wait  = blocked;
-  assign o_wait_tail    = tail_any;
+  table_e wait_tbl;
+  entry_t wait_idx;
 
   always_comb begin
     if (tail_any) begin
-      o_wait_tbl = TBL_OUT;
-      o_wait_idx = tail_first;
+      wait_tbl = TBL_OUT;
+      wait_idx = tail_first;
     end else if (ack_any) begin
-      o_wait_tbl = TBL_ACK;
-      o_wait_idx = ENTRY_W'(ack_first);
+      wait_tbl = TBL_ACK;
+      wait_idx = ENTRY_W'(ack_first);
     end else begin
-      o_wait_tbl = TBL_OUT;
-      o_wait_idx = done_first;
+      wait_tbl = TBL_OUT;
+      wait_idx = done_first;
     end
   end
+
+  assign o_mark     = commit && blocked;
+  assign o_mark_tbl = wait_tbl;
+  assign o_mark_idx = wait_idx;
+
+  // the table update, a cycle after the result as on port B
+  logic               commit_r;
+  entry_t             commit_entry_r;
+  logic               commit_wait_r;
+  table_e             commit_blk_tbl_r;
+  entry_t             commit_blk_idx_r;
+  logic   [DEPTH-1:0] link_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      commit_r <= 1'b0;
+      link_r   <= '0;
+    end else begin
+      commit_r <= commit;
+      link_r   <= (commit && tail_any) ? (s2_tail_hit_first & ~i_out_free) : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (commit) begin
+      commit_entry_r   <= s2_entry_r;
+      commit_wait_r    <= blocked;
+      commit_blk_tbl_r <= wait_tbl;
+      commit_blk_idx_r <= wait_idx;
+    end
+  end
+
+  assign o_commit         = commit_r;
+  assign o_commit_entry   = commit_entry_r;
+  assign o_commit_wait    = commit_wait_r;
+  assign o_commit_blk_tbl = commit_blk_tbl_r;
+  assign o_commit_blk_idx = commit_blk_idx_r;
+  assign o_link           = link_r;
 
   // assertions
   logic [    DEPTH-1:0] ref_done;
@@ -311,6 +385,10 @@ module dcb_conflict_port_a
     @(posedge i_clk) disable iff (!i_rst_n) commit |-> (blocked == ref_blocked);
   endproperty
 
+  property p_blocked;
+    @(posedge i_clk) disable iff (!i_rst_n) blocked == (done_any || tail_any || ack_any);
+  endproperty
+
   property p_new_entry;
     @(posedge i_clk) disable iff (!i_rst_n) take |-> !i_out_valid[i_entry];
   endproperty
@@ -334,6 +412,8 @@ module dcb_conflict_port_a
 
   a_exact :
   assert property (p_exact);
+  a_blocked :
+  assert property (p_blocked);
   a_new_entry :
   assert property (p_new_entry);
   a_no_free_in_lookup :

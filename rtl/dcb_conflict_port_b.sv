@@ -81,22 +81,28 @@ module dcb_conflict_port_b
     input logic [PARTIAL_W-1:0]             i_st_alloc_partial,
 
     // table updates
-    output logic                 o_bi_alloc,
-    output logic                 o_bf_alloc,
-    output logic                 o_retry_in_take,
-    output logic   [ENTRY_W-1:0] o_retry_in_idx,
-    output logic                 o_retry_st_take,
-    output logic   [   ST_W-1:0] o_retry_st_idx,
-    output logic                 o_retry_return,
-    output table_e               o_retry_return_tbl,
-    output logic   [ENTRY_W-1:0] o_retry_return_idx,
-    output logic                 o_commit,
-    output table_e               o_commit_tbl,
-    output logic   [ENTRY_W-1:0] o_commit_entry,
-    output logic                 o_commit_wait,
-    output table_e               o_wait_tbl,
-    output logic   [ENTRY_W-1:0] o_wait_idx,
-    output logic                 o_wait_tail
+    output logic                  o_bi_alloc,
+    output logic                  o_bf_alloc,
+    output logic   [   DEPTH-1:0] o_retry_in_take,
+    output logic   [ST_DEPTH-1:0] o_retry_st_take,
+    output logic                  o_retry_return,
+    output table_e                o_retry_return_tbl,
+    output logic   [ ENTRY_W-1:0] o_retry_return_idx,
+
+    // blocker marks, in the cycle of the result
+    output logic                 o_mark,
+    output table_e               o_mark_tbl,
+    output logic   [ENTRY_W-1:0] o_mark_idx,
+
+    // results and successor links, one cycle after the result
+    output logic                  o_commit,
+    output table_e                o_commit_tbl,
+    output logic   [ ENTRY_W-1:0] o_commit_entry,
+    output logic                  o_commit_wait,
+    output table_e                o_commit_blk_tbl,
+    output logic   [ ENTRY_W-1:0] o_commit_blk_idx,
+    output logic   [   DEPTH-1:0] o_in_link,
+    output logic   [ST_DEPTH-1:0] o_st_link
 );
 
   typedef logic [LINE_W-1:0] addr_t;
@@ -113,8 +119,10 @@ module dcb_conflict_port_b
   logic       [ST_DEPTH-1:0] woken_st_ready;
   logic       [   DEPTH-1:0] woken_in_ready;
   logic                      woken_st_any;
+  logic       [ST_DEPTH-1:0] woken_st_first;
   logic       [    ST_W-1:0] woken_st_idx;
   logic                      woken_in_any;
+  logic       [   DEPTH-1:0] woken_in_first;
   entry_t                    woken_in_idx;
   logic                      rb1_valid_r;
   table_e                    rb1_tbl_r;
@@ -143,20 +151,34 @@ module dcb_conflict_port_b
     end
   end
 
-  dcb_pick #(
+  dcb_conflict_first #(
       .WIDTH(ST_DEPTH)
-  ) u_pick_woken_st (
+  ) u_first_woken_st (
       .i_bits (woken_st_ready),
       .o_valid(woken_st_any),
-      .o_idx  (woken_st_idx)
+      .o_first(woken_st_first)
   );
 
-  dcb_pick #(
+  dcb_conflict_encode #(
+      .WIDTH(ST_DEPTH)
+  ) u_encode_woken_st (
+      .i_one_hot(woken_st_first),
+      .o_idx    (woken_st_idx)
+  );
+
+  dcb_conflict_first #(
       .WIDTH(DEPTH)
-  ) u_pick_woken_in (
+  ) u_first_woken_in (
       .i_bits (woken_in_ready),
       .o_valid(woken_in_any),
-      .o_idx  (woken_in_idx)
+      .o_first(woken_in_first)
+  );
+
+  dcb_conflict_encode #(
+      .WIDTH(DEPTH)
+  ) u_encode_woken_in (
+      .i_one_hot(woken_in_first),
+      .o_idx    (woken_in_idx)
   );
 
   // Only snoop-tracker entries can end while they wait, and their frees come
@@ -216,10 +238,8 @@ module dcb_conflict_port_b
     end
   end
 
-  assign o_retry_st_take    = rb1_load && woken_st_any;
-  assign o_retry_st_idx     = woken_st_idx;
-  assign o_retry_in_take    = rb1_load && !woken_st_any && woken_in_any;
-  assign o_retry_in_idx     = woken_in_idx;
+  assign o_retry_st_take    = rb1_load ? woken_st_first : '0;
+  assign o_retry_in_take    = (rb1_load && !woken_st_any) ? woken_in_first : '0;
   assign o_retry_return     = rb2_return;
   assign o_retry_return_tbl = rb2_tbl_r;
   assign o_retry_return_idx = rb2_idx_r;
@@ -352,16 +372,17 @@ module dcb_conflict_port_b
   end
 
   // stage 2 registers
-  logic                       s2_valid_r;
-  logic                       s2_retry_r;
-  look_kind_e                 s2_kind_r;
-  table_e                     s2_tbl_r;
-  entry_t                     s2_entry_r;
-  addr_t                      s2_addr_r;
-  logic       [    DEPTH-1:0] s2_out_r;
-  logic       [ACK_DEPTH-1:0] s2_ack_r;
-  logic       [    DEPTH-1:0] s2_in_r;
-  logic       [ ST_DEPTH-1:0] s2_st_r;
+  logic                            s2_valid_r;
+  logic                            s2_retry_r;
+  look_kind_e                      s2_kind_r;
+  table_e                          s2_tbl_r;
+  entry_t                          s2_entry_r;
+  addr_t                           s2_addr_r;
+  logic       [LINE_W-1:PARTIAL_W] s2_addr_n_r;
+  logic       [         DEPTH-1:0] s2_out_r;
+  logic       [     ACK_DEPTH-1:0] s2_ack_r;
+  logic       [         DEPTH-1:0] s2_in_r;
+  logic       [      ST_DEPTH-1:0] s2_st_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -379,13 +400,16 @@ module dcb_conflict_port_b
     end
   end
 
+  // The line is also kept inverted for the remote-homed compares, so that
+  // synthesis does not merge the two copies and each drives half the compares.
   always_ff @(posedge i_clk) begin
     if (s1_valid) begin
-      s2_retry_r <= s1_retry;
-      s2_kind_r  <= s1_kind;
-      s2_tbl_r   <= s1_tbl;
-      s2_entry_r <= s1_entry;
-      s2_addr_r  <= s1_addr;
+      s2_retry_r  <= s1_retry;
+      s2_kind_r   <= s1_kind;
+      s2_tbl_r    <= s1_tbl;
+      s2_entry_r  <= s1_entry;
+      s2_addr_r   <= s1_addr;
+      s2_addr_n_r <= ~s1_addr[LINE_W-1:PARTIAL_W];
     end
   end
 
@@ -449,14 +473,12 @@ module dcb_conflict_port_b
 
   always_comb begin
     for (int k = 0; k < DEPTH; k++) begin
-      out_hit[k] = s2_out_r[k] && q_out[k]
-                   && (i_out_addr[k][LINE_W-1:PARTIAL_W] == s2_addr_r[LINE_W-1:PARTIAL_W]);
+      out_hit[k] = s2_out_r[k] && q_out[k] && (i_out_addr[k][LINE_W-1:PARTIAL_W] == ~s2_addr_n_r);
       in_line[k] = s2_in_r[k]
                    && (i_in_addr[k][LINE_W-1:PARTIAL_W] == s2_addr_r[LINE_W-1:PARTIAL_W]);
     end
     for (int j = 0; j < ACK_DEPTH; j++) begin
-      ack_hit[j] = s2_ack_r[j] && q_ack[j]
-                   && (i_ack_addr[j][LINE_W-1:PARTIAL_W] == s2_addr_r[LINE_W-1:PARTIAL_W]);
+      ack_hit[j] = s2_ack_r[j] && q_ack[j] && (i_ack_addr[j][LINE_W-1:PARTIAL_W] == ~s2_addr_n_r);
     end
     for (int j = 0; j < ST_DEPTH; j++) begin
       st_line[j] = s2_st_r[j]
@@ -470,75 +492,131 @@ module dcb_conflict_port_b
     join_hit    = st_line & q_join;
   end
 
-  logic               out_any;
-  entry_t             out_first;
-  logic               ack_any;
-  logic   [ACK_W-1:0] ack_first;
-  logic               in_any;
-  entry_t             in_first;
-  logic               st_any;
-  logic   [ ST_W-1:0] st_first;
-  logic               joined_any;
-  logic   [ ST_W-1:0] joined_first;
-  logic               in_tail_any;
-  entry_t             in_tail_first;
-  logic               st_tail_any;
-  logic   [ ST_W-1:0] st_tail_first;
+  logic                   out_any;
+  logic   [    DEPTH-1:0] out_hit_first;
+  entry_t                 out_first;
+  logic                   ack_any;
+  logic   [ACK_DEPTH-1:0] ack_hit_first;
+  logic   [    ACK_W-1:0] ack_first;
+  logic                   in_any;
+  logic   [    DEPTH-1:0] in_hit_first;
+  entry_t                 in_first;
+  logic                   st_any;
+  logic   [ ST_DEPTH-1:0] st_hit_first;
+  logic   [     ST_W-1:0] st_first;
+  logic                   joined_any;
+  logic   [ ST_DEPTH-1:0] join_hit_first;
+  logic   [     ST_W-1:0] joined_first;
+  logic                   in_tail_any;
+  logic   [    DEPTH-1:0] in_tail_hit_first;
+  entry_t                 in_tail_first;
+  logic                   st_tail_any;
+  logic   [ ST_DEPTH-1:0] st_tail_hit_first;
+  logic   [     ST_W-1:0] st_tail_first;
 
-  dcb_pick #(
+  dcb_conflict_first #(
       .WIDTH(DEPTH)
-  ) u_pick_out (
+  ) u_first_out (
       .i_bits (out_hit),
       .o_valid(out_any),
-      .o_idx  (out_first)
+      .o_first(out_hit_first)
   );
 
-  dcb_pick #(
+  dcb_conflict_encode #(
+      .WIDTH(DEPTH)
+  ) u_encode_out (
+      .i_one_hot(out_hit_first),
+      .o_idx    (out_first)
+  );
+
+  dcb_conflict_first #(
       .WIDTH(ACK_DEPTH)
-  ) u_pick_ack (
+  ) u_first_ack (
       .i_bits (ack_hit),
       .o_valid(ack_any),
-      .o_idx  (ack_first)
+      .o_first(ack_hit_first)
   );
 
-  dcb_pick #(
+  dcb_conflict_encode #(
+      .WIDTH(ACK_DEPTH)
+  ) u_encode_ack (
+      .i_one_hot(ack_hit_first),
+      .o_idx    (ack_first)
+  );
+
+  dcb_conflict_first #(
       .WIDTH(DEPTH)
-  ) u_pick_in (
+  ) u_first_in (
       .i_bits (in_hit),
       .o_valid(in_any),
-      .o_idx  (in_first)
+      .o_first(in_hit_first)
   );
 
-  dcb_pick #(
+  dcb_conflict_encode #(
+      .WIDTH(DEPTH)
+  ) u_encode_in (
+      .i_one_hot(in_hit_first),
+      .o_idx    (in_first)
+  );
+
+  dcb_conflict_first #(
       .WIDTH(ST_DEPTH)
-  ) u_pick_st (
+  ) u_first_st (
       .i_bits (st_hit),
       .o_valid(st_any),
-      .o_idx  (st_first)
+      .o_first(st_hit_first)
   );
 
-  dcb_pick #(
+  dcb_conflict_encode #(
       .WIDTH(ST_DEPTH)
-  ) u_pick_join (
+  ) u_encode_st (
+      .i_one_hot(st_hit_first),
+      .o_idx    (st_first)
+  );
+
+  dcb_conflict_first #(
+      .WIDTH(ST_DEPTH)
+  ) u_first_join (
       .i_bits (join_hit),
       .o_valid(joined_any),
-      .o_idx  (joined_first)
+      .o_first(join_hit_first)
   );
 
-  dcb_pick #(
+  dcb_conflict_encode #(
+      .WIDTH(ST_DEPTH)
+  ) u_encode_join (
+      .i_one_hot(join_hit_first),
+      .o_idx    (joined_first)
+  );
+
+  dcb_conflict_first #(
       .WIDTH(DEPTH)
-  ) u_pick_in_tail (
+  ) u_first_in_tail (
       .i_bits (in_tail_hit),
       .o_valid(in_tail_any),
-      .o_idx  (in_tail_first)
+      .o_first(in_tail_hit_first)
   );
 
-  dcb_pick #(
+  dcb_conflict_encode #(
+      .WIDTH(DEPTH)
+  ) u_encode_in_tail (
+      .i_one_hot(in_tail_hit_first),
+      .o_idx    (in_tail_first)
+  );
+
+  dcb_conflict_first #(
       .WIDTH(ST_DEPTH)
-  ) u_pick_st_tail (
+  ) u_first_st_tail (
       .i_bits (st_tail_hit),
       .o_valid(st_tail_any),
-      .o_idx  (st_tail_first)
+      .o_first(st_tail_hit_first)
+  );
+
+  dcb_conflict_encode #(
+      .WIDTH(ST_DEPTH)
+  ) u_encode_st_tail (
+      .i_one_hot(st_tail_hit_first),
+      .o_idx    (st_tail_first)
   );
 
   logic     commit;
@@ -550,7 +628,10 @@ module dcb_conflict_port_b
       s2_tbl_r, s2_entry_r, i_in_valid, i_st_valid
   ) && !((s2_tbl_r == TBL_ST) && i_st_free[ST_W'(s2_entry_r)]);
   assign queued = in_tail_any || st_tail_any;
-  assign blocked = out_any || ack_any || in_any || st_any || queued;
+
+  // one reduction over every kind of hit, to shorten the result path
+  assign blocked = (out_hit != '0) || (ack_hit != '0) || ((in_line & (q_in | q_in_tail)) != '0)
+      || ((st_line & (q_st | q_st_tail)) != '0);
 
   always_comb begin
     if (joined_any) outcome = OUTCOME_JOIN;
@@ -559,41 +640,88 @@ module dcb_conflict_port_b
   end
 
   // a new lookup queues behind the last waiter of its line, else waits for a blocker
+  table_e wait_tbl;
+  entry_t wait_idx;
+
   always_comb begin
     if (in_tail_any) begin
-      o_wait_tbl = TBL_IN;
-      o_wait_idx = in_tail_first;
+      wait_tbl = TBL_IN;
+      wait_idx = in_tail_first;
     end else if (st_tail_any) begin
-      o_wait_tbl = TBL_ST;
-      o_wait_idx = ENTRY_W'(st_tail_first);
+      wait_tbl = TBL_ST;
+      wait_idx = ENTRY_W'(st_tail_first);
     end else if (st_any) begin
-      o_wait_tbl = TBL_ST;
-      o_wait_idx = ENTRY_W'(st_first);
+      wait_tbl = TBL_ST;
+      wait_idx = ENTRY_W'(st_first);
     end else if (in_any) begin
-      o_wait_tbl = TBL_IN;
-      o_wait_idx = in_first;
+      wait_tbl = TBL_IN;
+      wait_idx = in_first;
     end else if (ack_any) begin
-      o_wait_tbl = TBL_ACK;
-      o_wait_idx = ENTRY_W'(ack_first);
+      wait_tbl = TBL_ACK;
+      wait_idx = ENTRY_W'(ack_first);
     end else begin
-      o_wait_tbl = TBL_OUT;
-      o_wait_idx = out_first;
+      wait_tbl = TBL_OUT;
+      wait_idx = out_first;
     end
   end
 
-  assign o_wait_tail    = queued;
-  assign o_commit       = commit;
-  assign o_commit_tbl   = s2_tbl_r;
-  assign o_commit_entry = s2_entry_r;
-  assign o_commit_wait  = outcome == OUTCOME_WAIT;
+  assign o_mark     = commit && (outcome == OUTCOME_WAIT);
+  assign o_mark_tbl = wait_tbl;
+  assign o_mark_idx = wait_idx;
 
-  assign o_res_valid    = commit;
-  assign o_res_kind     = s2_kind_r;
-  assign o_res_entry    = s2_entry_r;
-  assign o_res_outcome  = outcome;
-  assign o_res_join     = joined_first;
-  assign o_res_keep     = (s2_kind_r == LOOK_HOME_SNP) && (keep_hit != '0);
-  assign o_res_addr     = s2_addr_r;
+  // The table update is registered after the result, to keep the picks out of
+  // the per-entry decode. The tables show it to the next lookup in the same
+  // cycle. A tail freed in the cycle of the result takes no successor.
+  logic                  commit_r;
+  table_e                commit_tbl_r;
+  entry_t                commit_entry_r;
+  logic                  commit_wait_r;
+  table_e                commit_blk_tbl_r;
+  entry_t                commit_blk_idx_r;
+  logic   [   DEPTH-1:0] in_link_r;
+  logic   [ST_DEPTH-1:0] st_link_r;
+  logic                  link;
+
+  assign link = commit && queued && !joined_any;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      commit_r  <= 1'b0;
+      in_link_r <= '0;
+      st_link_r <= '0;
+    end else begin
+      commit_r  <= commit;
+      in_link_r <= (link && in_tail_any) ? (in_tail_hit_first & ~i_in_free) : '0;
+      st_link_r <= (link && !in_tail_any) ? (st_tail_hit_first & ~i_st_free) : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (commit) begin
+      commit_tbl_r     <= s2_tbl_r;
+      commit_entry_r   <= s2_entry_r;
+      commit_wait_r    <= outcome == OUTCOME_WAIT;
+      commit_blk_tbl_r <= wait_tbl;
+      commit_blk_idx_r <= wait_idx;
+    end
+  end
+
+  assign o_commit         = commit_r;
+  assign o_commit_tbl     = commit_tbl_r;
+  assign o_commit_entry   = commit_entry_r;
+  assign o_commit_wait    = commit_wait_r;
+  assign o_commit_blk_tbl = commit_blk_tbl_r;
+  assign o_commit_blk_idx = commit_blk_idx_r;
+  assign o_in_link        = in_link_r;
+  assign o_st_link        = st_link_r;
+
+  assign o_res_valid      = commit;
+  assign o_res_kind       = s2_kind_r;
+  assign o_res_entry      = s2_entry_r;
+  assign o_res_outcome    = outcome;
+  assign o_res_join       = joined_first;
+  assign o_res_keep       = (s2_kind_r == LOOK_HOME_SNP) && (keep_hit != '0);
+  assign o_res_addr       = s2_addr_r;
 
   // assertions
   logic [    DEPTH-1:0] ref_out;
@@ -629,6 +757,11 @@ module dcb_conflict_port_b
       commit |-> (blocked == ref_blocked) && (joined_any == ref_joined);
   endproperty
 
+  property p_blocked;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      blocked == (out_any || ack_any || in_any || st_any || queued);
+  endproperty
+
   property p_bi_new_entry;
     @(posedge i_clk) disable iff (!i_rst_n) bi_take |-> !i_in_valid[i_bi_entry];
   endproperty
@@ -655,6 +788,8 @@ module dcb_conflict_port_b
 
   a_exact :
   assert property (p_exact);
+  a_blocked :
+  assert property (p_blocked);
   a_bi_new_entry :
   assert property (p_bi_new_entry);
   a_bf_new_entry :

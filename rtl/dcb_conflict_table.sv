@@ -15,12 +15,11 @@ module dcb_conflict_table
     input logic [IDX_W-1:0] i_live_idx,
 
     // woken entries taken for their repeated lookup, or returned
-    input logic             i_retry_take,
-    input logic [IDX_W-1:0] i_retry_idx,
+    input logic [DEPTH-1:0] i_retry_take,
     input logic             i_retry_return,
     input logic [IDX_W-1:0] i_retry_return_idx,
 
-    // lookup results
+    // registered lookup results
     input logic               i_commit,
     input logic   [IDX_W-1:0] i_commit_idx,
     input logic               i_commit_wait,
@@ -71,7 +70,7 @@ module dcb_conflict_table
       wait_nxt[k] = wait_r[k] && !wake_hit[k];
       woken_nxt[k] = woken_r[k] || wake_hit[k];
       queued_nxt[k] = queued_r[k];
-      if (i_retry_take && (i_retry_idx == IDX_W'(k))) woken_nxt[k] = 1'b0;
+      if (i_retry_take[k]) woken_nxt[k] = 1'b0;
       if (i_retry_return && (i_retry_return_idx == IDX_W'(k))) woken_nxt[k] = 1'b1;
       if (i_alloc_valid && (i_alloc_idx == IDX_W'(k))) valid_nxt[k] = 1'b1;
       if (i_live_valid && (i_live_idx == IDX_W'(k))) begin
@@ -117,10 +116,22 @@ module dcb_conflict_table
     end
   end
 
+  // The result and links of a lookup reach the table a cycle after its
+  // stage 2, so done and tail include them for the lookup now in stage 2.
+  logic [DEPTH-1:0] commit_go;
+  logic [DEPTH-1:0] commit_wait;
+
+  always_comb begin
+    for (int k = 0; k < DEPTH; k++) begin
+      commit_go[k]   = commit_hit[k] && !i_commit_wait;
+      commit_wait[k] = commit_hit[k] && i_commit_wait;
+    end
+  end
+
   assign o_valid = valid_r;
-  assign o_done  = done_r;
+  assign o_done  = done_r | commit_go;
   assign o_woken = woken_r;
-  assign o_tail  = queued_r & ~succ_r;
+  assign o_tail  = (queued_r | commit_wait) & ~commit_go & ~(succ_r | i_link);
 
   // assertions
   property p_states;
@@ -144,6 +155,10 @@ module dcb_conflict_table
     @(posedge i_clk) disable iff (!i_rst_n) (i_link & ~(queued_r & ~succ_r)) == '0;
   endproperty
 
+  property p_retry_woken;
+    @(posedge i_clk) disable iff (!i_rst_n) (i_retry_take & ~woken_r) == '0;
+  endproperty
+
   a_states :
   assert property (p_states);
   a_alloc_free_entry :
@@ -152,5 +167,7 @@ module dcb_conflict_table
   assert property (p_commit_pending);
   a_link_queued :
   assert property (p_link_queued);
+  a_retry_woken :
+  assert property (p_retry_woken);
 
 endmodule

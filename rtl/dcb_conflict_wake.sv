@@ -25,7 +25,7 @@ module dcb_conflict_wake #(
   logic [DEPTH-1:0]            pending_r;
   logic [DEPTH-1:0]            mark_vec;
   logic [DEPTH-1:0]            waited_now;
-  logic [DEPTH-1:0]            picked;
+  logic [DEPTH-1:0]            pending_first;
   logic                        pick_valid;
   logic [IDX_W-1:0]            pick_idx;
   logic                        wake_valid_r;
@@ -56,18 +56,20 @@ module dcb_conflict_wake #(
 
   assign waited_now = waited_r | mark_vec;
 
-  dcb_pick #(
+  dcb_conflict_first #(
       .WIDTH(DEPTH)
-  ) u_pick (
+  ) u_first (
       .i_bits (pending_r),
       .o_valid(pick_valid),
-      .o_idx  (pick_idx)
+      .o_first(pending_first)
   );
 
-  always_comb begin
-    picked = '0;
-    if (pick_valid) picked[pick_idx] = 1'b1;
-  end
+  dcb_conflict_encode #(
+      .WIDTH(DEPTH)
+  ) u_encode (
+      .i_one_hot(pending_first),
+      .o_idx    (pick_idx)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -77,7 +79,7 @@ module dcb_conflict_wake #(
       wake_idx_r   <= '0;
     end else begin
       waited_r     <= waited_now & ~free_r;
-      pending_r    <= (pending_r & ~picked) | (free_r & waited_now);
+      pending_r    <= (pending_r & ~pending_first) | (free_r & waited_now);
       wake_valid_r <= pick_valid;
       wake_idx_r   <= pick_idx;
     end

@@ -25,6 +25,8 @@ module tb_conflict;
   logic [EW-1:0] a_entry, a_res_entry;
   addr_t a_addr, a_res_addr;
   logic [DEPTH-1:0] out_free, out_arrived, in_free, in_answered, in_write;
+  // the unit registers the answered bits, so a lookup sees those of the cycle before
+  logic [DEPTH-1:0] in_answered_seen;
   logic ack_alloc_valid, ack_free_valid;
   logic [AW-1:0] ack_alloc_entry, ack_free_entry;
   logic [EW-1:0] ack_alloc_from;
@@ -207,7 +209,7 @@ module tb_conflict;
         for (int j = 0; j < n_sts; j++)
         if (j != e && !st_q[e] && st_q[j] && !st_bi[j] && !st_join[j] && st_ad[j] == a) blocked = 1;
         for (int i = 0; i < n_depth; i++)
-        if (!in_snp[i] && in_st[i] == E_MARK && in_ad[i] == a) blocked = 1;
+        if (!in_snp[i] && in_st[i] != E_FREE && in_answered_seen[i] && in_ad[i] == a) blocked = 1;
       end
       default: begin
         // a back-invalidation waits only for far WriteBacks of its line past their own lookup
@@ -223,7 +225,7 @@ module tb_conflict;
   // a home snoop keeps the filter grant of a far read the home has not answered
   function automatic bit expect_keep(input addr_t a);
     for (int i = 0; i < n_depth; i++)
-    if (!in_snp[i] && !in_wb[i] && in_st[i] != E_FREE && in_st[i] != E_MARK && in_ad[i] == a)
+    if (!in_snp[i] && !in_wb[i] && in_st[i] != E_FREE && !in_answered_seen[i] && in_ad[i] == a)
       return 1;
     return 0;
   endfunction
@@ -293,13 +295,14 @@ module tb_conflict;
     int join_idx;
     outcome_e want;
     @(negedge clk);
-    a_hold   = act_hold;
+    a_hold = act_hold;
     room_req = act_room_req;
     room_snp = act_room_snp;
-    room_st  = act_room_st;
+    room_st = act_room_st;
     out_free = act_out_free;
-    in_free  = act_in_free;
-    st_free  = act_st_free;
+    in_free = act_in_free;
+    st_free = act_st_free;
+    in_answered_seen = in_answered;
     for (int k = 0; k < n_depth; k++) begin
       out_arrived[k] = out_st[k] == E_MARK;
       in_answered[k] = !in_snp[k] && in_st[k] == E_MARK;
