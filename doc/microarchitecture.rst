@@ -535,7 +535,11 @@ into registers here without further logic. The pinned ways (``o_pin_ways``)
 are compared with the filter's stage 1 set and registered, so they reach the
 filter with stage 2.
 
-The readies of home answers and far write data are judged a cycle ahead. The
+The readies of home answers and far write data are judged a cycle ahead.
+Far write data is registered on entry, and its reverse-map lookup and entry
+update take the next cycle. The write data queue to the home holds three
+lines and accepts far write data while it held at most one in the cycle
+before, because one more can be waiting in the input register. The
 link response queue is eight deep and takes one push per cycle from each of
 its three sources, in this order: the service register, home answers, and
 cancels answered at once. It accepts while it held at most two messages in

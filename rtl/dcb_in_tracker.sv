@@ -153,6 +153,7 @@ module dcb_in_tracker
   logic        [NUM_CLEARS-1:0][ENTRY_W-1:0] clear_entry;
   logic        [NUM_CLEARS-1:0]              clear_snoop;
   ltag_t       [NUM_CLEARS-1:0]              clear_tag;
+  ltag_t                                     wdat_tag;
   logic                                      wdat_live;
   gen_t                                      wdat_gen;
   logic        [   ENTRY_W-1:0]              wdat_entry;
@@ -223,7 +224,7 @@ module dcb_in_tracker
       .i_clear_entry    (clear_entry),
       .i_clear_snoop    (clear_snoop),
       .i_clear_tag      (clear_tag),
-      .i_wdat_tag       (i_ldat.hdr.tag),
+      .i_wdat_tag       (wdat_tag),
       .o_wdat_live      (wdat_live),
       .o_wdat_gen       (wdat_gen),
       .o_wdat_entry     (wdat_entry),
@@ -444,6 +445,7 @@ module dcb_in_tracker
       .i_ldat_valid  (i_ldat_valid),
       .o_ldat_ready  (o_ldat_ready),
       .i_ldat        (i_ldat),
+      .o_wdat_tag    (wdat_tag),
       .i_wdat_live   (wdat_live),
       .i_wdat_gen    (wdat_gen),
       .i_wdat_entry  (wdat_entry),

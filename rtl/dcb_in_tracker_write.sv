@@ -22,6 +22,7 @@ module dcb_in_tracker_write
     input  logic                  i_ldat_valid,
     output logic                  o_ldat_ready,
     input  rx_dat_t               i_ldat,
+    output ltag_t                 o_wdat_tag,
     input  logic                  i_wdat_live,
     input  gen_t                  i_wdat_gen,
     input  logic    [ENTRY_W-1:0] i_wdat_entry,
@@ -64,7 +65,7 @@ module dcb_in_tracker_write
     output logic o_idle
 );
 
-  localparam int unsigned FDAT_DEPTH = 2;
+  localparam int unsigned FDAT_DEPTH = 3;
   localparam int unsigned FDAT_CNT_W = $clog2(FDAT_DEPTH + 1);
   localparam int unsigned RSP_DEPTH = 8;
   localparam int unsigned RSP_PUSHES = 3;
@@ -166,20 +167,35 @@ module dcb_in_tracker_write
       };
 
   // far write data or its cancel
-  logic ldat_room_r;
-  logic ldat_fire;
-  logic ldat_cancel;
-  logic ldat_known;
-  logic ldat_live;
-  logic ldat_take;
+  logic    ldat_room_r;
+  logic    ldat_accept;
+  logic    ldat_valid_r;
+  logic    ldat_cancel;
+  logic    ldat_known;
+  logic    ldat_live;
+  logic    ldat_take;
+  rx_dat_t ldat_r;
 
+  // Far write data is registered before its reverse-map lookup, so the link
+  // input never reaches the entry table in the same cycle.
   assign o_ldat_ready = i_rst_n && ldat_room_r;
-  assign ldat_fire = i_ldat_valid && o_ldat_ready;
-  assign ldat_cancel = i_ldat.hdr.opcode == DAT_WRITE_DATA_CANCEL;
-  assign ldat_known = (i_ldat.hdr.opcode == DAT_WRITE_DATA) || ldat_cancel;
-  assign ldat_live = i_wdat_live && (i_wdat_gen == i_ldat.hdr.gen);
+  assign ldat_accept  = i_ldat_valid && o_ldat_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) ldat_valid_r <= 1'b0;
+    else ldat_valid_r <= ldat_accept;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ldat_accept) ldat_r <= i_ldat;
+  end
+
+  assign o_wdat_tag = ldat_r.hdr.tag;
+  assign ldat_cancel = ldat_r.hdr.opcode == DAT_WRITE_DATA_CANCEL;
+  assign ldat_known = (ldat_r.hdr.opcode == DAT_WRITE_DATA) || ldat_cancel;
+  assign ldat_live = i_wdat_live && (i_wdat_gen == ldat_r.hdr.gen);
   assign ldat_take = ldat_known && ldat_live && (i_state[i_wdat_entry] == ST_WDATA);
-  assign o_ldat_upd = ldat_fire && ldat_take;
+  assign o_ldat_upd = ldat_valid_r && ldat_take;
 
   // far data that is overdue is replaced by poison, unless it arrives in that cycle
   assign o_expire_upd = i_expire_valid && (i_state[i_expire_idx] == ST_WDATA)
@@ -200,7 +216,7 @@ module dcb_in_tracker_write
   ) : ldat_cancel ? home_write(
       i_wdat_entry, i_home[i_wdat_entry], 1'b1, '0, '0
   ) : home_write(
-      i_wdat_entry, i_home[i_wdat_entry], 1'b0, i_ldat.hdr.poison, i_ldat.data
+      i_wdat_entry, i_home[i_wdat_entry], 1'b0, ldat_r.hdr.poison, ldat_r.data
   );
 
   dcb_fifo #(
@@ -233,9 +249,10 @@ module dcb_in_tracker_write
     else o_fdat_next = ST_FREE;
   end
 
+  // one slot is kept for the data in the input register
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) ldat_room_r <= 1'b0;
-    else ldat_room_r <= 32'(fdat_count_nxt) < FDAT_DEPTH;
+    else ldat_room_r <= 32'(fdat_count_nxt) < (FDAT_DEPTH - 1);
   end
 
   // link responses
@@ -275,7 +292,7 @@ module dcb_in_tracker_write
   assign o_rsp_room     = rsp_room_r;
   assign o_tx_rsp_valid = !rsp_empty;
 
-  assign o_idle         = fdat_empty && rsp_empty;
+  assign o_idle         = fdat_empty && rsp_empty && !ldat_valid_r;
 
   // faults of far write data
   err_cause_e ldat_cause;
@@ -286,14 +303,14 @@ module dcb_in_tracker_write
     else ldat_cause = ERR_DUPLICATE_RESPONSE;
   end
 
-  assign o_err_valid = ldat_fire && !ldat_take;
+  assign o_err_valid = ldat_valid_r && !ldat_take;
   assign o_err = '{
           cause: ldat_cause,
           cls: CLS_DAT,
-          opcode: LINK_OP_W'(i_ldat.hdr.opcode),
-          tag: i_ldat.hdr.tag,
-          gen: i_ldat.hdr.gen,
-          flit_num: i_ldat.flit_num
+          opcode: LINK_OP_W'(ldat_r.hdr.opcode),
+          tag: ldat_r.hdr.tag,
+          gen: ldat_r.hdr.gen,
+          flit_num: ldat_r.flit_num
       };
 
   // assertions
