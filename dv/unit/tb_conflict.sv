@@ -237,6 +237,7 @@ module tb_conflict;
   bit act_bi;
   int act_bi_entry;
   bit act_bi_snoop;
+  bit act_bi_wb;
   addr_t act_bi_addr;
   bit act_bf;
   int act_bf_entry;
@@ -307,6 +308,11 @@ module tb_conflict;
       out_arrived[k] = out_st[k] == E_MARK;
       in_answered[k] = !in_snp[k] && in_st[k] == E_MARK;
       in_write[k]    = in_wb[k];
+    end
+    // the tracker writes the kind at allocation, before it offers the lookup
+    if (act_bi) begin
+      act_bi_wb = !act_bi_snoop && ($urandom_range(2) == 0);
+      in_write[act_bi_entry] = act_bi_wb;
     end
     ack_alloc_valid = act_ack_alloc >= 0;
     ack_alloc_entry = AW'(act_ack_alloc);
@@ -519,7 +525,7 @@ module tb_conflict;
     if (bi_taken) begin
       in_st[act_bi_entry]  = E_PEND;
       in_snp[act_bi_entry] = act_bi_snoop;
-      in_wb[act_bi_entry]  = !act_bi_snoop && ($urandom_range(2) == 0);
+      in_wb[act_bi_entry]  = act_bi_wb;
       in_ad[act_bi_entry]  = act_bi_addr;
       in_due[act_bi_entry] = cycle + (bf_taken ? 1 : 0);
     end
