@@ -48,6 +48,7 @@ module dcb_filter_snoop_harness
     output logic [          COUNT_W-1:0] o_busy,
     output logic                         o_alloc_fabric,
     output logic [      SNOOP_IDX_W-1:0] o_alloc_fabric_idx,
+    output logic                         o_alloc_new,
     output logic [      SNOOP_IDX_W-1:0] o_alloc_new_idx,
     output logic                         o_join_back_inval,
     output logic                         o_joined,
@@ -134,7 +135,8 @@ module dcb_filter_snoop_harness
   always_comb begin
     o_alloc_fabric     = u_dut.fsnp_fire;
     o_alloc_fabric_idx = u_dut.high_idx;
-    o_alloc_new_idx    = u_dut.low_idx;
+    o_alloc_new        = u_dut.new_valid_r;
+    o_alloc_new_idx    = u_dut.new_idx_r;
     o_join_back_inval  = u_dut.ent_r[res_msg.join_idx].kind == 2'd1;
     o_joined           = u_dut.joined_new != '0;
     o_joined_lost      = (u_dut.joined_new & ~u_dut.joined_kept) != '0;

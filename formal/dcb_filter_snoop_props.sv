@@ -49,6 +49,7 @@ module dcb_filter_snoop_props
   logic [          COUNT_W-1:0] busy;
   logic                         alloc_fabric;
   logic [      SNOOP_IDX_W-1:0] alloc_fabric_idx;
+  logic                         alloc_new;
   logic [      SNOOP_IDX_W-1:0] alloc_new_idx;
   logic                         join_back_inval;
   logic                         joined;
@@ -98,6 +99,7 @@ module dcb_filter_snoop_props
       .o_busy            (busy),
       .o_alloc_fabric    (alloc_fabric),
       .o_alloc_fabric_idx(alloc_fabric_idx),
+      .o_alloc_new       (alloc_new),
       .o_alloc_new_idx   (alloc_new_idx),
       .o_join_back_inval (join_back_inval),
       .o_joined          (joined),
@@ -177,16 +179,19 @@ module dcb_filter_snoop_props
     if (!i_rst_n) env_ok = 1'b1;
   end
 
-  // shadow of allocated entries
+  // shadow of allocated entries, and its copy a cycle late for the registered count
   logic [DEPTH-1:0] busy_r;
+  logic [DEPTH-1:0] busy_last_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      busy_r <= '0;
+      busy_r      <= '0;
+      busy_last_r <= '0;
     end else begin
       busy_r <= busy_r & ~freeing;
       if (alloc_fabric) busy_r[alloc_fabric_idx] <= 1'b1;
-      if (i_new_valid) busy_r[alloc_new_idx] <= 1'b1;
+      if (alloc_new) busy_r[alloc_new_idx] <= 1'b1;
+      busy_last_r <= busy_r;
     end
   end
 
@@ -200,7 +205,7 @@ module dcb_filter_snoop_props
   end
 
   assign realloc = (alloc_fabric && freed_before_r[alloc_fabric_idx])
-      || (i_new_valid && freed_before_r[alloc_new_idx]);
+      || (alloc_new && freed_before_r[alloc_new_idx]);
 
   // allocations take free entries, two in one cycle take two, frees take held ones, the
   // count follows, and the conflict unit hears a free only for an entry it holds
@@ -211,10 +216,10 @@ module dcb_filter_snoop_props
 
   always_comb begin
     alloc_ok = !(alloc_fabric && busy_r[alloc_fabric_idx])
-        && !(i_new_valid && busy_r[alloc_new_idx])
-        && !(alloc_fabric && i_new_valid && (alloc_fabric_idx == alloc_new_idx));
+        && !(alloc_new && busy_r[alloc_new_idx])
+        && !(alloc_fabric && alloc_new && (alloc_fabric_idx == alloc_new_idx));
     free_ok = (freeing & ~busy_r) == '0;
-    count_ok = 32'(busy) == $countones(busy_r);
+    count_ok = 32'(busy) == $countones(busy_last_r);
     freed_held = (freed & ~cfl_held_r) == '0;
   end
 
@@ -244,7 +249,7 @@ module dcb_filter_snoop_props
       a_joined_kept : assert (!joined_lost);
       c_free : cover (freeing != '0);
       c_freed : cover (freed != '0);
-      c_two_allocations : cover (alloc_fabric && i_new_valid);
+      c_two_allocations : cover (alloc_fabric && alloc_new);
       c_realloc : cover (realloc);
       c_joined : cover (joined);
       c_join_at_result : cover (join_at_result);

@@ -15,9 +15,9 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 8
+bmc: depth 10
 cover: mode cover
-cover: depth 8
+cover: depth 10
 timeout 1200
 
 [engines]

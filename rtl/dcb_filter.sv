@@ -4,10 +4,12 @@ module dcb_filter
 #(
     parameter  int unsigned FILTER_SETS = FILTER_SETS_DEFAULT,
     parameter  int unsigned LINE_W      = LINE_MAX_W,
+    parameter  int unsigned SNOOP_DEPTH = SNOOP_TRACKER_DEPTH,
+    parameter  int unsigned SNOOP_FLOOR = SNOOP_BACKINV_FLOOR,
     localparam int unsigned SET_W       = $clog2(FILTER_SETS),
     localparam int unsigned TAG_W       = LINE_W - SET_W,
     localparam int unsigned WAY_W       = TAG_W + 2,
-    localparam int unsigned SNOOPS      = SNOOP_TRACKER_DEPTH,
+    localparam int unsigned SNOOPS      = SNOOP_DEPTH,
     localparam int unsigned BUSY_W      = $clog2(SNOOPS + 1)
 ) (
     input logic i_clk,
@@ -103,6 +105,26 @@ module dcb_filter
     tag_t [FILTER_WAYS-1:0] tags;
   } sweep_t;
 
+  // Containment's drain and expiry are registered here, because they come from another unit
+  // and reach every snoop-tracker entry.
+  logic       drain_r;
+  logic       expire_valid_r;
+  snoop_idx_t expire_idx_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drain_r        <= 1'b0;
+      expire_valid_r <= 1'b0;
+    end else begin
+      drain_r        <= i_drain;
+      expire_valid_r <= i_expire_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    expire_idx_r <= i_expire_idx;
+  end
+
   // snoop tracker side of the pipeline
   logic                         snp_op_valid;
   logic                         snp_op_ready;
@@ -135,8 +157,6 @@ module dcb_filter
   stage_t                       s2_r;
   logic                         sweep_room;
   logic                         sweep_pick;
-  logic                         same_set;
-  logic                         s0_go;
   logic                         sweep_issue;
   logic                         snp_issue;
   logic                         far_issue;
@@ -168,14 +188,20 @@ module dcb_filter
   end
 
   // A lookup waits one cycle behind a lookup of its own set, so that the first one's write
-  // and pins are visible at stage 1 of the second.
-  assign same_set = s1_valid_r && (s0.addr[SET_W-1:0] == s1_r.addr[SET_W-1:0]);
-  assign s0_go = rd_room && !same_set;
+  // and pins are visible at stage 1 of the second. Each source compares its own set, which
+  // keeps the far request out of the snoop tracker's ready.
+  logic sweep_same_set;
+  logic snp_same_set;
+  logic far_same_set;
 
-  assign sweep_issue = sweep_pick && s0_go;
-  assign snp_op_ready = !sweep_pick && s0_go;
+  assign sweep_same_set = s1_valid_r && (sweep_set_r == s1_r.addr[SET_W-1:0]);
+  assign snp_same_set = s1_valid_r && (snp_op.addr[SET_W-1:0] == s1_r.addr[SET_W-1:0]);
+  assign far_same_set = s1_valid_r && (i_far.addr[SET_W-1:0] == s1_r.addr[SET_W-1:0]);
+
+  assign sweep_issue = sweep_pick && rd_room && !sweep_same_set;
+  assign snp_op_ready = !sweep_pick && rd_room && !snp_same_set;
   assign snp_issue = snp_op_valid && snp_op_ready;
-  assign o_far_ready = i_rst_n && !sweep_pick && !snp_op_valid && s0_go;
+  assign o_far_ready = i_rst_n && !sweep_pick && !snp_op_valid && rd_room && !far_same_set;
   assign far_issue = i_far_valid && o_far_ready;
   assign s0_valid = sweep_issue || snp_issue || far_issue;
 
@@ -290,7 +316,7 @@ module dcb_filter
       .i_pins         (pins),
       .i_spare        (snp_spare),
       .i_free         (snp_free),
-      .i_drain        (i_drain),
+      .i_drain        (drain_r),
       .i_downgrade    (s2_r.downgrade),
       .i_inval_waiting(inval_waiting),
       .i_inval_live   (inval_live),
@@ -317,13 +343,13 @@ module dcb_filter
   assign o_far_res = '{
           outcome: outcome,
           entry: s2_r.entry,
-          set: set_idx_t'(s2_r.addr[SET_W-1:0]),
+          set: ((s2_r.op == OP_WRITE_CHECK) && !hit) ? SET_NONE : set_idx_t'(s2_r.addr[SET_W-1:0]),
           way: way
       };
 
   // A drain snoop that misses while the sweep still holds lines without an entry looks
   // again later, because its line may be among them and must be answered with poison.
-  assign sweep_wait = i_drain && !hit && !snp_join_valid && !sweep_empty;
+  assign sweep_wait = drain_r && !hit && !snp_join_valid && !sweep_empty;
 
   // A missing snoop never joins a back-invalidation still at its lookup, because that one
   // may wait on a WriteBack the home holds behind this snoop. A victim held E is snooped at
@@ -331,21 +357,37 @@ module dcb_filter
   logic inval_send;
   logic inval_retry;
 
-  assign inval_send = !hit && !snp_join_valid && inval_waiting;
+  assign inval_send  = !hit && !snp_join_valid && inval_waiting;
   assign inval_retry = !hit && !snp_join_valid && inval_queued && !inval_waiting;
 
-  assign snp_res_valid = s2_valid_r && snoop_op;
-  assign snp_res = '{
-          entry: snoop_idx_t'(s2_r.entry),
-          hit: hit,
-          held_e: hit ? held_e : inval_send,
-          inval_held_e: inval_send,
-          retry: sweep_wait || inval_retry,
-          join_found: snp_join_valid,
-          join_idx: snp_join_idx,
-          set: set_idx_t'(s2_r.addr[SET_W-1:0]),
-          way: way
-      };
+  // The snoop result is registered before the snoop tracker takes it, so that no entry's next
+  // state waits on the decision. The tracker checks the join and the waiting back-invalidation
+  // again in the next cycle and looks the filter up again when either has moved on.
+  logic       snp_res_valid_r;
+  snoop_res_t snp_res_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) snp_res_valid_r <= 1'b0;
+    else snp_res_valid_r <= s2_valid_r && snoop_op;
+  end
+
+  always_ff @(posedge i_clk) begin
+    snp_res_r <= '{
+        entry: snoop_idx_t'(s2_r.entry),
+        hit: hit,
+        drain: drain_r,
+        held_e: hit ? held_e : inval_send,
+        inval_held_e: inval_send,
+        retry: sweep_wait || inval_retry,
+        join_found: snp_join_valid,
+        join_idx: snp_join_idx,
+        set: set_idx_t'(s2_r.addr[SET_W-1:0]),
+        way: way
+    };
+  end
+
+  assign snp_res_valid = snp_res_valid_r;
+  assign snp_res = snp_res_r;
 
   // lines held E that the sweep writes poisoned, one a cycle
   logic      sweep_push;
@@ -449,7 +491,8 @@ module dcb_filter
   end
 
   dcb_filter_snoop #(
-      .DEPTH(SNOOPS)
+      .DEPTH(SNOOPS),
+      .FLOOR(SNOOP_FLOOR)
   ) u_snoop (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -506,12 +549,12 @@ module dcb_filter
       .i_hdat         (i_hdat),
       .o_go_valid     (o_go_valid),
       .o_go_entry     (o_go_entry),
-      .i_expire_valid (i_expire_valid),
-      .i_expire_idx   (i_expire_idx),
+      .i_expire_valid (expire_valid_r),
+      .i_expire_idx   (expire_idx_r),
       .o_timer_start  (o_timer_start),
       .o_timed        (o_timed),
       .o_lost         (o_lost),
-      .i_drain        (i_drain),
+      .i_drain        (drain_r),
       .i_stale_clear  (i_stale_clear),
       .o_idle         (snp_idle),
       .o_busy         (o_busy),
@@ -520,8 +563,8 @@ module dcb_filter
       .o_err_lost     (o_err_lost)
   );
 
-  assign o_idle = snp_idle && store_idle && !s1_valid_r && !s2_valid_r && sweep_empty
-                  && !sweep_active_r;
+  assign o_idle = snp_idle && store_idle && !s1_valid_r && !s2_valid_r && !snp_res_valid_r
+                  && sweep_empty && !sweep_active_r;
 
   // assertions
   property p_far_stable;

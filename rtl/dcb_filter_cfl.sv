@@ -59,13 +59,11 @@ module dcb_filter_cfl
   assign o_st_alloc_entry = i_cfl_req.entry;
   assign o_st_alloc_addr  = LINE_W'(i_cfl_req.addr);
 
-  // Frees reach the conflict unit a cycle late, which breaks the loop from a result
-  // through the snoop tracker's next state back into the lookup stage. An entry is
-  // never offered for a new lookup in the cycle after it frees.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) o_st_free <= '0;
-    else o_st_free <= i_cfl_freed;
-  end
+  // Frees leave the snoop tracker from a register and reach the conflict unit a cycle
+  // late, which breaks the loop from a result through the snoop tracker's next state back
+  // into the lookup stage. An entry is never offered for a new lookup in the cycle after
+  // it frees.
+  assign o_st_free = i_cfl_freed;
 
   // waits are repeated inside the conflict unit, and only final results go back
   assign lookup_res = i_res_valid && (i_res_outcome != OUTCOME_WAIT)

@@ -2,7 +2,7 @@ module dcb_filter_contain
   import dcb_pkg::*;
   import dcb_filter_pkg::*;
 #(
-    localparam int unsigned SNOOPS = SNOOP_TRACKER_DEPTH,
+    parameter  int unsigned SNOOPS = SNOOP_TRACKER_DEPTH,
     localparam int unsigned STOPS  = 2
 ) (
     input logic i_clk,
@@ -47,9 +47,23 @@ module dcb_filter_contain
 
   assign fell = timed_r & ~i_timed;
 
+  // The filter registers an expiry on its way in and the timer start on its way out, so
+  // the start of a resend comes two cycles after its expiry.
+  logic       [1:0] expire_valid_r;
+  snoop_idx_t [1:0] expire_idx_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) expire_valid_r <= '0;
+    else expire_valid_r <= {expire_valid_r[0], i_expire_valid};
+  end
+
+  always_ff @(posedge i_clk) begin
+    expire_idx_r <= {expire_idx_r[0], i_expire_idx};
+  end
+
   always_comb begin
     resend_now = '0;
-    if (i_expire_valid) resend_now[i_expire_idx] = i_timer_start[i_expire_idx];
+    if (expire_valid_r[1]) resend_now[expire_idx_r[1]] = i_timer_start[expire_idx_r[1]];
   end
 
   dcb_pick #(

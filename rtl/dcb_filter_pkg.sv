@@ -5,7 +5,7 @@ package dcb_filter_pkg;
   // widths shared with the inbound tracker and the conflict unit
   localparam int unsigned SNOOP_IDX_W = $clog2(SNOOP_TRACKER_DEPTH);
   localparam int unsigned WAY_IDX_W = $clog2(FILTER_WAYS);
-  localparam int unsigned SET_MAX_W = 12;
+  localparam int unsigned SET_MAX_W = 13;
   localparam int unsigned IN_IDX_W = 8;
   localparam int unsigned BANK_SETS = 256;
   localparam int unsigned WAYS_PER_WORD = 6;
@@ -17,6 +17,9 @@ package dcb_filter_pkg;
   typedef logic [SET_MAX_W-1:0] set_idx_t;
   typedef logic [FILTER_WAYS-1:0] way_mask_t;
   typedef logic [IN_IDX_W-1:0] in_idx_t;
+
+  // above every set, for a result whose line has no way to pin
+  localparam set_idx_t SET_NONE = set_idx_t'(1) << (SET_MAX_W - 1);
 
   typedef enum logic [1:0] {
     FST_I = 2'd0,
@@ -102,6 +105,7 @@ package dcb_filter_pkg;
   typedef struct packed {
     snoop_idx_t entry;
     logic hit;
+    logic drain;
     logic held_e;
     logic inval_held_e;
     logic retry;

@@ -4,6 +4,7 @@ module dcb_filter_snoop
   import dcb_filter_snoop_pkg::*;
 #(
     parameter  int unsigned DEPTH   = SNOOP_TRACKER_DEPTH,
+    parameter  int unsigned FLOOR   = SNOOP_BACKINV_FLOOR,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
     input logic i_clk,
@@ -91,7 +92,7 @@ module dcb_filter_snoop
     output logic                     o_err_lost
 );
 
-  localparam int unsigned SNOOP_FREE_MIN = SNOOP_BACKINV_FLOOR + 2;
+  localparam int unsigned SNOOP_FREE_MIN = FLOOR + 2;
 
   // entry table
   snoop_entry_t [  DEPTH-1:0]              ent_r;
@@ -111,22 +112,38 @@ module dcb_filter_snoop
   logic         [  DEPTH-1:0]              free_vec;
   logic         [  DEPTH-1:0]              usable_vec;
   logic         [COUNT_W-1:0]              free_count;
+  logic         [COUNT_W-1:0]              busy_count;
+  logic         [COUNT_W-1:0]              busy_r;
+
+  // An entry made by the pipeline is registered and written to the table a cycle after the
+  // decision, so no entry's next state waits on it. Its index is not offered in that cycle.
+  logic                                    new_valid_r;
+  snoop_new_t                              new_r;
+  snoop_idx_t                              new_idx_r;
 
   always_comb begin
     free_count = '0;
-    o_busy     = '0;
+    busy_count = '0;
     for (int e = 0; e < DEPTH; e++) begin
       free_vec[e]   = ent_r[e].state == ST_FREE;
-      usable_vec[e] = free_vec[e] && (stale_r[e] != '1);
+      usable_vec[e] = free_vec[e] && (stale_r[e] != '1) && !(new_valid_r && (32'(new_idx_r) == e));
       free_count    = free_count + COUNT_W'(usable_vec[e]);
-      o_busy        = o_busy + COUNT_W'(!free_vec[e]);
+      busy_count    = busy_count + COUNT_W'(!free_vec[e]);
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) busy_r <= '0;
+    else busy_r <= busy_count;
+  end
+
+  assign o_busy = busy_r;
 
   // entries a missing local-home snoop can join
   logic [DEPTH-1:0] writing;
   logic [DEPTH-1:0] joinable;
   logic [DEPTH-1:0] line_match;
+  logic [DEPTH-1:0] line_match_r;
   logic [DEPTH-1:0] inval_live;
   logic [DEPTH-1:0] inval_queued;
   logic [DEPTH-1:0] inval_waiting;
@@ -172,11 +189,35 @@ module dcb_filter_snoop
     end
   end
 
-  assign o_free       = low_any;
-  assign o_spare      = 32'(free_count) > SNOOP_BACKINV_FLOOR;
-  assign o_fsnp_ready = i_rst_n && high_any && (32'(free_count) >= SNOOP_FREE_MIN);
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) new_valid_r <= 1'b0;
+    else new_valid_r <= i_new_valid;
+  end
 
+  always_ff @(posedge i_clk) begin
+    if (i_new_valid) begin
+      new_r     <= i_new;
+      new_idx_r <= low_idx;
+    end
+  end
+
+  assign o_free  = low_any;
+  assign o_spare = 32'(free_count) > FLOOR;
+
+  // The fabric's ready leaves from a register. It counts the entries that stay usable
+  // whatever frees in this cycle, so it never admits a snoop into the reserved entries.
   logic fsnp_fire;
+  logic fsnp_room_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fsnp_room_r <= 1'b0;
+    end else begin
+      fsnp_room_r <= 32'(free_count) >= SNOOP_FREE_MIN + 32'(fsnp_fire) + 32'(i_new_valid);
+    end
+  end
+
+  assign o_fsnp_ready = i_rst_n && fsnp_room_r;
   assign fsnp_fire = i_fsnp_valid && o_fsnp_ready;
 
   // work for the conflict unit and the filter
@@ -278,6 +319,7 @@ module dcb_filter_snoop
   logic                   tx_cancel;
   snoop_idx_t             can_idx;
   gen_t                   can_gen;
+  rx_msg_t                lrsp_msg;
   logic                   lrsp_take;
   logic                   lrsp_ack;
   snoop_idx_t             lrsp_idx;
@@ -289,7 +331,10 @@ module dcb_filter_snoop
   snoop_idx_t             ldat_idx;
   logic                   ldat_shared;
   poison_t                ldat_poison;
-  line_data_t             ldat_line;
+  logic                   buf_take;
+  snoop_idx_t             buf_idx;
+  line_data_t             buf_line;
+  logic       [DEPTH-1:0] judging;
   logic                   exp_err_valid;
   err_rec_t               exp_err;
   logic       [DEPTH-1:0] exhausted;
@@ -305,6 +350,9 @@ module dcb_filter_snoop
       .i_stale        (stale_r),
       .i_cancel       (cancel_r),
       .i_drain        (i_drain),
+      .i_expire_valid (i_expire_valid),
+      .i_expire_idx   (i_expire_idx),
+      .i_stale_clear  (i_stale_clear),
       .o_send         (tx_send),
       .o_send_idx     (send_idx),
       .o_cancel       (tx_cancel),
@@ -319,6 +367,7 @@ module dcb_filter_snoop
       .i_ldat_valid   (i_ldat_valid),
       .o_ldat_ready   (o_ldat_ready),
       .i_ldat         (i_ldat),
+      .o_rsp          (lrsp_msg),
       .o_rsp_take     (lrsp_take),
       .o_rsp_ack      (lrsp_ack),
       .o_rsp_idx      (lrsp_idx),
@@ -330,7 +379,10 @@ module dcb_filter_snoop
       .o_dat_idx      (ldat_idx),
       .o_dat_shared   (ldat_shared),
       .o_dat_poison   (ldat_poison),
-      .o_dat_line     (ldat_line),
+      .o_buf_take     (buf_take),
+      .o_buf_idx      (buf_idx),
+      .o_buf_line     (buf_line),
+      .o_judging      (judging),
       .i_exp_err_valid(exp_err_valid),
       .i_exp_err      (exp_err),
       .i_exhausted    (exhausted),
@@ -363,9 +415,9 @@ module dcb_filter_snoop
       .i_line        (line_r),
       .i_home        (home_r),
       .i_in_entry    (in_entry_r),
-      .i_far_dat_take(ldat_take),
-      .i_far_dat_idx (ldat_idx),
-      .i_far_dat_line(ldat_line),
+      .i_far_dat_take(buf_take),
+      .i_far_dat_idx (buf_idx),
+      .i_far_dat_line(buf_line),
       .o_wb_take     (freq_take),
       .o_wb_idx      (wb_idx),
       .o_rsp_take    (frsp_take),
@@ -424,11 +476,12 @@ module dcb_filter_snoop
   gen_t new_gen;
 
   assign {fsnp_gen_ok, fsnp_gen} = gen_after(gen_r[high_idx], stale_r[high_idx]);
-  assign {new_gen_ok, new_gen}   = gen_after(gen_r[low_idx], stale_r[low_idx]);
+  assign {new_gen_ok, new_gen}   = gen_after(gen_r[new_idx_r], stale_r[new_idx_r]);
 
   // entry updates
   logic [DEPTH-1:0] restart;
   logic             lost;
+  logic             res_pin;
 
   dcb_filter_snoop_entry #(
       .DEPTH(DEPTH)
@@ -444,9 +497,9 @@ module dcb_filter_snoop
       .i_fsnp_idx     (high_idx),
       .i_fsnp         (i_fsnp),
       .i_fsnp_gen     (fsnp_gen),
-      .i_new_valid    (i_new_valid),
-      .i_new_idx      (low_idx),
-      .i_new          (i_new),
+      .i_new_valid    (new_valid_r),
+      .i_new_idx      (new_idx_r),
+      .i_new          (new_r),
       .i_new_gen      (new_gen),
       .i_cfl_take     (cfl_take),
       .i_cfl_idx      (cfl_idx),
@@ -469,13 +522,15 @@ module dcb_filter_snoop
       .i_res_valid    (i_res_valid),
       .i_res          (i_res),
       .i_writing      (writing),
-      .i_line_match   (line_match),
+      .i_joinable     (joinable),
+      .i_line_match   (line_match_r),
+      .i_judging      (judging),
       .i_inval_waiting(inval_waiting),
       .i_lrsp_take    (lrsp_take),
       .i_lrsp_ack     (lrsp_ack),
       .i_lrsp_idx     (lrsp_idx),
       .i_lrsp_shared  (lrsp_shared),
-      .i_lrsp         (i_lrsp),
+      .i_lrsp         (lrsp_msg),
       .i_ldat_take    (ldat_take),
       .i_ldat_late    (ldat_late),
       .i_lrsp_done    (lrsp_done),
@@ -501,7 +556,8 @@ module dcb_filter_snoop
       .o_stale        (stale_nxt),
       .o_cancel       (cancel_nxt),
       .o_restart      (restart),
-      .o_lost         (lost)
+      .o_lost         (lost),
+      .o_res_pin      (res_pin)
   );
 
   always_ff @(posedge i_clk) begin
@@ -526,9 +582,9 @@ module dcb_filter_snoop
       line_r[high_idx] <= line_addr_t'(i_fsnp.addr);
       home_r[high_idx] <= i_fsnp.id;
     end
-    if (i_new_valid) begin
-      line_r[low_idx]     <= i_new.addr;
-      in_entry_r[low_idx] <= i_new.in_entry;
+    if (new_valid_r) begin
+      line_r[new_idx_r]     <= new_r.addr;
+      in_entry_r[new_idx_r] <= new_r.in_entry;
     end
     if (i_res_valid && i_res.hit) begin
       set_r[i_res.entry] <= i_res.set;
@@ -537,12 +593,13 @@ module dcb_filter_snoop
     if (hrsp_take && hrsp_dbid) home_r[hrsp_idx] <= hrsp_index;
   end
 
-  // pinned ways of the stage 1 set
+  // pinned ways of the stage 1 set, with the pin of the result taken in this cycle
   always_comb begin
     o_pin_ways = '0;
     for (int e = 0; e < DEPTH; e++) begin
       if (ent_r[e].pin && (set_r[e] == i_pin_set)) o_pin_ways[way_r[e]] = 1'b1;
     end
+    if (res_pin && (i_res.set == i_pin_set)) o_pin_ways[i_res.way] = 1'b1;
   end
 
   // a local-home snoop that misses finds a back-invalidation or drain write of its line
@@ -556,6 +613,12 @@ module dcb_filter_snoop
                         && ((ent_r[e].state == ST_CFL_Q) || (ent_r[e].state == ST_CFL_WAIT)
                             || (ent_r[e].state == ST_BEHIND));
     end
+  end
+
+  // the result of this lookup reaches the table a cycle later, and only entries that are
+  // already allocated keep their match
+  always_ff @(posedge i_clk) begin
+    line_match_r <= line_match & ~free_vec;
   end
 
   assign o_inval_live    = (line_match & inval_live) != '0;
@@ -575,28 +638,39 @@ module dcb_filter_snoop
 
   // frees and containment hooks
   logic [DEPTH-1:0] freed_vec;
+  logic [DEPTH-1:0] cfl_freed;
+  logic [DEPTH-1:0] cfl_freed_r;
+  logic [DEPTH-1:0] restart_r;
   logic             wake_r;
 
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
       freed_vec[e] = (ent_r[e].state != ST_FREE) && (ent_nxt[e].state == ST_FREE);
-      o_freed[e]   = ent_r[e].cfl && (ent_nxt[e].state == ST_FREE);
+      cfl_freed[e] = ent_r[e].cfl && (ent_nxt[e].state == ST_FREE);
       o_timed[e]   = (ent_r[e].state != ST_FREE) && (ent_r[e].kind != KIND_SWEEP);
     end
   end
 
-  // the wake-up leaves from a register, because the frees depend on link input
+  // Frees, timer starts and the wake-up leave from registers, because they depend on link
+  // input. Port B hears of a free in the cycle after the entry reads free.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) wake_r <= 1'b0;
-    else wake_r <= freed_vec != '0;
+    if (!i_rst_n) begin
+      wake_r      <= 1'b0;
+      cfl_freed_r <= '0;
+      restart_r   <= '0;
+    end else begin
+      wake_r      <= freed_vec != '0;
+      cfl_freed_r <= cfl_freed;
+      restart_r   <= restart;
+    end
   end
 
   assign o_wake = wake_r;
-
-  assign o_timer_start = restart;
+  assign o_freed = cfl_freed_r;
+  assign o_timer_start = restart_r;
   assign o_lost = lost;
-  assign o_idle = (free_vec == '1) && !o_cfl_req_valid && !op_valid_r && !o_tx_snp_valid
-                  && home_idle;
+  assign o_idle = (free_vec == '1) && !new_valid_r && !o_cfl_req_valid && !op_valid_r
+                  && !o_tx_snp_valid && home_idle;
 
   // timeout and exhausted generation records
   assign exp_err_valid = i_expire_valid && (exp_resend || exp_final);
@@ -635,7 +709,12 @@ module dcb_filter_snoop
   endproperty
 
   property p_two_allocations;
-    @(posedge i_clk) disable iff (!i_rst_n) fsnp_fire && i_new_valid |-> (low_idx != high_idx);
+    @(posedge i_clk) disable iff (!i_rst_n) fsnp_fire && new_valid_r |-> (new_idx_r != high_idx);
+  endproperty
+
+  property p_fsnp_room;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      fsnp_fire |-> high_any && (32'(free_count) >= SNOOP_FREE_MIN);
   endproperty
 
   property p_reserve;
@@ -645,7 +724,7 @@ module dcb_filter_snoop
 
   property p_gen_left;
     @(posedge i_clk) disable iff (!i_rst_n)
-      (fsnp_fire |-> fsnp_gen_ok) and (i_new_valid |-> new_gen_ok);
+      (fsnp_fire |-> fsnp_gen_ok) and (new_valid_r |-> new_gen_ok);
   endproperty
 
   property p_joiner_waits;
@@ -662,7 +741,7 @@ module dcb_filter_snoop
 
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
-      alloc_vec[e] = (fsnp_fire && (32'(high_idx) == e)) || (i_new_valid && (32'(low_idx) == e));
+      alloc_vec[e] = (fsnp_fire && (32'(high_idx) == e)) || (new_valid_r && (32'(new_idx_r) == e));
     end
   end
 
@@ -683,7 +762,7 @@ module dcb_filter_snoop
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       allocated_r[e] == (ent_r[e].state != ST_FREE));
     a_lookup_freed_once :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_freed[e] |-> freed_vec[e]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) cfl_freed[e] |-> freed_vec[e]);
   end
 
   // A join names an entry allocated for the joining snoop's line. The conflict unit finds
@@ -713,7 +792,8 @@ module dcb_filter_snoop
       && ((ent_r[cfl_join_idx].kind == KIND_BACK_INVAL)
           || (ent_r[cfl_join_idx].kind == KIND_BEFORE_READ))
       && (ent_r[cfl_join_idx].state != ST_FREE) && (ent_r[cfl_join_idx].state != ST_HOLD);
-  assign res_join = i_res_valid && i_res.join_found && (ent_r[i_res.entry].state == ST_FLT_WAIT);
+  assign res_join = i_res_valid && i_res.join_found && joinable[i_res.join_idx]
+      && (ent_r[i_res.entry].state == ST_FLT_WAIT);
 
   property p_cfl_join_same_line;
     @(posedge i_clk) disable iff (!i_rst_n)
@@ -754,6 +834,8 @@ module dcb_filter_snoop
   assert property (p_new_room);
   a_two_allocations :
   assert property (p_two_allocations);
+  a_fsnp_room :
+  assert property (p_fsnp_room);
   a_reserve :
   assert property (p_reserve);
   a_gen_left :

@@ -56,6 +56,8 @@ module dcb_filter_snoop_entry
     input snoop_res_t             i_res,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic       [DEPTH-1:0] i_writing,
+    input logic       [DEPTH-1:0] i_joinable,
+    input logic       [DEPTH-1:0] i_judging,
     input logic       [DEPTH-1:0] i_line_match,
     input logic       [DEPTH-1:0] i_inval_waiting,
 
@@ -98,7 +100,8 @@ module dcb_filter_snoop_entry
     output logic         [DEPTH-1:0][NUM_GEN-1:0] o_stale,
     output logic         [DEPTH-1:0][NUM_GEN-1:0] o_cancel,
     output logic         [DEPTH-1:0]              o_restart,
-    output logic                                  o_lost
+    output logic                                  o_lost,
+    output logic                                  o_res_pin
 );
 
   // entries named by events, read from the registered table, of which only some fields are used
@@ -132,20 +135,26 @@ module dcb_filter_snoop_entry
   assign dat_release = i_dat_take && (dat_ent.src != i_dat_idx);
 
   // filter result
+  // The result was decided a cycle earlier. A join still needs its entry joinable, and a
+  // snoop sent on its own still needs the back-invalidation waiting on its lookup.
   logic       res_flt;
   logic       res_join_before_read;
   logic       res_passes;
   logic       res_join;
+  logic       res_inval_still;
   logic       res_inval;
   join_mode_e res_join_mode;
 
   assign res_flt = i_res_valid && (res_ent.state == ST_FLT_WAIT);
   assign res_join_before_read = join_ent.kind == KIND_BEFORE_READ;
-  assign res_passes = !(i_res.hit && i_drain)
+  assign res_passes = !(i_res.hit && i_res.drain)
       && !(i_res.hit && !(i_res.join_found && res_join_before_read));
-  assign res_join = res_flt && res_passes && i_res.join_found && !join_ent.has_joiner;
-  assign res_inval = res_flt && res_passes && !(i_res.join_found && !join_ent.has_joiner)
-      && i_res.inval_held_e;
+  assign res_join = res_flt && res_passes && i_res.join_found && i_joinable[i_res.join_idx];
+  assign res_inval_still = (i_line_match & i_inval_waiting) != '0;
+  assign res_inval = res_flt && res_passes && !i_res.join_found && i_res.inval_held_e
+      && res_inval_still;
+  assign o_res_pin = res_flt && i_res.hit && !i_res.drain
+      && !(i_res.join_found && res_join_before_read);
 
   always_comb begin
     res_join_mode = JOIN_NONE;
@@ -258,7 +267,7 @@ module dcb_filter_snoop_entry
   );
 
   // drain: entries sent or due to be sent answer for the line here, unless a far answer
-  // moves them on in this cycle
+  // moves them on in this cycle or is judged for them in this cycle
   logic [DEPTH-1:0] drain_lost;
   logic [DEPTH-1:0] drain_to_joiner;
   logic [DEPTH-1:0] drain_pass;
@@ -267,7 +276,7 @@ module dcb_filter_snoop_entry
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
       drain_lost[e] = i_drain && ((i_ent[e].state == ST_SEND) || (i_ent[e].state == ST_SENT))
-          && !(lrsp_go && (32'(i_lrsp_idx) == e)) && !(i_ldat_take && (32'(i_ldat_idx) == e))
+          && !i_judging[e] && !(lrsp_go && (32'(i_lrsp_idx) == e)) && !(i_ldat_take && (32'(i_ldat_idx) == e))
           && !(((i_lrsp_done && (32'(i_lrsp_idx) == e)) || (i_ldat_done && (32'(i_ldat_idx) == e)))
                && (i_ent[e].state == ST_SENT));
       drain_to_joiner[e] = drain_lost[e] && (i_ent[e].kind != KIND_HOME) && !i_ent[e].late;
@@ -345,6 +354,7 @@ module dcb_filter_snoop_entry
         .i_res_join_zero       (join_ent.zero),
         .i_res_join_poison     (join_ent.res_poison),
         .i_res_inval           (res_inval),
+        .i_res_inval_still     (res_inval_still),
         .i_line_match          (i_line_match[e]),
         .i_inval_waiting       (i_inval_waiting[e]),
         .i_cfl_res_valid       (i_cfl_res_valid),
@@ -385,7 +395,6 @@ module dcb_filter_snoop_entry
         .i_exp_resend          (i_exp_resend),
         .i_exp_final           (i_exp_final),
         .i_exp_gen             (i_exp_gen),
-        .i_drain               (i_drain),
         .i_drain_lost          (drain_lost[e]),
         .i_stale_clear         (i_stale_clear),
         .o_ent                 (o_ent[e]),

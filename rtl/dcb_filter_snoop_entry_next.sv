@@ -63,6 +63,7 @@ module dcb_filter_snoop_entry_next
     input logic       i_res_join_zero,
     input poison_t    i_res_join_poison,
     input logic       i_res_inval,
+    input logic       i_res_inval_still,
     input logic       i_line_match,
     input logic       i_inval_waiting,
 
@@ -115,7 +116,6 @@ module dcb_filter_snoop_entry_next
     input logic       i_exp_resend,
     input logic       i_exp_final,
     input gen_t       i_exp_gen,
-    input logic       i_drain,
     input logic       i_drain_lost,
     input logic       i_stale_clear,
 
@@ -214,7 +214,7 @@ module dcb_filter_snoop_entry_next
     // filter result
     if (res_here) begin
       o_ent.held_e = i_res.held_e;
-      if (i_res.hit && i_drain) begin
+      if (i_res.hit && i_res.drain) begin
         o_ent.res_shared = 1'b0;
         o_ent.res_data   = i_res.held_e;
         o_ent.zero       = i_res.held_e;
@@ -231,8 +231,10 @@ module dcb_filter_snoop_entry_next
         o_ent.res_poison = i_res_join_poison;
       end else if (i_res_join_mode == JOIN_WAIT) begin
         o_ent.state = ST_JOINED;
+      end else if (i_res.join_found) begin
+        o_ent.state = ST_FLT_Q;
       end else if (i_res.inval_held_e) begin
-        o_ent.state = ST_SEND;
+        o_ent.state = i_res_inval_still ? ST_SEND : ST_FLT_Q;
       end else if (i_res.retry) begin
         o_ent.state = ST_FLT_Q;
       end else begin

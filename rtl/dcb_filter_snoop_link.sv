@@ -15,6 +15,9 @@ module dcb_filter_snoop_link
     input logic         [DEPTH-1:0][NUM_GEN-1:0] i_stale,
     input logic         [DEPTH-1:0][NUM_GEN-1:0] i_cancel,
     input logic                                  i_drain,
+    input logic                                  i_expire_valid,
+    input snoop_idx_t                            i_expire_idx,
+    input logic                                  i_stale_clear,
 
     // far snoops and cancels
     output logic       o_send,
@@ -26,25 +29,29 @@ module dcb_filter_snoop_link
     input  logic       i_tx_snp_ready,
     output msg_hdr_t   o_tx_snp,
 
-    // far answers, judged
-    input  logic       i_lrsp_valid,
-    output logic       o_lrsp_ready,
-    input  rx_msg_t    i_lrsp,
-    input  logic       i_ldat_valid,
-    output logic       o_ldat_ready,
-    input  rx_dat_t    i_ldat,
-    output logic       o_rsp_take,
-    output logic       o_rsp_ack,
-    output logic       o_rsp_done,
-    output snoop_idx_t o_rsp_idx,
-    output logic       o_rsp_shared,
-    output logic       o_dat_take,
-    output logic       o_dat_late,
-    output logic       o_dat_done,
-    output snoop_idx_t o_dat_idx,
-    output logic       o_dat_shared,
-    output poison_t    o_dat_poison,
-    output line_data_t o_dat_line,
+    // far answers, judged in one cycle and applied in the next
+    input  logic                   i_lrsp_valid,
+    output logic                   o_lrsp_ready,
+    input  rx_msg_t                i_lrsp,
+    input  logic                   i_ldat_valid,
+    output logic                   o_ldat_ready,
+    input  rx_dat_t                i_ldat,
+    output rx_msg_t                o_rsp,
+    output logic                   o_rsp_take,
+    output logic                   o_rsp_ack,
+    output logic                   o_rsp_done,
+    output snoop_idx_t             o_rsp_idx,
+    output logic                   o_rsp_shared,
+    output logic                   o_dat_take,
+    output logic                   o_dat_late,
+    output logic                   o_dat_done,
+    output snoop_idx_t             o_dat_idx,
+    output logic                   o_dat_shared,
+    output poison_t                o_dat_poison,
+    output logic                   o_buf_take,
+    output snoop_idx_t             o_buf_idx,
+    output line_data_t             o_buf_line,
+    output logic       [DEPTH-1:0] o_judging,
 
     // fault records
     input  logic                 i_exp_err_valid,
@@ -143,28 +150,94 @@ module dcb_filter_snoop_link
       .o_data (o_tx_snp)
   );
 
-  // Far snoop data that meets a response to the same entry is held a cycle, so the response
-  // is judged first. Both readies drop while it is held, which keeps arrival order.
-  logic    held_valid_r;
-  rx_dat_t held_r;
-  logic    collide;
-  rx_dat_t ldat;
+  // Far answers are registered on arrival, judged from the register against the table, and
+  // the judgement is applied to the table in the next cycle. An answer waits while the
+  // entry it names was judged in the cycle before or expires in this cycle, so that it is
+  // always judged on an entry that holds every earlier event. A response and data of one
+  // entry present together go response first, and a response that arrived behind data
+  // waits for that data, which keeps arrival order.
+  logic       lrsp_valid_r;
+  rx_msg_t    lrsp;
+  logic       ldat_valid_r;
+  rx_dat_t    ldat;
+  logic       dat_first_r;
+  logic       lrsp_fire;
+  logic       ldat_fire;
+  logic       rsp_block;
+  logic       dat_block;
+  logic       rsp_judged_r;
+  snoop_idx_t rsp_judged_idx_r;
+  logic       dat_judged_r;
+  snoop_idx_t dat_judged_idx_r;
+  snoop_idx_t rsp_idx;
+  snoop_idx_t dat_idx;
 
-  assign collide = i_ldat_valid && i_lrsp_valid && !held_valid_r
-                   && (i_lrsp.hdr.tag == i_ldat.hdr.tag);
-  assign ldat = held_valid_r ? held_r : i_ldat;
+  assign rsp_idx = snoop_idx_t'(lrsp.hdr.tag);
+  assign dat_idx = snoop_idx_t'(ldat.hdr.tag);
+
+  function automatic logic entry_busy(input snoop_idx_t idx, input logic rsp_judged,
+                                      input snoop_idx_t rsp_judged_idx, input logic dat_judged,
+                                      input snoop_idx_t dat_judged_idx, input logic expire,
+                                      input snoop_idx_t expire_idx);
+    return (rsp_judged && (idx == rsp_judged_idx)) || (dat_judged && (idx == dat_judged_idx))
+        || (expire && (idx == expire_idx));
+  endfunction
+
+  assign rsp_block = i_stale_clear || entry_busy(
+      rsp_idx,
+      rsp_judged_r,
+      rsp_judged_idx_r,
+      dat_judged_r,
+      dat_judged_idx_r,
+      i_expire_valid,
+      i_expire_idx
+  );
+  assign dat_block = i_stale_clear || entry_busy(
+      dat_idx,
+      rsp_judged_r,
+      rsp_judged_idx_r,
+      dat_judged_r,
+      dat_judged_idx_r,
+      i_expire_valid,
+      i_expire_idx
+  );
+  assign lrsp_fire = lrsp_valid_r && !dat_first_r && !rsp_block;
+  assign ldat_fire = ldat_valid_r && !dat_block && !(lrsp_fire && (rsp_idx == dat_idx));
+
+  assign o_lrsp_ready = i_rst_n && (!lrsp_valid_r || lrsp_fire);
+  assign o_ldat_ready = i_rst_n && (!ldat_valid_r || ldat_fire);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) held_valid_r <= 1'b0;
-    else held_valid_r <= collide;
+    if (!i_rst_n) begin
+      lrsp_valid_r <= 1'b0;
+      ldat_valid_r <= 1'b0;
+      dat_first_r  <= 1'b0;
+      rsp_judged_r <= 1'b0;
+      dat_judged_r <= 1'b0;
+    end else begin
+      if (o_lrsp_ready) lrsp_valid_r <= i_lrsp_valid;
+      if (o_ldat_ready) ldat_valid_r <= i_ldat_valid;
+      if (ldat_fire) dat_first_r <= 1'b0;
+      else if (o_lrsp_ready && i_lrsp_valid && ldat_valid_r) dat_first_r <= 1'b1;
+      rsp_judged_r <= lrsp_fire;
+      dat_judged_r <= ldat_fire;
+    end
   end
 
   always_ff @(posedge i_clk) begin
-    if (collide) held_r <= i_ldat;
+    if (o_lrsp_ready && i_lrsp_valid) lrsp <= i_lrsp;
+    if (o_ldat_ready && i_ldat_valid) ldat <= i_ldat;
+    rsp_judged_idx_r <= rsp_idx;
+    dat_judged_idx_r <= dat_idx;
+  end
+
+  always_comb begin
+    o_judging = '0;
+    if (lrsp_fire && (32'(rsp_idx) < DEPTH)) o_judging[rsp_idx] = 1'b1;
+    if (ldat_fire && (32'(dat_idx) < DEPTH)) o_judging[dat_idx] = 1'b1;
   end
 
   // far responses, judged against the entry and its generations
-  logic       lrsp_fire;
   logic       lrsp_range;
   logic       lrsp_stale;
   logic       lrsp_live;
@@ -174,15 +247,14 @@ module dcb_filter_snoop_link
   logic       lrsp_done;
   err_cause_e lrsp_cause;
 
-  assign o_lrsp_ready = i_rst_n && !held_valid_r;
-  assign lrsp_fire = i_lrsp_valid && o_lrsp_ready;
-  assign lrsp_range = 32'(i_lrsp.hdr.tag) < DEPTH;
-  assign o_rsp_idx = snoop_idx_t'(i_lrsp.hdr.tag);
-  assign lrsp_stale = lrsp_range && i_stale[o_rsp_idx][i_lrsp.hdr.gen];
-  assign lrsp_live       = lrsp_range && (i_ent[o_rsp_idx].state != ST_FREE)
-                           && (i_gen[o_rsp_idx] == i_lrsp.hdr.gen);
-  assign lrsp_cancel_ack = i_lrsp.hdr.opcode == LOP_SNP_CANCEL_ACK;
-  assign o_rsp_shared = i_lrsp.hdr.opcode == LOP_SNP_RESP_S;
+  logic       lrsp_shared;
+
+  assign lrsp_range = 32'(lrsp.hdr.tag) < DEPTH;
+  assign lrsp_stale = lrsp_range && i_stale[rsp_idx][lrsp.hdr.gen];
+  assign lrsp_live       = lrsp_range && (i_ent[rsp_idx].state != ST_FREE)
+                           && (i_gen[rsp_idx] == lrsp.hdr.gen);
+  assign lrsp_cancel_ack = lrsp.hdr.opcode == LOP_SNP_CANCEL_ACK;
+  assign lrsp_shared = lrsp.hdr.opcode == LOP_SNP_RESP_S;
 
   always_comb begin
     lrsp_take  = 1'b0;
@@ -194,25 +266,21 @@ module dcb_filter_snoop_link
     end else if (lrsp_stale) begin
       if (lrsp_cancel_ack) lrsp_ack = 1'b1;
       else lrsp_cause = ERR_LATE_RESPONSE;
-    end else if (lrsp_live && !lrsp_cancel_ack && i_ent[o_rsp_idx].late) begin
+    end else if (lrsp_live && !lrsp_cancel_ack && i_ent[rsp_idx].late) begin
       lrsp_done = 1'b1;
-    end else if (lrsp_live && !lrsp_cancel_ack && (i_ent[o_rsp_idx].state == ST_SENT)
-                 && !i_ent[o_rsp_idx].answered) begin
-      if (o_rsp_shared && i_ent[o_rsp_idx].unique_snoop) lrsp_cause = ERR_ILLEGAL_SNOOP_RESULT;
+    end else if (lrsp_live && !lrsp_cancel_ack && (i_ent[rsp_idx].state == ST_SENT)
+                 && !i_ent[rsp_idx].answered) begin
+      if (lrsp_shared && i_ent[rsp_idx].unique_snoop) lrsp_cause = ERR_ILLEGAL_SNOOP_RESULT;
       else lrsp_take = 1'b1;
-    end else if (lrsp_live || (i_gen[o_rsp_idx] == i_lrsp.hdr.gen)) begin
+    end else if (lrsp_live || (i_gen[rsp_idx] == lrsp.hdr.gen)) begin
       lrsp_cause = ERR_DUPLICATE_RESPONSE;
     end else begin
       lrsp_cause = ERR_ORPHAN_RESPONSE;
     end
   end
 
-  assign o_rsp_take = lrsp_fire && lrsp_take;
-  assign o_rsp_ack  = lrsp_fire && lrsp_ack;
-  assign o_rsp_done = lrsp_fire && lrsp_done;
 
   // far snoop data
-  logic       ldat_fire;
   logic       ldat_range;
   logic       ldat_stale;
   logic       ldat_live;
@@ -222,15 +290,14 @@ module dcb_filter_snoop_link
   logic       ldat_done;
   err_cause_e ldat_cause;
 
-  assign o_ldat_ready = i_rst_n && !held_valid_r;
-  assign ldat_fire = held_valid_r || (i_ldat_valid && o_ldat_ready && !collide);
+  logic       ldat_shared;
+
   assign ldat_range = 32'(ldat.hdr.tag) < DEPTH;
-  assign o_dat_idx = snoop_idx_t'(ldat.hdr.tag);
-  assign ldat_stale = ldat_range && i_stale[o_dat_idx][ldat.hdr.gen];
-  assign ldat_live    = ldat_range && (i_ent[o_dat_idx].state != ST_FREE)
-                        && (i_gen[o_dat_idx] == ldat.hdr.gen);
-  assign o_dat_shared = ldat.hdr.opcode == DAT_SNP_DATA_S;
-  assign ldat_known = o_dat_shared || (ldat.hdr.opcode == DAT_SNP_DATA_I);
+  assign ldat_stale = ldat_range && i_stale[dat_idx][ldat.hdr.gen];
+  assign ldat_live    = ldat_range && (i_ent[dat_idx].state != ST_FREE)
+                        && (i_gen[dat_idx] == ldat.hdr.gen);
+  assign ldat_shared = ldat.hdr.opcode == DAT_SNP_DATA_S;
+  assign ldat_known = ldat_shared || (ldat.hdr.opcode == DAT_SNP_DATA_I);
 
   always_comb begin
     ldat_take  = 1'b0;
@@ -242,30 +309,58 @@ module dcb_filter_snoop_link
     end else if (ldat_stale) begin
       ldat_cause = ERR_LATE_RESPONSE;
       // data of the first snoop of a resent one is still the line's only copy
-      ldat_late = ((i_ent[o_dat_idx].state == ST_SEND) || (i_ent[o_dat_idx].state == ST_SENT))
-                  && i_ent[o_dat_idx].expired && !i_ent[o_dat_idx].late
-                  && (i_ent[o_dat_idx].first_gen == ldat.hdr.gen) && i_ent[o_dat_idx].held_e
-                  && !(o_dat_shared && i_ent[o_dat_idx].unique_snoop);
-    end else if (ldat_live && i_ent[o_dat_idx].late) begin
+      ldat_late = ((i_ent[dat_idx].state == ST_SEND) || (i_ent[dat_idx].state == ST_SENT))
+                  && i_ent[dat_idx].expired && !i_ent[dat_idx].late
+                  && (i_ent[dat_idx].first_gen == ldat.hdr.gen) && i_ent[dat_idx].held_e
+                  && !(ldat_shared && i_ent[dat_idx].unique_snoop);
+    end else if (ldat_live && i_ent[dat_idx].late) begin
       ldat_done = 1'b1;
-    end else if (ldat_live && (i_ent[o_dat_idx].state == ST_SENT) && !i_ent[o_dat_idx].answered) begin
-      if ((o_dat_shared && i_ent[o_dat_idx].unique_snoop) || !i_ent[o_dat_idx].held_e) begin
+    end else if (ldat_live && (i_ent[dat_idx].state == ST_SENT) && !i_ent[dat_idx].answered) begin
+      if ((ldat_shared && i_ent[dat_idx].unique_snoop) || !i_ent[dat_idx].held_e) begin
         ldat_cause = ERR_ILLEGAL_SNOOP_RESULT;
       end else begin
         ldat_take = 1'b1;
       end
-    end else if (ldat_live || (i_gen[o_dat_idx] == ldat.hdr.gen)) begin
+    end else if (ldat_live || (i_gen[dat_idx] == ldat.hdr.gen)) begin
       ldat_cause = ERR_DUPLICATE_RESPONSE;
     end else begin
       ldat_cause = ERR_ORPHAN_RESPONSE;
     end
   end
 
-  assign o_dat_take   = ldat_fire && (ldat_take || ldat_late);
-  assign o_dat_late   = ldat_fire && ldat_late;
-  assign o_dat_done   = ldat_fire && ldat_done;
-  assign o_dat_poison = ldat.hdr.poison;
-  assign o_dat_line   = ldat.data;
+  // the data is written to the entry's buffer slot when judged, and nothing reads that slot
+  // before the take reaches the entry
+  assign o_buf_take = ldat_fire && (ldat_take || ldat_late);
+  assign o_buf_idx  = dat_idx;
+  assign o_buf_line = ldat.data;
+
+  // judgements, applied to the table in the next cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_rsp_take <= 1'b0;
+      o_rsp_ack  <= 1'b0;
+      o_rsp_done <= 1'b0;
+      o_dat_take <= 1'b0;
+      o_dat_late <= 1'b0;
+      o_dat_done <= 1'b0;
+    end else begin
+      o_rsp_take <= lrsp_fire && lrsp_take;
+      o_rsp_ack  <= lrsp_fire && lrsp_ack;
+      o_rsp_done <= lrsp_fire && lrsp_done;
+      o_dat_take <= ldat_fire && (ldat_take || ldat_late);
+      o_dat_late <= ldat_fire && ldat_late;
+      o_dat_done <= ldat_fire && ldat_done;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_rsp        <= lrsp;
+    o_rsp_idx    <= rsp_idx;
+    o_rsp_shared <= lrsp_shared;
+    o_dat_idx    <= dat_idx;
+    o_dat_shared <= ldat_shared;
+    o_dat_poison <= ldat.hdr.poison;
+  end
 
   // fault records, one queue per source
   logic       [      DEPTH-1:0] exhausted_r;
@@ -307,10 +402,10 @@ module dcb_filter_snoop_link
   assign err_push_data[0] = '{
           cause: lrsp_cause,
           cls: CLS_RSP,
-          opcode: i_lrsp.hdr.opcode,
-          tag: i_lrsp.hdr.tag,
-          gen: i_lrsp.hdr.gen,
-          flit_num: i_lrsp.flit_num
+          opcode: lrsp.hdr.opcode,
+          tag: lrsp.hdr.tag,
+          gen: lrsp.hdr.gen,
+          flit_num: lrsp.flit_num
       };
   assign err_push_data[1] = '{
           cause: ldat_cause,
@@ -385,8 +480,8 @@ module dcb_filter_snoop_link
     );
   endproperty
 
-  property p_held_alone;
-    @(posedge i_clk) disable iff (!i_rst_n) held_valid_r |-> !lrsp_fire;
+  property p_data_first;
+    @(posedge i_clk) disable iff (!i_rst_n) dat_first_r |-> !lrsp_fire;
   endproperty
 
   property p_err_lost;
@@ -395,8 +490,8 @@ module dcb_filter_snoop_link
 
   a_tx_stable :
   assert property (p_tx_stable);
-  a_held_alone :
-  assert property (p_held_alone);
+  a_data_first :
+  assert property (p_data_first);
   a_err_lost :
   assert property (p_err_lost);
 

@@ -6,6 +6,8 @@ module dcb_remote
     parameter  int unsigned TRACKER_DEPTH = TRACKER_DEPTH_DEFAULT,
     parameter  int unsigned FILTER_SETS   = FILTER_SETS_DEFAULT,
     parameter  int unsigned LINE_W        = LINE_MAX_W,
+    parameter  int unsigned SNOOP_DEPTH   = SNOOP_TRACKER_DEPTH,
+    parameter  int unsigned SNOOP_FLOOR   = SNOOP_BACKINV_FLOOR,
     localparam int unsigned ENTRY_W       = $clog2(TRACKER_DEPTH),
     localparam int unsigned ST_W          = $clog2(SNOOP_TRACKER_DEPTH),
     localparam int unsigned BUSY_W        = $clog2(SNOOP_TRACKER_DEPTH + 1)
@@ -216,7 +218,7 @@ module dcb_remote
   logic contain_clear_stale;
   logic flt_drained;
   logic flt_idle;
-  logic [BUSY_W-1:0] flt_busy;
+  logic [$clog2(SNOOP_DEPTH+1)-1:0] flt_busy;
   logic snp_start_valid;
   snoop_idx_t snp_start_idx;
   logic snp_start_resend;
@@ -232,7 +234,7 @@ module dcb_remote
   assign contain_clear_stale = i_clear_stale;
   assign o_drained = flt_drained;
   assign o_idle = flt_idle;
-  assign o_busy = flt_busy;
+  assign o_busy = BUSY_W'(flt_busy);
   assign o_start_valid = snp_start_valid;
   assign o_start_idx = snp_start_idx;
   assign o_start_resend = snp_start_resend;
@@ -250,11 +252,11 @@ module dcb_remote
   cfl_req_t flt_cfl_req;
   logic flt_cfl_res_valid;
   cfl_res_t flt_cfl_res;
-  logic [SNOOP_TRACKER_DEPTH-1:0] flt_cfl_freed;
+  logic [SNOOP_DEPTH-1:0] flt_cfl_freed;
   logic flt_expire_valid;
   snoop_idx_t flt_expire_idx;
-  logic [SNOOP_TRACKER_DEPTH-1:0] flt_timer_start;
-  logic [SNOOP_TRACKER_DEPTH-1:0] flt_timed;
+  logic [SNOOP_DEPTH-1:0] flt_timer_start;
+  logic [SNOOP_DEPTH-1:0] flt_timed;
   logic flt_sweep_start;
   logic flt_sweep_done;
 
@@ -265,7 +267,9 @@ module dcb_remote
 
   dcb_filter #(
       .FILTER_SETS(FILTER_SETS),
-      .LINE_W     (LINE_W)
+      .LINE_W     (LINE_W),
+      .SNOOP_DEPTH(SNOOP_DEPTH),
+      .SNOOP_FLOOR(SNOOP_FLOOR)
   ) u_filter (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -339,7 +343,7 @@ module dcb_remote
       .i_cfl_req       (flt_cfl_req),
       .o_cfl_res_valid (flt_cfl_res_valid),
       .o_cfl_res       (flt_cfl_res),
-      .i_cfl_freed     (flt_cfl_freed),
+      .i_cfl_freed     (SNOOP_TRACKER_DEPTH'(flt_cfl_freed)),
       .o_bf_valid      (look_bf_valid),
       .i_bf_ready      (look_bf_ready),
       .o_bf_entry      (look_bf_entry),
@@ -358,7 +362,9 @@ module dcb_remote
       .o_st_free       (look_st_free)
   );
 
-  dcb_filter_contain u_filter_contain (
+  dcb_filter_contain #(
+      .SNOOPS(SNOOP_DEPTH)
+  ) u_filter_contain (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_timer_start (flt_timer_start),

@@ -12,7 +12,7 @@ PNR_PARAMS_contain := TRACKER_DEPTH 32
 PNR_PARAMS_out_tracker := TRACKER_DEPTH 32 LINE_W 38
 PNR_PARAMS_in_tracker := TRACKER_DEPTH 32 LINE_W 38
 PNR_PARAMS_conflict := TRACKER_DEPTH 32 LINE_W 38
-PNR_PARAMS_filter := FILTER_SETS 256 LINE_W 38
+PNR_PARAMS_filter := FILTER_SETS 256 LINE_W 38 SNOOP_DEPTH 16 SNOOP_FLOOR 4
 
 pnr_size = $(if $(PNR_PARAMS_$(1)),$(subst $(eval) ,_,$(PNR_PARAMS_$(1))),default)
 pnr_stage = $(or $(PNR_STAGE_$(1)),finish)
