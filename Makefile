@@ -43,14 +43,15 @@ elab:
 
 test: test-unit test-regs test-top
 
-# unit testbenches: name and parameter overrides
-UNIT_TESTS := link_rx.default filter.256_44 filter.2048_52 filter.4096_44 conflict.default
+# unit testbenches: name and sizes as FILTER_SETS_PA_WIDTH, with SNOOP_DEPTH as an optional third field
+UNIT_TESTS := link_rx.default filter.256_44 filter.2048_52 filter.4096_44 filter.256_44_16 conflict.default
 
 test-unit: $(foreach u,$(UNIT_TESTS),unit-$(u))
 
 unit-%:
 	@set -e; name=$(word 1,$(subst ., ,$*)); size=$(word 2,$(subst ., ,$*)); \
-	  case $$size in default) g="";; *) g="-GFILTER_SETS=$${size%_*} -GPA_WIDTH=$${size#*_}";; esac; \
+	  g=""; if [ $$size != default ]; then IFS=_ read -r sets pa snoops <<< "$$size"; \
+	    g="-GFILTER_SETS=$$sets -GPA_WIDTH=$$pa$${snoops:+ -GSNOOP_DEPTH=$$snoops}"; fi; \
 	  dir=$(BUILD)/unit_$${name}_$$size; mkdir -p $$dir; \
 	  $(VERILATOR) --binary --timing $(VFLAGS) -Wno-fatal -j $(JOBS) $$g --top-module tb_$$name \
 	    -Mdir $$dir -f rtl/dcb_top.f dv/unit/tb_$$name.sv > $$dir/build.log; \

@@ -4,6 +4,8 @@ module tb_filter;
 
   parameter int FILTER_SETS = 2048;
   parameter int PA_WIDTH = 52;
+  parameter int SNOOP_DEPTH = SNOOP_TRACKER_DEPTH;
+  localparam int SNOOP_FLOOR = SNOOP_DEPTH * SNOOP_BACKINV_FLOOR / SNOOP_TRACKER_DEPTH;
   localparam int LINE_W = PA_WIDTH - 6;
   localparam int SET_W = $clog2(FILTER_SETS);
   localparam int WAYS = 16;
@@ -110,7 +112,7 @@ module tb_filter;
   cfl_req_t cfl_req;
   logic cfl_res_valid = 0;
   cfl_res_t cfl_res = '0;
-  logic [31:0] cfl_freed;
+  logic [SNOOP_DEPTH-1:0] cfl_freed;
   logic tx_valid, tx_ready;
   msg_hdr_t tx;
   logic lrsp_valid = 0, lrsp_ready;
@@ -125,7 +127,7 @@ module tb_filter;
   fab_rsp_t hrsp = '0;
   logic expire_valid = 0;
   snoop_idx_t expire_idx = '0;
-  logic [31:0] timer_start, timed;
+  logic [SNOOP_DEPTH-1:0] timer_start, timed;
   logic lost;
   logic drain = 0, stale_clear = 0, sweep_start = 0, sweep_done, idle;
   logic err_valid;
@@ -134,17 +136,24 @@ module tb_filter;
   assign tx_ready = 1'b1;
   assign cfl_req_ready = 1'b1;
 
-  // pins of the inbound tracker come from the model, registered as the tracker does
+  // Pins of the inbound tracker come from the model, registered as the tracker does. An entry
+  // kept from a result pins the set and way that result names, compared on the whole set field.
+  set_idx_t in_pin_set[$];
+  way_idx_t in_pin_way[$];
+
   always @(posedge clk) begin
     pin_ways <= '0;
     if (model_pin.exists(int'(pin_set))) begin
       for (int w = 0; w < WAYS; w++) pin_ways[w] <= model_pin[int'(pin_set)][w];
     end
+    foreach (in_pin_set[i]) if (in_pin_set[i] == pin_set) pin_ways[in_pin_way[i]] <= 1'b1;
   end
 
   dcb_filter #(
       .FILTER_SETS(FILTER_SETS),
-      .LINE_W(LINE_W)
+      .LINE_W(LINE_W),
+      .SNOOP_DEPTH(SNOOP_DEPTH),
+      .SNOOP_FLOOR(SNOOP_FLOOR)
   ) u_dut (
       .i_clk(clk),
       .i_rst_n(rst_n),
@@ -226,6 +235,7 @@ module tb_filter;
   int n_freq = 0;
   longint hold_addr = -1;
   bit hold_seen = 0;
+  bit freq_seen[longint];
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -233,6 +243,7 @@ module tb_filter;
       if (tx_valid && tx_ready) snp_q.push_back(tx);
       if (freq_valid) begin
         freq_q.push_back(freq);
+        freq_seen[longint'(freq.addr)] = 1;
         n_freq++;
       end
       if (frsp_valid) frsp_q.push_back(frsp);
@@ -458,6 +469,8 @@ module tb_filter;
     model_ways.delete();
     model_rr.delete();
     model_pin.delete();
+    in_pin_set.delete();
+    in_pin_way.delete();
   endtask
 
   initial begin
@@ -471,7 +484,8 @@ module tb_filter;
     int start;
     int e_count;
 
-    $display("tb_filter: FILTER_SETS %0d PA_WIDTH %0d", FILTER_SETS, PA_WIDTH);
+    $display("tb_filter: FILTER_SETS %0d PA_WIDTH %0d SNOOP_DEPTH %0d", FILTER_SETS, PA_WIDTH,
+             SNOOP_DEPTH);
     rst_n = 1'b0;
     tick(3);
     @(negedge clk);
@@ -1130,6 +1144,32 @@ module tb_filter;
     check(err_q.size() == 1 && err_q[0].cause == ERR_ORPHAN_RESPONSE, "tag out of range is an orphan");
     err_q.delete();
 
+    // A far WriteBack that misses while the back-invalidation of its line waits has no way in
+    // the filter. The inbound entry kept for it must not protect the line now in way 0.
+    base = 170;
+    for (int i = 0; i < 16; i++) far_read(1, 200, base + longint'(i + 1) * FILTER_SETS, "fill E");
+    tick(5);
+    check(cfl_q.size() == 0, "no lookup left before the WriteBack race");
+    auto_proceed = 0;
+    line = base + longint'(94) * FILTER_SETS;
+    far_read(1, 201, line, "evict way 0 beside a far WriteBack");
+    check(model_find(line) == 0, "model: new line held E in way 0");
+    tick(4);
+    check(cfl_q.size() == 1 && cfl_q[0].kind == CK_BACK_INVAL, "back-invalidation of way 0 waits");
+    victim = longint'(cfl_q[0].addr);
+    far_op(FOP_WRITE_CHECK, 202, victim);
+    wait_res(r);
+    check(r.outcome == FRES_HELD_E, "far WriteBack of the waiting victim taken");
+    in_pin_set.push_back(r.set);
+    in_pin_way.push_back(r.way);
+    auto_proceed = 1;
+    wait_q_snp(m, ok);
+    check(ok && m.opcode == LOP_SNP_UNIQUE && longint'(m.addr) == victim,
+          "back-invalidation sent after the WriteBack");
+    if (ok) send_rsp(LOP_SNP_RESP_I, m);
+    tick(15);
+    freq_seen.delete();
+
     // sweep: every line held E is written poisoned
     tick(20);
     e_count = 0;
@@ -1157,6 +1197,8 @@ module tb_filter;
     local_snoop(FSNP_SHARED, 120, line);
     while (!sweep_done && int'(cycle) - start < 4 * FILTER_SETS + 2000) tick();
     check(sweep_done, "sweep finished");
+    check(freq_seen.exists(longint'(base + longint'(94) * FILTER_SETS)),
+          "sweep writes the line held E beside the kept far WriteBack");
     tick(20);
     n = 0;
     foreach (fdat_q[i]) begin
@@ -1188,6 +1230,8 @@ module tb_filter;
     model_ways.delete();
     model_rr.delete();
     model_pin.delete();
+    in_pin_set.delete();
+    in_pin_way.delete();
     for (int k = 0; k < 8; k++) far_read(1, 180 + k, longint'(FILTER_SETS) * 60 + longint'(k), "fill E");
     tick(5);
     fdat_q.delete();
