@@ -708,15 +708,21 @@ A lookup takes three stages.
    * - 2
      - Hit, miss and victim are decided from the registered masks and pins.
        The whole updated set is placed in the write queue, because the macros
-       have no write mask, and the result goes to the inbound tracker and the
-       snoop tracker.
+       have no write mask. The result goes to the inbound tracker, and the
+       index of a new snoop-tracker entry is chosen.
+   * - 3
+     - The result of a snoop lookup or update, registered at the end of stage
+       2, is applied to its snoop-tracker entry, and a new entry is written
+       to the table. The chosen index is not offered again in this cycle.
 
 A lookup is not started in the cycle after a lookup of the same set, and the
 source it comes from holds the others behind it for that cycle. The earlier
 lookup has then left stage 2 when the later one reaches stage 1. Its update is
-in the write queue, its pinned way is in the pin compare, and a snoop-tracker
-entry it created is in the table that stage 2 reads, so nothing is forwarded
-between stages. Lookups of different sets start in consecutive cycles.
+in the write queue, and a snoop-tracker entry it created is in the table that
+stage 2 reads. A snoop lookup that hits pins its way when stage 3 applies its
+result, which is the cycle in which the later lookup is in stage 1, so the pin
+compare also takes the way pinned by the result in stage 3. Lookups of
+different sets start in consecutive cycles.
 
 A new update to a set already queued replaces the queued word and is merged
 from that newest word. A drain and an enqueue to the same set in one cycle
@@ -735,8 +741,11 @@ needs a back-invalidation while no snoop-tracker entry is free for it also
 retries. Filter updates at snoop completion find their way by tag, never by a
 stored way.
 
-The snoop tracker has 32 entries, of which 8 are reserved for
-back-invalidations. It issues far snoops into the SNP send queue, answers the
+The snoop tracker has ``SNOOP_DEPTH`` entries, of which ``SNOOP_FLOOR`` are
+reserved for back-invalidations. Both are parameters of ``dcb_filter`` and
+``dcb_remote``, 32 and 8 by default, and the bridge always uses the defaults.
+The layout of the filter alone and one run of its unit testbench use fewer
+entries. It issues far snoops into the SNP send queue, answers the
 local home, and issues WriteBack and WriteData under its own bridge ids. A
 back-invalidation wins a snoop-tracker entry over a new local-home snoop in
 the same cycle. The entry table is in ``dcb_filter_snoop`` and its next-state
@@ -749,10 +758,23 @@ snoop data and WriteData) in ``dcb_filter_snoop_home``.
 Every stream that leaves the snoop tracker for another unit (conflict lookup,
 SNP send queue, fabric request and response) leaves through a skid buffer, so
 the ready of the receiver stops at that buffer. Conflict results are
-registered in ``dcb_filter_cfl`` before they reach the table, and the wake-up
-of far requests that wait for a filter way leaves from a register. Far snoop
-data that arrives in the same cycle as a response for the same entry is held
-for one cycle, and both link readies are low while it is held.
+registered in ``dcb_filter_cfl`` before they reach the table. The wake-up of
+far requests that wait for a filter way, the frees reported to port B, the
+timer starts and the busy count leave from registers. The drain request and
+the expiry from containment are registered on their way in, so the filter
+acts on them a cycle after containment.
+
+Far answers take three cycles. A response or snoop data is registered on
+arrival, judged in the next cycle against the registered table, and the
+judgement is applied to the table in the cycle after that. Snoop data is
+written to the entry's buffer slot when it is judged. An answer is not judged
+while its entry was judged in the cycle before or expires in the same cycle,
+and not in the cycle that clears the stale marks, so every judgement reads an
+entry that holds all earlier events. An entry whose answer is being judged
+does not answer for its line in that drain cycle. A response and data of one
+entry present together are judged response first, and a response that
+arrives while snoop data waits is judged after that data, which keeps their
+arrival order.
 
 A local-home snoop joins a back-invalidation only after the
 back-invalidation has sent its snoop. If the back-invalidation's write is
@@ -794,6 +816,14 @@ from the registered table and the event's fields, as follows.
 - The answer of a joiner releases the hold of the entry named in its source
   field, read from the registered table.
 
+A snoop result reaches the table a cycle after its decision, so the table
+checks again what the decision read from other entries. A join is taken only
+when the entry named is still joinable, and a snoop sent to the far socket
+beside a waiting back-invalidation needs that back-invalidation still waiting
+on its lookup. When either has moved on in that cycle, the snoop looks the
+filter up again. A hit is answered locally when the drain had started at the
+decision, which is also when the line was removed from the filter.
+
 During the drain, an entry answers for its line when its registered state is
 due to be sent or sent and no far answer moves it on in that cycle. An entry
 that becomes due to be sent in a drain cycle answers in the next cycle, since
@@ -815,7 +845,12 @@ A far WriteBack check that misses the filter while a back-invalidation of its
 line has not yet passed its conflict lookup is answered as held E. Port B
 holds a back-invalidation only behind a far WriteBack whose own lookup has
 proceeded, because a WriteBack still at its lookup will find the
-back-invalidation and wait for it.
+back-invalidation and wait for it. The line of such a WriteBack has no way in
+the filter, so its result carries the set index ``SET_NONE``, whose top bit
+lies above every set. The inbound tracker keeps the set and way of every held-E
+result as a pin, and this pin then never matches a lookup. Otherwise it would
+keep the unrelated line in way 0 of the set out of victim choice and out of
+the drain sweep, which would then clear that line without writing it.
 
 A local-home snoop that misses while a back-invalidation of a line held E
 waits on its lookup goes to the far socket on its own. In the same table
