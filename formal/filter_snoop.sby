@@ -1,10 +1,11 @@
 # The tracker is checked at 12 entries instead of 32. Fabric snoops still need ten free entries
 # and the pipeline keeps eight for back-invalidations, so both kinds are taken at this size.
-# Cover reaches two allocations in one cycle in step 2, a free in step 4, and a free reported to
-# the conflict unit and a freed entry allocated again in step 5, so depth 8 checks every free
-# up to two steps past the first reuse of an entry.
-# A local-home snoop first joins another entry by a conflict result in step 5 (cover c_joined),
-# so a_joined_kept checks such joins, with any entry named, for three steps. A join found by the
+# Fabric snoops are admitted from a registered ready and pipeline entries are written a cycle
+# after they are chosen, so cover reaches two allocations in one cycle in step 3, a free in
+# step 5, a freed entry allocated again in step 7 and a free reported to the conflict unit in
+# step 8. Depth 10 therefore checks every free up to two steps past the first reuse of an entry.
+# A local-home snoop first joins another entry by a conflict result in step 6 (cover c_joined),
+# so a_joined_kept checks such joins, with any entry named, for four steps. A join found by the
 # filter pipeline needs more steps than this depth and is checked only by the tracker's own
 # assertions in simulation.
 # At 32 entries the abc engine spent most of its time in writing the AIG of the entry registers,
