@@ -772,9 +772,9 @@ while its entry was judged in the cycle before or expires in the same cycle,
 and not in the cycle that clears the stale marks, so every judgement reads an
 entry that holds all earlier events. An entry whose answer is being judged
 does not answer for its line in that drain cycle. A response and data of one
-entry present together are judged response first, and a response that
-arrives while snoop data waits is judged after that data, which keeps their
-arrival order.
+entry present together are judged response first. No response is taken from
+the link while snoop data waits in its register, which keeps their arrival
+order.
 
 A local-home snoop joins a back-invalidation only after the
 back-invalidation has sent its snoop. If the back-invalidation's write is

@@ -154,13 +154,12 @@ module dcb_filter_snoop_link
   // the judgement is applied to the table in the next cycle. An answer waits while the
   // entry it names was judged in the cycle before or expires in this cycle, so that it is
   // always judged on an entry that holds every earlier event. A response and data of one
-  // entry present together go response first, and a response that arrived behind data
-  // waits for that data, which keeps arrival order.
+  // entry present together go response first, and no response is taken while data waits,
+  // which keeps arrival order.
   logic       lrsp_valid_r;
   rx_msg_t    lrsp;
   logic       ldat_valid_r;
   rx_dat_t    ldat;
-  logic       dat_first_r;
   logic       lrsp_fire;
   logic       ldat_fire;
   logic       rsp_block;
@@ -201,24 +200,22 @@ module dcb_filter_snoop_link
       i_expire_valid,
       i_expire_idx
   );
-  assign lrsp_fire = lrsp_valid_r && !dat_first_r && !rsp_block;
+  assign lrsp_fire = lrsp_valid_r && !rsp_block;
   assign ldat_fire = ldat_valid_r && !dat_block && !(lrsp_fire && (rsp_idx == dat_idx));
 
-  assign o_lrsp_ready = i_rst_n && (!lrsp_valid_r || lrsp_fire);
+  assign o_lrsp_ready = i_rst_n && (!lrsp_valid_r || lrsp_fire) && !(ldat_valid_r && !ldat_fire);
   assign o_ldat_ready = i_rst_n && (!ldat_valid_r || ldat_fire);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       lrsp_valid_r <= 1'b0;
       ldat_valid_r <= 1'b0;
-      dat_first_r  <= 1'b0;
       rsp_judged_r <= 1'b0;
       dat_judged_r <= 1'b0;
     end else begin
       if (o_lrsp_ready) lrsp_valid_r <= i_lrsp_valid;
+      else if (lrsp_fire) lrsp_valid_r <= 1'b0;
       if (o_ldat_ready) ldat_valid_r <= i_ldat_valid;
-      if (ldat_fire) dat_first_r <= 1'b0;
-      else if (o_lrsp_ready && i_lrsp_valid && ldat_valid_r) dat_first_r <= 1'b1;
       rsp_judged_r <= lrsp_fire;
       dat_judged_r <= ldat_fire;
     end
@@ -481,7 +478,7 @@ module dcb_filter_snoop_link
   endproperty
 
   property p_data_first;
-    @(posedge i_clk) disable iff (!i_rst_n) dat_first_r |-> !lrsp_fire;
+    @(posedge i_clk) disable iff (!i_rst_n) ldat_valid_r && !ldat_fire |-> !o_lrsp_ready;
   endproperty
 
   property p_err_lost;
