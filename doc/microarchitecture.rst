@@ -760,9 +760,9 @@ SNP send queue, fabric request and response) leaves through a skid buffer, so
 the ready of the receiver stops at that buffer. Conflict results are
 registered in ``dcb_filter_cfl`` before they reach the table. The wake-up of
 far requests that wait for a filter way, the frees reported to port B, the
-timer starts and the busy count leave from registers. The drain request and
-the expiry from containment are registered on their way in, so the filter
-acts on them a cycle after containment.
+timer starts and the busy count leave from registers. The drain request, the
+stale clear and the expiry from containment are registered on their way in,
+so the filter acts on them a cycle after containment.
 
 Far answers take three cycles. A response or snoop data is registered on
 arrival, judged in the next cycle against the registered table, and the

@@ -105,18 +105,21 @@ module dcb_filter
     tag_t [FILTER_WAYS-1:0] tags;
   } sweep_t;
 
-  // Containment's drain and expiry are registered here, because they come from another unit
-  // and reach every snoop-tracker entry.
+  // Containment's drain, stale clear and expiry are registered here, because they come from
+  // another unit and reach every snoop-tracker entry.
   logic       drain_r;
+  logic       stale_clear_r;
   logic       expire_valid_r;
   snoop_idx_t expire_idx_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       drain_r        <= 1'b0;
+      stale_clear_r  <= 1'b0;
       expire_valid_r <= 1'b0;
     end else begin
       drain_r        <= i_drain;
+      stale_clear_r  <= i_stale_clear;
       expire_valid_r <= i_expire_valid;
     end
   end
@@ -555,7 +558,7 @@ module dcb_filter
       .o_timed        (o_timed),
       .o_lost         (o_lost),
       .i_drain        (drain_r),
-      .i_stale_clear  (i_stale_clear),
+      .i_stale_clear  (stale_clear_r),
       .o_idle         (snp_idle),
       .o_busy         (o_busy),
       .o_err_valid    (o_err_valid),
