@@ -219,7 +219,7 @@ module dcb_filter_snoop_props
         && !(alloc_new && busy_r[alloc_new_idx])
         && !(alloc_fabric && alloc_new && (alloc_fabric_idx == alloc_new_idx));
     free_ok = (freeing & ~busy_r) == '0;
-    count_ok = 32'(busy) == $countones(busy_last_r);
+    count_ok = 32'(busy) == $countones(busy_r);
     freed_held = (freed & ~cfl_held_r) == '0;
   end
 

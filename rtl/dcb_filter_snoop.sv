@@ -113,7 +113,6 @@ module dcb_filter_snoop
   logic         [  DEPTH-1:0]              usable_vec;
   logic         [COUNT_W-1:0]              free_count;
   logic         [COUNT_W-1:0]              busy_count;
-  logic         [COUNT_W-1:0]              busy_r;
 
   // An entry made by the pipeline is registered and written to the table a cycle after the
   // decision, so no entry's next state waits on it. Its index is not offered in that cycle.
@@ -132,12 +131,7 @@ module dcb_filter_snoop
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) busy_r <= '0;
-    else busy_r <= busy_count;
-  end
-
-  assign o_busy = busy_r;
+  assign o_busy = busy_count;
 
   // entries a missing local-home snoop can join
   logic [DEPTH-1:0] writing;
