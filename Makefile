@@ -43,8 +43,8 @@ elab:
 
 test: test-unit test-regs test-top
 
-# unit testbenches: name and parameter overrides
-UNIT_TESTS := link_rx.default filter.256_44 filter.2048_52 filter.4096_44 conflict.default
+# unit testbenches: name and sizes as FILTER_SETS_PA_WIDTH, with SNOOP_DEPTH as an optional third field
+UNIT_TESTS := link_rx.default filter.256_44 filter.2048_52 filter.4096_44 filter.256_44_16 conflict.default
 
 test-unit: $(foreach u,$(UNIT_TESTS),unit-$(u))
 
@@ -53,7 +53,8 @@ unit-%:
 	  case $$name.$$size in \
 	    *.default) g="";; \
 	    link_rx.*) g="-GHDR_DEPTH=$${size%_*} -GDAT_DEPTH=$${size#*_}";; \
-	    *) g="-GFILTER_SETS=$${size%_*} -GPA_WIDTH=$${size#*_}";; \
+	    *) IFS=_ read -r sets pa snoops <<< "$$size"; \
+	       g="-GFILTER_SETS=$$sets -GPA_WIDTH=$$pa$${snoops:+ -GSNOOP_DEPTH=$$snoops}";; \
 	  esac; \
 	  dir=$(BUILD)/unit_$${name}_$$size; mkdir -p $$dir; \
 	  $(VERILATOR) --binary --timing $(VFLAGS) -Wno-fatal -j $(JOBS) $$g --top-module tb_$$name \
