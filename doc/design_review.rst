@@ -7,8 +7,10 @@ it. Findings DR-1 to DR-13 come from the first review and R2-1 to R2-6 from
 the second, which reviewed the revised plan. The split filter stage, the
 per-entry table updates and the port A result were later examined by a
 reviewer who had no part in that change, and the same-set, same-entry and
-same-cycle cases worked through them showed no failing case, so the table
-has no R3 rows. Findings M1 to M4 are
+same-cycle cases worked through them showed no failing case. The pipeline
+registers added for 575 MHz were also reviewed by a reviewer with no part in
+that change, and the fault found is row R3-9 under `Later changes`_.
+Findings M1 to M4 are
 counterexamples of the message model and P1 to P7 of the pipeline model, and
 every one of them except P7 is now a directed case. Every fix below is part of the interface specification
 and the microarchitecture.
@@ -391,6 +393,20 @@ read that misses the filter waits for a live back-invalidation of its line and
 a back-invalidation waits only for a far WriteBack, has the faults R3-6 and
 R3-7. Row R3-8 is a fault of the fix of R3-1.
 
+The sixth change adds pipeline registers for 575 MHz in the outbound tracker,
+containment, the conflict unit, the inbound tracker, link transmit and
+receive, the remote filter and the snoop tracker. It has the fault R3-9. The
+following cases were worked through it from the specification and the RTL,
+with no run, and showed no fault: an outbound expiry one cycle before, in and
+after the cycle of the far response, an outbound entry freed and allocated
+again under the registered free vector and expiry, an inbound expiry beside
+far WriteData in its new input register, a local-home snoop just after the
+home answers the bridge's far read with the answered bit a cycle late, two
+lookups of one line in consecutive cycles with the pending table update, a
+data pool line returned to the free list a cycle late beside its credit
+return and the pool's reinitialisation, and a header flit that leaves in the
+first cycle of a drain while the link is still up.
+
 .. list-table::
    :header-rows: 1
    :widths: 7 35 8 30 20
@@ -535,6 +551,36 @@ R3-7. Row R3-8 is a fault of the fix of R3-1.
        rounds. On the tree before the fix it fails in four rounds. Filter
        unit testbench, back-invalidation past its lookup while the snoop is
        out.
+   * - R3-9
+     - Snoop-tracker entry 31 has sent a snoop of line X and taken its far
+       answer, and its last step completes in cycle T, so the entry reads
+       free in T+1. Its timer is due and is granted by containment in cycle
+       T, and no stop names it yet. The expiry leaves containment's register
+       in T+1, when a local-home snoop of line Y arrives from the fabric and
+       takes entry 31, the highest free entry. The
+       filter's input register passes the expiry on in T+2, and the tracker
+       checks only that entry 31 is not free, so it marks the new entry
+       expired. The stop of the old timer reaches containment in T+2 and the
+       new start in T+3, too late to matter. The snoop tracker's timers carry
+       no generation, and the outbound and inbound guards against an entry
+       allocated in the cycle before have no counterpart here. A new entry
+       allocated by the filter pipeline is reached the same way one cycle
+       later. When the far answer to the snoop of Y is late past one
+       timeout, the specification resends it under a new generation. The
+       entry instead takes the expiry as its last. It answers the home
+       poisoned SnpRespData_I (SnpResp_I when Y is held S), removes the
+       filter entry and sends a SnpCancel, while containment, whose timer
+       has no resend flag, leaves the link up. The far socket keeps its copy
+       of Y beside the new owner, or its dirty data is lost to a poisoned
+       line.
+     - high
+     - Open. Give the snoop-tracker timers a per-entry allocation count,
+       advanced at every allocation and passed with each timer start through
+       the generation input that is now tied to zero, and let an expiry act
+       only when the count it returns equals the entry's own. The count must
+       be as wide as a generation, because a start can wait several cycles
+       in the start pick while the old timer is still due.
+     - none yet
 
 Faults found by the contention tests
 ------------------------------------
