@@ -1698,7 +1698,11 @@ When the flush is done, the sweep has finished and ``i_link_up`` is low,
 ``STATUS.QUIESCED`` is set and link enable can be set again. While
 ``CTRL.LINK_EN`` is 0, a local ReadShared, ReadUnique or WriteBack is answered
 ErrResp at once without an entry. While it is 1 and the link is not yet up,
-local requests are accepted and wait, each bounded by its timer.
+local requests are accepted and wait, each bounded by its timer. A
+ReadShared, ReadUnique or WriteBack is not queued for the transmitter before
+the link is up, so one that expires while the link is down is answered
+without being sent and needs no Cancel. Requests held this way are sent once
+the link is up, ahead of requests whose lookup finishes later.
 
 Quiesce
 ~~~~~~~

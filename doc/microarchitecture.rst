@@ -448,6 +448,15 @@ and otherwise to DROP, which frees it in the next cycle. DROP is reached
 outside a drain, so a link that goes down at the right cycle starts the drain
 with an entry in DROP.
 
+An entry whose lookup proceeds while the link is down moves to PARKED, and its
+line is written to a RAM of ``TRACKER_DEPTH`` lines indexed by entry. It is
+not passed to link transmit, because the REQ queue would fill, hold every
+later lookup result and stop allocation, and a queued request could still
+leave after its entry had answered. Once the link is up, lookup results are
+held while any entry is parked, and a register offers the lowest parked entry
+to the REQ send register with its line read from the RAM. A parked entry that
+expires, or meets the drain, moves to ANSWER without a stale mark.
+
 The outbound tracker puts a register on its own side of every handshake.
 The request input, the link response and data inputs, the REQ and WriteData
 outputs and the at-once answers pass through skid buffers, so each ready seen

@@ -77,6 +77,7 @@ module tb_out_tracker;
       .i_look_res_proceed(look_res_proceed),
       .i_look_res_addr   (8'h5a),
       .i_link_en         (link_en),
+      .i_link_up         (1'b1),
       .i_hold_new        (1'b0),
       .i_drain           (drain),
       .i_clear_stale     (1'b0),

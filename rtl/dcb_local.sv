@@ -103,6 +103,7 @@ module dcb_local
 
     // containment controls
     input  logic       i_link_en,
+    input  logic       i_link_up,
     input  logic       i_tick,
     input  logic [7:0] i_tick_count,
     input  logic       i_drain_req,
@@ -378,6 +379,7 @@ module dcb_local
       .i_tx_sent_valid        (i_tx_sent_valid),
       .i_tx_sent              (i_tx_sent),
       .i_link_en              (i_link_en),
+      .i_link_up              (i_link_up),
       .i_tick                 (i_tick),
       .i_tick_count           (i_tick_count),
       .i_drain_req            (i_drain_req),

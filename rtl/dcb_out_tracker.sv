@@ -86,6 +86,7 @@ module dcb_out_tracker
 
     // containment
     input  logic                        i_link_en,
+    input  logic                        i_link_up,
     input  logic                        i_hold_new,
     input  logic                        i_drain,
     input  logic                        i_clear_stale,
@@ -199,14 +200,17 @@ module dcb_out_tracker
   // the extra cycle before it reports quiesced or starts the drain.
   logic hold_new_r;
   logic link_en_r;
+  logic link_up_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       hold_new_r <= 1'b0;
       link_en_r  <= 1'b0;
+      link_up_r  <= 1'b0;
     end else begin
       hold_new_r <= i_hold_new;
       link_en_r  <= i_link_en;
+      link_up_r  <= i_link_up;
     end
   end
 
@@ -233,7 +237,12 @@ module dcb_out_tracker
   logic look_take;
   logic look_proceed;
   logic look_send;
+  logic look_park;
   idx_t look_idx;
+  logic send_hold;
+  logic send_valid;
+  idx_t send_idx;
+  logic [LINE_W-1:0] send_line;
   logic send_busy;
   logic wdat_expected;
   logic wdat_forward;
@@ -243,19 +252,89 @@ module dcb_out_tracker
   assign look_take = i_look_res_valid && !o_look_hold;
   assign look_proceed = look_take && i_look_res_proceed;
   assign look_idx = i_look_res_entry;
-  assign look_send = look_proceed && (state_r[look_idx] == ENT_WAIT);
+  assign look_send = look_proceed && (state_r[look_idx] == ENT_WAIT) && link_up_r;
+  assign look_park = look_proceed && (state_r[look_idx] == ENT_WAIT) && !link_up_r;
+
+  // Requests whose lookup proceeds while the link is down wait here with their
+  // line instead of in the transmit queue. A full queue would hold every later
+  // lookup and stop allocation, and a queued request could still leave after
+  // its entry had answered.
+  logic [TRACKER_DEPTH-1:0] parked;
+  logic [TRACKER_DEPTH-1:0] park_candidates;
+  logic release_r;
+  logic park_valid_r;
+  idx_t park_idx_r;
+  logic pick_valid;
+  idx_t pick_idx;
+  logic park_send;
+  logic park_gone;
+  logic park_load;
+  logic [LINE_W-1:0] park_addr;
+
+  always_comb begin
+    for (int e = 0; e < TRACKER_DEPTH; e++) parked[e] = state_r[e] == ENT_PARKED;
+    park_candidates = parked;
+    if (park_valid_r) park_candidates[park_idx_r] = 1'b0;
+  end
+
+  dcb_pick #(
+      .WIDTH(TRACKER_DEPTH)
+  ) u_pick_park (
+      .i_bits (park_candidates),
+      .o_valid(pick_valid),
+      .o_idx  (pick_idx)
+  );
+
+  dcb_ram_1r1w #(
+      .DEPTH(TRACKER_DEPTH),
+      .WIDTH(LINE_W)
+  ) u_park_addr (
+      .i_clk    (i_clk),
+      .i_wr_en  (look_park),
+      .i_wr_addr(look_idx),
+      .i_wr_data(i_look_res_addr),
+      .i_rd_en  (park_load),
+      .i_rd_addr(pick_idx),
+      .o_rd_data(park_addr)
+  );
+
+  // once the link is up, parked requests leave ahead of any new lookup result
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) release_r <= 1'b0;
+    else release_r <= link_up_r && (parked != '0);
+  end
+
+  assign park_send = park_valid_r && release_r && !send_hold
+                     && (state_r[park_idx_r] == ENT_PARKED);
+  assign park_gone = park_valid_r && (state_r[park_idx_r] != ENT_PARKED);
+  assign park_load = !park_valid_r || park_send || park_gone;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) park_valid_r <= 1'b0;
+    else if (park_load) park_valid_r <= pick_valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (park_load) park_idx_r <= pick_idx;
+  end
+
+  // send register, fed by a lookup result or a parked request
+  assign o_look_hold = send_hold || release_r;
+  assign send_valid = look_send || park_send;
+  assign send_idx = park_send ? park_idx_r : look_idx;
+  assign send_line = park_send ? park_addr : i_look_res_addr;
 
   dcb_out_tracker_send #(
       .DEPTH(TRACKER_DEPTH)
   ) u_send (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_look_send    (look_send),
-      .i_look_idx     (look_idx),
-      .i_look_op      (op_r[look_idx]),
-      .i_look_gen     (gen_r[look_idx]),
-      .i_look_addr    (line_addr_t'(i_look_res_addr)),
-      .o_look_hold    (o_look_hold),
+      .i_look_send    (send_valid),
+      .i_look_idx     (send_idx),
+      .i_look_op      (op_r[send_idx]),
+      .i_look_gen     (gen_r[send_idx]),
+      .i_look_addr    (line_addr_t'(send_line)),
+      .o_look_hold    (send_hold),
       .i_cancel_valid (i_cancel_valid),
       .o_cancel_ready (o_cancel_ready),
       .i_cancel_idx   (i_cancel_idx),
@@ -455,7 +534,10 @@ module dcb_out_tracker
       .i_alloc_gen(alloc_gen),
       .i_req(req),
       .i_look_proceed(look_proceed),
+      .i_look_park(look_park),
       .i_look_idx(look_idx),
+      .i_park_send(park_send),
+      .i_park_idx(park_idx_r),
       .i_lrsp_fire(lrsp_fire),
       .i_lrsp_take(lrsp_take),
       .i_lrsp_cancel_ack(lrsp_cancel_ack),
@@ -652,6 +734,10 @@ module dcb_out_tracker
     @(posedge i_clk) disable iff (!i_rst_n) (o_look_free & look_live) == '0;
   endproperty
 
+  property p_park_apart;
+    @(posedge i_clk) disable iff (!i_rst_n) !(look_send && park_send) && !(look_park && link_up_r);
+  endproperty
+
   property p_drained_idle;
     @(posedge i_clk) disable iff (!i_rst_n) o_drained |-> o_idle;
   endproperty
@@ -676,6 +762,8 @@ module dcb_out_tracker
   assert property (p_stale_set_fresh);
   a_drained_idle :
   assert property (p_drained_idle);
+  a_park_apart :
+  assert property (p_park_apart);
   a_look_free_gone :
   assert property (p_look_free_gone);
 

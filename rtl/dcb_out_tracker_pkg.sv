@@ -12,7 +12,8 @@ package dcb_out_tracker_pkg;
     ENT_WAIT          = 4'd7,
     ENT_WAIT_ANSWERED = 4'd8,
     ENT_ANSWER        = 4'd9,
-    ENT_DROP          = 4'd10
+    ENT_DROP          = 4'd10,
+    ENT_PARKED        = 4'd11
   } entry_state_e;
 
   localparam int unsigned STATE_W = $bits(entry_state_e);

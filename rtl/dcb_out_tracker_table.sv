@@ -23,7 +23,10 @@ module dcb_out_tracker_table
     input fab_req_t             i_req,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                 i_look_proceed,
+    input logic                 i_look_park,
     input logic     [IDX_W-1:0] i_look_idx,
+    input logic                 i_park_send,
+    input logic     [IDX_W-1:0] i_park_idx,
 
     // link responses and read data
     input logic                     i_lrsp_fire,
@@ -172,6 +175,9 @@ module dcb_out_tracker_table
   logic [TRACKER_DEPTH-1:0] alloc_taken;
   logic [TRACKER_DEPTH-1:0] look_send_hit;
   logic [TRACKER_DEPTH-1:0] look_proceed_hit;
+  logic [TRACKER_DEPTH-1:0] look_park_hit;
+  logic [TRACKER_DEPTH-1:0] park_send_hit;
+  logic [TRACKER_DEPTH-1:0] parked;
   logic [TRACKER_DEPTH-1:0] lrsp_hit;
   logic [TRACKER_DEPTH-1:0] lrsp_clear_hit;
   logic [TRACKER_DEPTH-1:0] ldat_hit;
@@ -194,7 +200,10 @@ module dcb_out_tracker_table
       alloc_hit[e] = i_alloc_fire && (i_next_idx == IDX_W'(e));
       alloc_taken[e] = alloc_hit[e] && i_req_taken && (i_req.opcode == FREQ_WRITE_BACK);
       look_proceed_hit[e] = i_look_proceed && (i_look_idx == IDX_W'(e));
-      look_send_hit[e] = look_proceed_hit[e] && (state_r[e] == ENT_WAIT);
+      look_send_hit[e] = look_proceed_hit[e] && (state_r[e] == ENT_WAIT) && !i_look_park;
+      look_park_hit[e] = look_proceed_hit[e] && (state_r[e] == ENT_WAIT) && i_look_park;
+      park_send_hit[e] = i_park_send && (i_park_idx == IDX_W'(e));
+      parked[e] = (state_r[e] == ENT_PARKED) || look_park_hit[e];
       lrsp_hit[e] = i_lrsp_take && (i_lrsp_idx == IDX_W'(e));
       lrsp_clear_hit[e] = i_lrsp_fire && i_lrsp_clear_stale && (i_lrsp_idx == IDX_W'(e));
       ldat_hit[e] = i_ldat_take && (i_ldat_idx == IDX_W'(e));
@@ -211,7 +220,7 @@ module dcb_out_tracker_table
         end
       end
       mark_hit[e] = mark_hit[e] && live[e] && (state_r[e] != ENT_WAIT)
-                    && (state_r[e] != ENT_WAIT_ANSWERED);
+                    && (state_r[e] != ENT_WAIT_ANSWERED) && (state_r[e] != ENT_PARKED);
 
       // Timer expiry. A link response taken for the entry in the same cycle
       // wins. The expiry is registered in containment and cannot see the start
@@ -220,15 +229,17 @@ module dcb_out_tracker_table
       expire_hit[e] = i_expire_valid && (i_expire_idx == IDX_W'(e)) && live[e]
                       && (gen_r[e] == i_expire_gen)
                       && ((state_r[e] == ENT_WAIT) || (state_r[e] == ENT_READ)
-                          || (state_r[e] == ENT_WRITE))
+                          || (state_r[e] == ENT_WRITE) || (state_r[e] == ENT_PARKED))
                       && !(lrsp_hit[e] && !i_lrsp_cancel_ack) && !ldat_hit[e]
                       && !(start_valid_r && (start_idx_r == IDX_W'(e)));
-      expire_sent[e] = (state_r[e] != ENT_WAIT) || look_send_hit[e];
+      expire_sent[e] = ((state_r[e] != ENT_WAIT) && (state_r[e] != ENT_PARKED))
+                       || look_send_hit[e] || park_send_hit[e];
 
       // the far snoop took the data, so the WriteBack is complete without sending
       wb_taken_hit[e] = i_wb_taken_valid && (i_wb_taken_idx == IDX_W'(e))
-                        && (state_r[e] == ENT_WAIT) && (op_r[e] == FREQ_WRITE_BACK)
-                        && !look_send_hit[e] && !expire_hit[e];
+                        && ((state_r[e] == ENT_WAIT) || (state_r[e] == ENT_PARKED))
+                        && (op_r[e] == FREQ_WRITE_BACK)
+                        && !look_send_hit[e] && !park_send_hit[e] && !expire_hit[e];
 
       // A WriteBack whose data was taken while it sat in the fabric input stage
       // is marked in its allocation cycle, by the same update as a live entry.
@@ -338,26 +349,30 @@ module dcb_out_tracker_table
         gen_nxt[e]     = i_alloc_gen;
         arrived_nxt[e] = 1'b0;
       end
-      if (look_send_hit[e]) state_nxt[e] = (op_r[e] == FREQ_WRITE_BACK) ? ENT_WRITE : ENT_READ;
+      if (look_send_hit[e] || park_send_hit[e]) begin
+        state_nxt[e] = (op_r[e] == FREQ_WRITE_BACK) ? ENT_WRITE : ENT_READ;
+      end
+      if (look_park_hit[e]) state_nxt[e] = ENT_PARKED;
       if (look_proceed_hit[e] && (state_r[e] == ENT_WAIT_ANSWERED)) begin
         state_nxt[e] = (i_answer_pending[e] && !(i_answer_taken && (i_answer_idx == IDX_W'(e))))
                        ? ENT_ANSWER : ENT_DROP;
       end
 
+      // a parked entry has left its lookup, so it answers without waiting there
       if (expire_hit[e]) begin
         answer_set[e] = 1'b1;
-        state_nxt[e]  = expire_sent[e] ? ENT_ANSWER : ENT_WAIT_ANSWERED;
+        state_nxt[e]  = (expire_sent[e] || parked[e]) ? ENT_ANSWER : ENT_WAIT_ANSWERED;
         if (expire_sent[e]) stale_nxt[e][i_expire_gen] = 1'b1;
       end
       if (taken[e]) begin
         answer_set[e]  = 1'b1;
         answer_comp[e] = 1'b1;
-        state_nxt[e]   = ENT_WAIT_ANSWERED;
+        state_nxt[e]   = parked[e] ? ENT_ANSWER : ENT_WAIT_ANSWERED;
       end
 
       // drain: reads answer ErrResp, WriteBacks without CompDBID answer Comp
       if (i_drain && ((state_nxt[e] == ENT_WAIT) || (state_nxt[e] == ENT_READ)
-                      || (state_nxt[e] == ENT_WRITE))) begin
+                      || (state_nxt[e] == ENT_WRITE) || (state_nxt[e] == ENT_PARKED))) begin
         answer_set[e]  = 1'b1;
         answer_comp[e] = op_r[e] == FREQ_WRITE_BACK;
         state_nxt[e]   = (state_nxt[e] == ENT_WAIT) ? ENT_WAIT_ANSWERED : ENT_ANSWER;

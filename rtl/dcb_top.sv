@@ -374,6 +374,7 @@ module dcb_top
       .i_tx_sent_valid        (tx_sent_valid),
       .i_tx_sent              (tx_sent),
       .i_link_en              (o_link_en),
+      .i_link_up              (i_link_up),
       .i_tick                 (contain_tick),
       .i_tick_count           (contain_tick_count),
       .i_drain_req            (contain_drain_req),

@@ -113,6 +113,7 @@ module dcb_trackers
 
     // containment controls
     input  logic       i_link_en,
+    input  logic       i_link_up,
     input  logic       i_tick,
     input  logic [7:0] i_tick_count,
     input  logic       i_drain_req,
@@ -359,6 +360,7 @@ module dcb_trackers
       .o_ack_free_valid   (look_ack_free_valid),
       .o_ack_free_entry   (look_ack_free_entry),
       .i_link_en          (i_link_en),
+      .i_link_up          (i_link_up),
       .i_hold_new         (i_hold_new),
       .i_drain            (i_drain_req),
       .i_clear_stale      (i_clear_stale),
