@@ -574,13 +574,18 @@ first cycle of a drain while the link is still up.
        of Y beside the new owner, or its dirty data is lost to a poisoned
        line.
      - high
-     - Open. Give the snoop-tracker timers a per-entry allocation count,
-       advanced at every allocation and passed with each timer start through
-       the generation input that is now tied to zero, and let an expiry act
-       only when the count it returns equals the entry's own. The count must
-       be as wide as a generation, because a start can wait several cycles
-       in the start pick while the old timer is still due.
-     - none yet
+     - Every snoop-tracker entry keeps a 3-bit allocation count, advanced
+       at each allocation by the filter pipeline or a fabric snoop. The count
+       goes with every timer start into the generation field of
+       containment's snoop timer and comes back with the expiry, and the
+       tracker acts on an expiry only when that count equals the entry's.
+       One bit would not do, because a start can wait several cycles in the
+       start pick while the old timer is still due.
+     - Filter unit testbench, expiry of an entry's previous snoop after a
+       fabric snoop takes the entry again, then the first expiry of the new
+       snoop (passes at 32 and 16 entries). With the count compare removed
+       it fails, because the new snoop is not sent again. No top-level
+       directed test yet.
 
 Faults found by the contention tests
 ------------------------------------

@@ -842,6 +842,18 @@ timer starts and the busy count leave from registers. The drain request, the
 stale clear and the expiry from containment are registered on their way in,
 so the filter acts on them a cycle after containment.
 
+A snoop-tracker expiry passes containment's register and the filter's input
+register, and nothing withdraws it on the way, so it can reach an entry that
+has freed and been allocated again meanwhile. Every entry therefore keeps a
+3-bit allocation count, which advances at each allocation by the filter
+pipeline or by a fabric snoop. ``dcb_filter_contain`` sends the entry's count
+with each timer start, containment keeps it in the timer's generation field
+and returns it with the expiry, and the tracker acts on an expiry only when
+the returned count equals the entry's. One bit would not do, because a start
+can wait several cycles in the start pick while the old timer is still due.
+A stale expiry could be taken only if its entry were allocated eight times
+before any of the new starts reached containment.
+
 Far answers take three cycles. A response or snoop data is registered on
 arrival, judged in the next cycle against the registered table, and the
 judgement is applied to the table in the cycle after that. Snoop data is

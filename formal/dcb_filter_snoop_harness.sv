@@ -34,6 +34,7 @@ module dcb_filter_snoop_harness
     input logic [  $bits(fab_dat_t)-1:0] i_hdat,
     input logic                          i_expire_valid,
     input logic [$bits(snoop_idx_t)-1:0] i_expire_idx,
+    input logic [      $bits(gen_t)-1:0] i_expire_count,
     input logic                          i_drain,
     input logic                          i_stale_clear,
 
@@ -115,7 +116,9 @@ module dcb_filter_snoop_harness
       .o_go_entry     (),
       .i_expire_valid (i_expire_valid),
       .i_expire_idx   (snoop_idx_t'(i_expire_idx)),
+      .i_expire_count (gen_t'(i_expire_count)),
       .o_timer_start  (),
+      .o_timer_count  (),
       .o_timed        (),
       .o_lost         (),
       .i_drain        (i_drain),

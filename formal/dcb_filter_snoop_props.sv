@@ -34,6 +34,7 @@ module dcb_filter_snoop_props
     input logic [  $bits(fab_dat_t)-1:0] i_hdat,
     input logic                          i_expire_valid,
     input logic [$bits(snoop_idx_t)-1:0] i_expire_idx,
+    input logic [      $bits(gen_t)-1:0] i_expire_count,
     input logic                          i_drain,
     input logic                          i_stale_clear
 );
@@ -86,6 +87,7 @@ module dcb_filter_snoop_props
       .i_hdat            (i_hdat),
       .i_expire_valid    (i_expire_valid),
       .i_expire_idx      (i_expire_idx),
+      .i_expire_count    (i_expire_count),
       .i_drain           (i_drain),
       .i_stale_clear     (i_stale_clear),
       .o_fsnp_ready      (fsnp_ready),

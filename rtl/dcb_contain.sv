@@ -77,10 +77,12 @@ module dcb_contain
     input  logic                                i_snp_start_valid,
     input  logic [SNP_IDX_W-1:0]                i_snp_start_idx,
     input  logic                                i_snp_start_resend,
+    input  gen_t                                i_snp_start_count,
     input  logic [    STOPS-1:0]                i_snp_stop_valid,
     input  logic [    STOPS-1:0][SNP_IDX_W-1:0] i_snp_stop_idx,
     output logic                                o_snp_expire_valid,
     output logic [SNP_IDX_W-1:0]                o_snp_expire_idx,
+    output gen_t                                o_snp_expire_count,
 
     // inbound waits for far data
     input  logic                        i_in_start_valid,
@@ -220,10 +222,9 @@ module dcb_contain
       .o_busy        (out_busy_unused)
   );
 
-  // Snoop-tracker and inbound timers run without a generation, because the
-  // filter and the inbound tracker check their own entry state at expiry.
+  // Inbound timers run without a generation, because the inbound tracker checks its own
+  // entry state at expiry.
   /* verilator lint_off UNUSEDSIGNAL */
-  gen_t snp_gen_unused;
   gen_t in_gen_unused;
   logic in_flag_unused;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -242,7 +243,7 @@ module dcb_contain
       .i_tick_count  (count_r),
       .i_start_valid (i_snp_start_valid),
       .i_start_idx   (i_snp_start_idx),
-      .i_start_gen   ('0),
+      .i_start_gen   (i_snp_start_count),
       .i_start_flag  (i_snp_start_resend),
       .i_stop_valid  (i_snp_stop_valid),
       .i_stop_idx    (i_snp_stop_idx),
@@ -250,7 +251,7 @@ module dcb_contain
       .o_expire_valid(o_snp_expire_valid),
       .i_expire_ready(1'b1),
       .o_expire_idx  (o_snp_expire_idx),
-      .o_expire_gen  (snp_gen_unused),
+      .o_expire_gen  (o_snp_expire_count),
       .o_expire_flag (snp_expire_final),
       .o_busy        (snp_busy_unused)
   );

@@ -71,7 +71,9 @@ module dcb_filter
     // containment
     input  logic                    i_expire_valid,
     input  snoop_idx_t              i_expire_idx,
+    input  gen_t                    i_expire_count,
     output logic       [SNOOPS-1:0] o_timer_start,
+    output gen_t       [SNOOPS-1:0] o_timer_count,
     output logic       [SNOOPS-1:0] o_timed,
     output logic                    o_lost,
     input  logic                    i_drain,
@@ -111,6 +113,7 @@ module dcb_filter
   logic       stale_clear_r;
   logic       expire_valid_r;
   snoop_idx_t expire_idx_r;
+  gen_t       expire_count_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -125,7 +128,8 @@ module dcb_filter
   end
 
   always_ff @(posedge i_clk) begin
-    expire_idx_r <= i_expire_idx;
+    expire_idx_r   <= i_expire_idx;
+    expire_count_r <= i_expire_count;
   end
 
   // snoop tracker side of the pipeline
@@ -554,7 +558,9 @@ module dcb_filter
       .o_go_entry     (o_go_entry),
       .i_expire_valid (expire_valid_r),
       .i_expire_idx   (expire_idx_r),
+      .i_expire_count (expire_count_r),
       .o_timer_start  (o_timer_start),
+      .o_timer_count  (o_timer_count),
       .o_timed        (o_timed),
       .o_lost         (o_lost),
       .i_drain        (drain_r),

@@ -10,9 +10,11 @@ module dcb_filter_contain
 
     // filter side
     input  logic       [SNOOPS-1:0] i_timer_start,
+    input  gen_t       [SNOOPS-1:0] i_timer_count,
     input  logic       [SNOOPS-1:0] i_timed,
     output logic                    o_expire_valid,
     output snoop_idx_t              o_expire_idx,
+    output gen_t                    o_expire_count,
     output logic                    o_sweep_start,
     input  logic                    i_sweep_done,
     input  logic                    i_idle,
@@ -21,10 +23,12 @@ module dcb_filter_contain
     output logic                   o_start_valid,
     output snoop_idx_t             o_start_idx,
     output logic                   o_start_resend,
+    output gen_t                   o_start_count,
     output logic       [STOPS-1:0] o_stop_valid,
     output snoop_idx_t [STOPS-1:0] o_stop_idx,
     input  logic                   i_expire_valid,
     input  snoop_idx_t             i_expire_idx,
+    input  gen_t                   i_expire_count,
     input  logic                   i_drain,
     output logic                   o_drained
 );
@@ -75,6 +79,7 @@ module dcb_filter_contain
   );
 
   assign o_start_resend = resend_due_r[o_start_idx];
+  assign o_start_count = i_timer_count[o_start_idx];
 
   // a start wins over a stop of the same entry, so stops wait behind starts
   assign stop_vec = stop_due_r & ~start_due_r;
@@ -124,6 +129,7 @@ module dcb_filter_contain
 
   assign o_expire_valid = i_expire_valid;
   assign o_expire_idx   = i_expire_idx;
+  assign o_expire_count = i_expire_count;
 
   // sweep at the start of a drain, drained once it and every snoop are done
   logic drain_r;

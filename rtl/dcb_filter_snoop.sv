@@ -80,7 +80,9 @@ module dcb_filter_snoop
     // containment
     input  logic                     i_expire_valid,
     input  snoop_idx_t               i_expire_idx,
+    input  gen_t                     i_expire_count,
     output logic       [  DEPTH-1:0] o_timer_start,
+    output gen_t       [  DEPTH-1:0] o_timer_count,
     output logic       [  DEPTH-1:0] o_timed,
     output logic                     o_lost,
     input  logic                     i_drain,
@@ -444,6 +446,21 @@ module dcb_filter_snoop
       .o_idle        (home_idle)
   );
 
+  // Every allocation advances the entry's count, which goes out with each timer start and
+  // comes back with its expiry. An expiry still on its way from a previous allocation of the
+  // entry carries an older count and is dropped.
+  gen_t [DEPTH-1:0] alloc_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) alloc_count_r <= '0;
+    else begin
+      if (fsnp_fire) alloc_count_r[high_idx] <= alloc_count_r[high_idx] + 1'b1;
+      if (new_valid_r) alloc_count_r[new_idx_r] <= alloc_count_r[new_idx_r] + 1'b1;
+    end
+  end
+
+  assign o_timer_count = alloc_count_r;
+
   // expiry
   logic exp_valid;
   logic exp_sent;
@@ -455,7 +472,8 @@ module dcb_filter_snoop
   assign exp_sent = ent_r[i_expire_idx].state == ST_SENT;
   assign exp_answered = ((lrsp_take || lrsp_done) && (lrsp_idx == i_expire_idx))
                         || ((ldat_take || ldat_done) && (ldat_idx == i_expire_idx));
-  assign exp_valid    = i_expire_valid && (ent_r[i_expire_idx].state != ST_FREE) && !i_drain && !exp_answered;
+  assign exp_valid    = i_expire_valid && (ent_r[i_expire_idx].state != ST_FREE) && !i_drain && !exp_answered
+                        && (i_expire_count == alloc_count_r[i_expire_idx]);
   assign {exp_gen_ok, exp_gen} = gen_after(
       gen_r[i_expire_idx], stale_r[i_expire_idx] | (NUM_GEN'(1) << gen_r[i_expire_idx])
   );

@@ -147,9 +147,11 @@ module dcb_local
     // snoop timers
     input  logic                             i_snp_expire_valid,
     input  dcb_filter_pkg::snoop_idx_t       i_snp_expire_idx,
+    input  gen_t                             i_snp_expire_count,
     output logic                             o_snp_start_valid,
     output dcb_filter_pkg::snoop_idx_t       o_snp_start_idx,
     output logic                             o_snp_start_resend,
+    output gen_t                             o_snp_start_count,
     output logic                       [1:0] o_snp_stop_valid,
     output dcb_filter_pkg::snoop_idx_t [1:0] o_snp_stop_idx,
 
@@ -416,9 +418,11 @@ module dcb_local
       .o_in_stop_idx          (o_in_stop_idx),
       .i_snp_expire_valid     (i_snp_expire_valid),
       .i_snp_expire_idx       (i_snp_expire_idx),
+      .i_snp_expire_count     (i_snp_expire_count),
       .o_snp_start_valid      (o_snp_start_valid),
       .o_snp_start_idx        (o_snp_start_idx),
       .o_snp_start_resend     (o_snp_start_resend),
+      .o_snp_start_count      (o_snp_start_count),
       .o_snp_stop_valid       (o_snp_stop_valid),
       .o_snp_stop_idx         (o_snp_stop_idx),
       .o_out_err_valid        (o_out_err_valid),

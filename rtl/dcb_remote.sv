@@ -89,10 +89,12 @@ module dcb_remote
     output logic                    o_start_valid,
     output snoop_idx_t              o_start_idx,
     output logic                    o_start_resend,
+    output gen_t                    o_start_count,
     output logic       [       1:0] o_stop_valid,
     output snoop_idx_t [       1:0] o_stop_idx,
     input  logic                    i_expire_valid,
     input  snoop_idx_t              i_expire_idx,
+    input  gen_t                    i_expire_count,
     output logic                    o_err_valid,
     output err_rec_t                o_err,
     output logic                    o_err_lost
@@ -222,10 +224,12 @@ module dcb_remote
   logic snp_start_valid;
   snoop_idx_t snp_start_idx;
   logic snp_start_resend;
+  gen_t snp_start_count;
   logic [1:0] snp_stop_valid;
   snoop_idx_t [1:0] snp_stop_idx;
   logic snp_expire_valid;
   snoop_idx_t snp_expire_idx;
+  gen_t snp_expire_count;
   logic flt_err_valid;
   err_rec_t flt_err;
   logic flt_err_lost;
@@ -238,10 +242,12 @@ module dcb_remote
   assign o_start_valid = snp_start_valid;
   assign o_start_idx = snp_start_idx;
   assign o_start_resend = snp_start_resend;
+  assign o_start_count = snp_start_count;
   assign o_stop_valid = snp_stop_valid;
   assign o_stop_idx = snp_stop_idx;
   assign snp_expire_valid = i_expire_valid;
   assign snp_expire_idx = i_expire_idx;
+  assign snp_expire_count = i_expire_count;
   assign o_err_valid = flt_err_valid;
   assign o_err = flt_err;
   assign o_err_lost = flt_err_lost;
@@ -255,7 +261,9 @@ module dcb_remote
   logic [SNOOP_DEPTH-1:0] flt_cfl_freed;
   logic flt_expire_valid;
   snoop_idx_t flt_expire_idx;
+  gen_t flt_expire_count;
   logic [SNOOP_DEPTH-1:0] flt_timer_start;
+  gen_t [SNOOP_DEPTH-1:0] flt_timer_count;
   logic [SNOOP_DEPTH-1:0] flt_timed;
   logic flt_sweep_start;
   logic flt_sweep_done;
@@ -318,7 +326,9 @@ module dcb_remote
       .i_hdat         (fin_dat_snp),
       .i_expire_valid (flt_expire_valid),
       .i_expire_idx   (flt_expire_idx),
+      .i_expire_count (flt_expire_count),
       .o_timer_start  (flt_timer_start),
+      .o_timer_count  (flt_timer_count),
       .o_timed        (flt_timed),
       .o_lost         (flt_lost),
       .i_drain        (contain_drain_req),
@@ -368,19 +378,23 @@ module dcb_remote
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_timer_start (flt_timer_start),
+      .i_timer_count (flt_timer_count),
       .i_timed       (flt_timed),
       .o_expire_valid(flt_expire_valid),
       .o_expire_idx  (flt_expire_idx),
+      .o_expire_count(flt_expire_count),
       .o_sweep_start (flt_sweep_start),
       .i_sweep_done  (flt_sweep_done),
       .i_idle        (flt_idle),
       .o_start_valid (snp_start_valid),
       .o_start_idx   (snp_start_idx),
       .o_start_resend(snp_start_resend),
+      .o_start_count (snp_start_count),
       .o_stop_valid  (snp_stop_valid),
       .o_stop_idx    (snp_stop_idx),
       .i_expire_valid(snp_expire_valid),
       .i_expire_idx  (snp_expire_idx),
+      .i_expire_count(snp_expire_count),
       .i_drain       (contain_drain_req),
       .o_drained     (flt_drained)
   );

@@ -272,6 +272,7 @@ module dcb_top
   logic [ENTRY_W-1:0] in_expire_idx;
   logic snp_expire_valid;
   dcb_filter_pkg::snoop_idx_t snp_expire_idx;
+  gen_t snp_expire_count;
   logic in_start_valid;
   logic [ENTRY_W-1:0] in_start_idx;
   logic [1:0] in_stop_valid;
@@ -279,6 +280,7 @@ module dcb_top
   logic snp_start_valid;
   dcb_filter_pkg::snoop_idx_t snp_start_idx;
   logic snp_start_resend;
+  gen_t snp_start_count;
   logic [1:0] snp_stop_valid;
   dcb_filter_pkg::snoop_idx_t [1:0] snp_stop_idx;
 
@@ -412,9 +414,11 @@ module dcb_top
       .o_in_stop_idx          (in_stop_idx),
       .i_snp_expire_valid     (snp_expire_valid),
       .i_snp_expire_idx       (snp_expire_idx),
+      .i_snp_expire_count     (snp_expire_count),
       .o_snp_start_valid      (snp_start_valid),
       .o_snp_start_idx        (snp_start_idx),
       .o_snp_start_resend     (snp_start_resend),
+      .o_snp_start_count      (snp_start_count),
       .o_snp_stop_valid       (snp_stop_valid),
       .o_snp_stop_idx         (snp_stop_idx),
       .o_out_err_valid        (out_err_valid),
@@ -494,9 +498,11 @@ module dcb_top
       .i_in_stop_idx          (in_stop_idx),
       .o_snp_expire_valid     (snp_expire_valid),
       .o_snp_expire_idx       (snp_expire_idx),
+      .o_snp_expire_count     (snp_expire_count),
       .i_snp_start_valid      (snp_start_valid),
       .i_snp_start_idx        (snp_start_idx),
       .i_snp_start_resend     (snp_start_resend),
+      .i_snp_start_count      (snp_start_count),
       .i_snp_stop_valid       (snp_stop_valid),
       .i_snp_stop_idx         (snp_stop_idx),
       .i_rx_err_valid         (rx_err_valid),

@@ -157,9 +157,11 @@ module dcb_trackers
     // snoop timers
     input  logic                             i_snp_expire_valid,
     input  dcb_filter_pkg::snoop_idx_t       i_snp_expire_idx,
+    input  gen_t                             i_snp_expire_count,
     output logic                             o_snp_start_valid,
     output dcb_filter_pkg::snoop_idx_t       o_snp_start_idx,
     output logic                             o_snp_start_resend,
+    output gen_t                             o_snp_start_count,
     output logic                       [1:0] o_snp_stop_valid,
     output dcb_filter_pkg::snoop_idx_t [1:0] o_snp_stop_idx,
 
@@ -566,10 +568,12 @@ module dcb_trackers
       .o_start_valid   (o_snp_start_valid),
       .o_start_idx     (o_snp_start_idx),
       .o_start_resend  (o_snp_start_resend),
+      .o_start_count   (o_snp_start_count),
       .o_stop_valid    (o_snp_stop_valid),
       .o_stop_idx      (o_snp_stop_idx),
       .i_expire_valid  (i_snp_expire_valid),
       .i_expire_idx    (i_snp_expire_idx),
+      .i_expire_count  (i_snp_expire_count),
       .o_err_valid     (o_filter_err_valid),
       .o_err           (o_filter_err),
       .o_err_lost      (o_filter_err_lost)

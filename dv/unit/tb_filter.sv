@@ -127,7 +127,9 @@ module tb_filter;
   fab_rsp_t hrsp = '0;
   logic expire_valid = 0;
   snoop_idx_t expire_idx = '0;
+  gen_t expire_count = '0;
   logic [SNOOP_DEPTH-1:0] timer_start, timed;
+  gen_t [SNOOP_DEPTH-1:0] timer_count;
   logic lost;
   logic drain = 0, stale_clear = 0, sweep_start = 0, sweep_done, idle;
   logic err_valid;
@@ -202,7 +204,9 @@ module tb_filter;
       .i_hdat('0),
       .i_expire_valid(expire_valid),
       .i_expire_idx(expire_idx),
+      .i_expire_count(expire_count),
       .o_timer_start(timer_start),
+      .o_timer_count(timer_count),
       .o_timed(timed),
       .o_lost(lost),
       .i_drain(drain),
@@ -258,6 +262,23 @@ module tb_filter;
       if (cfl_req_valid && cfl_req_ready) cfl_q.push_back(cfl_req);
     end
   end
+
+  // containment stub: each timer keeps the count sent with its last start
+  gen_t started_count[SNOOP_DEPTH];
+
+  always @(posedge clk) begin
+    for (int e = 0; e < SNOOP_DEPTH; e++) begin
+      if (timer_start[e]) started_count[e] = timer_count[e];
+    end
+  end
+
+  task automatic expire(input int entry, input gen_t count);
+    expire_valid = 1'b1;
+    expire_idx = snoop_idx_t'(entry);
+    expire_count = count;
+    tick();
+    expire_valid = 1'b0;
+  endtask
 
   // cycle each operation entered the lookup, for cases whose order the filter picks
   longint far_enter[int];
@@ -483,6 +504,10 @@ module tb_filter;
     int n;
     int start;
     int e_count;
+    int entry;
+    gen_t old_count;
+    msg_hdr_t resent;
+    longint reused_line;
 
     $display("tb_filter: FILTER_SETS %0d PA_WIDTH %0d SNOOP_DEPTH %0d", FILTER_SETS, PA_WIDTH,
              SNOOP_DEPTH);
@@ -642,6 +667,44 @@ module tb_filter;
     wait_res(r);
     check(r.outcome == FRES_NOT_E, "line left in S after the snoop");
     model_ways[set_of(line)][model_find(line)].state = 1;
+
+    // An expiry of the entry's previous snoop that arrives after the entry is taken again is
+    // dropped, and the first expiry of the new snoop sends it again.
+    reused_line = longint'(FILTER_SETS) * 6 + 201;
+    far_read(1, 47, reused_line, "read unique for a reused snoop entry");
+    local_snoop(FSNP_SHARED, 104, reused_line);
+    wait_q_snp(m, ok);
+    entry = int'(m.tag);
+    old_count = started_count[entry];
+    if (ok) send_rsp(LOP_SNP_RESP_S, m);
+    tick(15);
+    check(frsp_q.size() == 1 && frsp_q[0].opcode == FRSP_SNP_RESP_S && frsp_q[0].id == 104,
+          "first snoop of the entry answered");
+    frsp_q.delete();
+    model_ways[set_of(reused_line)][model_find(reused_line)].state = 1;
+    local_snoop(FSNP_UNIQUE, 105, reused_line);
+    expire(entry, old_count);
+    wait_q_snp(m, ok);
+    check(ok && m.opcode == LOP_SNP_UNIQUE && int'(m.tag) == entry,
+          "second snoop takes the same entry");
+    tick(5);
+    check(started_count[entry] != old_count, "second snoop timed with a new count");
+    expire(entry, started_count[entry]);
+    wait_q_snp(resent, ok);
+    check(ok && resent.opcode == LOP_SNP_UNIQUE && resent.tag == m.tag && resent.gen != m.gen,
+          "first expiry of the second snoop sends it again");
+    if (ok) send_rsp(LOP_SNP_RESP_I, resent);
+    tick(15);
+    check(frsp_q.size() == 1 && frsp_q[0].opcode == FRSP_SNP_RESP_I && frsp_q[0].id == 105
+          && fdat_q.size() == 0, "resent snoop answered SnpResp_I");
+    check(snp_q.size() == 1 && snp_q[0].opcode == LOP_SNP_CANCEL && snp_q[0].tag == m.tag
+          && snp_q[0].gen == m.gen, "SnpCancel of the first send follows the resend");
+    if (snp_q.size() > 0) send_rsp(LOP_SNP_CANCEL_ACK, snp_q.pop_front());
+    check(err_q.size() == 1 && err_q[0].cause == ERR_TIMEOUT && err_q[0].gen == m.gen,
+          "one timeout logged");
+    frsp_q.delete();
+    err_q.delete();
+    model_ways[set_of(reused_line)][model_find(reused_line)].valid = 0;
 
     // SnpResp_S to a SnpUnique is illegal
     local_snoop(FSNP_UNIQUE, 102, line);
