@@ -393,7 +393,7 @@ module dcb_regs
   end
 
   // the lost count lives with the log, and any write here clears it
-  assign o_log_pop = rd_access && sel_log_head1;
+  assign o_log_pop = rd_access && sel_log_head1 && i_log_valid;
   assign o_log_overflow_clear = wr_access && sel_log_status;
 
   // read views
@@ -512,6 +512,10 @@ module dcb_regs
     );
   endproperty
 
+  property p_pop_nonempty;
+    @(posedge i_clk) disable iff (!i_rst_n) o_log_pop |-> i_log_valid;
+  endproperty
+
   property p_log_count;
     @(posedge i_clk) disable iff (!i_rst_n)
         (32'(i_log_count) <= ERR_LOG_DEPTH) && (i_log_valid == (i_log_count != '0));
@@ -560,6 +564,8 @@ module dcb_regs
   assert property (p_access_follows_setup);
   a_access_stable :
   assert property (p_access_stable);
+  a_pop_nonempty :
+  assert property (p_pop_nonempty);
   a_log_count :
   assert property (p_log_count);
   a_record_fate :

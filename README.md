@@ -102,25 +102,42 @@ default, 1,200 in `.ci/run` because its tests run instrumented) and
 | read data cycles, 128 reads outstanding, 100-cycle round trip, footprint within the far filter | at least 95% | 95.2% (20.0 lines per header flit, 128 reads outstanding) | `make test` (test `throughput`) |
 | read data cycles with the far filter full (every read costs a back-invalidation) | reported only | 43.2% (1.0 line per header flit, one back-invalidation per read) | `make test` (test `throughput_filter_full`) |
 | injected bad messages logged with the right cause | at least 99% | 210 of 210 (seed 1), 269 of 269 (seed 2), with the testbench link keeping the link's order | `make test` (tests `faults`, `faults_s2`) |
-| RTL line and branch coverage over the CI test list | at least 90% each | 97.1% of lines (1,810 of 1,864), 96.5% of branches (1,295 of 1,342) | `make test` then `make coverage-report` |
-| test plan cover points | every point hit | 92 of 94 hit, 2 listed as known misses | `make test` then `make coverage-report` |
-| mutant rows killed by the test named in their row | every row killed or proved equivalent, at most two waived | 27 of 30 killed (M35, drawn after the table's run, killed by `scripts/mutants.py run M35`), 1 proved equivalent (M34), 2 waived | `make mutants` |
-| worst setup slack at 575 MHz, slow corner, after synthesis | 0 ps or more | -2,911 ps with the ABC area script on this revision's RTL before the late-answer change (best figure -1,198 ps, an older tree mapped with the speed script) | `make synth` |
-| cells after synthesis, default sizes | | 1,192,254 (2.15E+05 µm²), ABC area script, same RTL as the slack above | `make synth` |
-| worst setup slack at 575 MHz, slow corner, reduced top (TRACKER_DEPTH 32, FILTER_SETS 256, PA_WIDTH 52), ABC area script | 0 ps or more | -2,835 ps, on this revision's RTL before the WriteDataCancel and late-answer changes | `make gl-sta` |
-| cells after synthesis, reduced top | | 808,725, same RTL as the slack above | `make gl-netlist` |
-| worst setup slack per unit at 575 MHz, slow corner, default sizes, ABC area script, unit SDC, on the RTL before this revision's redesign | 0 ps or more | conflict unit -960.3, link transmit -924.5, outbound tracker -845.9, inbound tracker -762.1, link receive -308.9, fabric input -188.7, registers -125.3; remote filter, containment and fabric output did not finish | `make synth-units` |
-| cells per unit after synthesis, default sizes, same RTL as the row above | | link receive 304,021 (header pool 186,471), conflict unit 250,772, inbound tracker 170,481, outbound tracker 90,641, link transmit 76,352, fabric input 17,552, registers 7,092 | `make synth-units` |
-| gate-level reset from X in Icarus, reduced top | every control output known | known after 8 reset cycles, on the RTL before this revision's changes | `make gl-x` |
+| RTL line and branch coverage over the CI test list | at least 90% each | 97.1% of lines (1,810 of 1,864), 96.5% of branches (1,295 of 1,342), on the previous revision | `make test` then `make coverage-report` |
+| test plan cover points | every point hit | 92 of 94 hit on the previous revision, the other two hit since by `linkdown_sweep_drop` and `linkdown_poison_full` alone | `make test` then `make coverage-report` |
+| mutant rows killed by the test named in their row | every row killed or proved equivalent, at most two waived | 27 of 30 killed, 1 proved equivalent (M34), 2 waived, on the previous revision | `make mutants` |
+| worst setup slack at 575 MHz, slow corner, after synthesis, default sizes | 0 ps or more | -2,630.5 ps, 1,095,852 cells (2.08E+05 µm²), on the RTL of the first redesign round (before the pipeline registers of this revision), ABC area script | `make synth` |
+| worst setup slack at 575 MHz, slow corner, reduced top (TRACKER_DEPTH 32, FILTER_SETS 256, PA_WIDTH 52), ABC area script | 0 ps or more | -2,835 ps, 808,725 cells, on an older revision | `make gl-sta` |
+| worst setup slack per unit at 575 MHz, slow corner, default sizes, unit SDC | 0 ps or more | see the unit table below | `make synth-units` |
+| gate-level reset from X in Icarus, reduced top | every control output known | known after 8 reset cycles, on an older revision | `make gl-x` |
+
+Each unit synthesized alone at the default sizes (`make synth-units`, ABC
+area script for every unit so that the figures compare with the full-size
+run, slow corner, `syn/units/constraint.sdc`). The first columns are the
+RTL of the first redesign round, the last ones this revision's RTL before the
+two last fixes (the outbound tracker's parked requests and the snoop
+tracker's allocation count), which were not synthesized.
+
+| unit | cells before | slack before, ps | cells | slack, ps | register to register, ps | worst path |
+|---|---|---|---|---|---|---|
+| remote filter | 160,615 | -2,886.6 | 156,091 | -1,230.2 | -1,230.2 | snoop tracker entry table through the home-side pick into the wake flag |
+| link receive | 225,711 | -332.2 | 331,282 | -305.0 | +54.1 | `i_flush` into the header pool entries |
+| inbound tracker | 167,486 | -794.1 | 175,258 | -312.6 | -74.5 | `i_expire_idx` through the write unit into the filter's held flags |
+| outbound tracker | 88,642 | -758.5 | 90,438 | -281.6 | +222.3 | `i_sent` through the state select into the answer flags |
+| conflict unit | 250,971 | -957.2 | 269,083 | -29.1 | +481.1 | port B's registered commit entry to `o_b_res_outcome` |
+| link transmit | 76,352 | -924.5 | 82,634 | -111.2 | -111.2 | registered drain through the credit choice into the spendable credit |
+| containment | 81,488 | -607.3 | 79,225 | -498.4 | +623.6 | `i_tx_err_valid` to `o_rec_lost` |
+| fabric input | 17,482 | -188.7 | 17,128 | +412.6 | +1,378.9 | `i_req_ready` to `o_req_ready` |
+| fabric output | 20,982 | +197.5 | 20,982 | +197.5 | +966.1 | `i_in_dat_valid` into the data hold registers |
+| registers | 7,092 | -125.3 | 7,149 | +30.5 | +1,213.2 | `i_apb_paddr` to `o_log_overflow_clear` |
 
 ## Verification
 
 | check | what runs |
 |---|---|
-| unit testbenches | link receive pools (every consumer stalled in turn), remote filter (three sizes, with the eviction races), conflict unit (waiter order) |
+| unit testbenches | link receive pools (every consumer stalled in turn), remote filter (four sizes, one with 16 snoop entries, with the eviction races), conflict unit (waiter order) |
 | register header | `sw/dcb_regs.h` against the register block |
-| two-socket testbench | directed cases in `dv/tests/cases/`, random traffic with backpressure, random contention on hot lines of both homes at link delays of 1, 20 and 100 cycles (with one-set, paired-WriteBack, held-snoop and imprecise-home variants, two heavy-load seeds that make caches cancel WriteBack data, and a link-down seed), directed cover-point tests (pool overrun, credits at zero, exhausted generations, repeated far tags, link down swept across chosen tracker states, each bridge reset alone), late snoop data after a resent snoop, local-home snoops swept across the end of a back-invalidation, the bad-input stream with the fault matcher, registers over APB, latency and throughput, with the formal properties bound as concurrent assertions |
-| formal | SymbiYosys at small sizes: entries freed once (outbound tracker and CompAck table to depth 12, inbound tracker to depth 9), one transaction per line per direction (conflict unit, depth 9), transmit credits (k-induction), receive credit room and both pools (link receive depth 8, header pool depth 5), answer within the timeout bound (outbound tracker with its timers, depth 28), snoop tracker freed once and a joined snoop keeps its entry (12 entries, depth 8), and mutant M34 equivalent to conflict port B under the outbound tracker's arrived rule (abc pdr, unbounded). |
+| two-socket testbench | directed cases in `dv/tests/cases/`, random traffic with backpressure, random contention on hot lines of both homes at link delays of 1, 20 and 100 cycles (with one-set, paired-WriteBack, held-snoop and imprecise-home variants, two heavy-load seeds that make caches cancel WriteBack data, and a link-down seed), directed cover-point tests (pool overrun, credits at zero, exhausted generations, repeated far tags, link down swept across chosen tracker states, each bridge reset alone), contention with a faulty far side (repeated tags, late answers, resent snoops, a far bridge that keeps its link enable low), directed meeting tests that sweep two events on one entry, line or set across each other cycle by cycle, late snoop data after a resent snoop, local-home snoops swept across the end of a back-invalidation, the bad-input stream with the fault matcher, registers over APB, latency and throughput, with the formal properties bound as concurrent assertions |
+| formal | SymbiYosys at small sizes: entries freed once (outbound tracker and CompAck table to depth 12, inbound tracker to depth 9), one transaction per line per direction (conflict unit, depth 9), transmit credits (k-induction), receive credit room and both pools (link receive depth 8, header pool depth 5), answer within the timeout bound (outbound tracker with its timers, depth 28), snoop tracker freed once and a joined snoop keeps its entry (12 entries, depth 10), and mutant M34 equivalent to conflict port B under the outbound tracker's arrived rule (abc pdr, unbounded). |
 | coverage | line and branch coverage of `rtl/` and the cover points of `doc/verification.rst` |
 | mutants | `make mutants`: the 30 rows of `dv/mutants/mutants.tsv` against the test or equivalence proof named in each row |
 | protocol models | `make model`: message-level and pipeline-level rumur models |
@@ -128,156 +145,139 @@ default, 1,200 in `.ci/run` because its tests run instrumented) and
 ## Known issues
 
 Tests that fail stay in the suite. Each is listed with its reason in
-`dv/tests/known_failures.list`, as are the cover points no test reaches yet;
-they run in CI and do not fail it. This revision is not releasable: timing at
-575 MHz is not met, only the registers have signed off in layout on this
-revision, and the gate-level test has not run.
+`dv/tests/known_failures.list`; they run in CI and do not fail it. This
+revision is not releasable: timing at 575 MHz is not met, two faults of the
+bridge found by the contention tests are open (below), only the registers
+have signed off in layout, and the gate-level test has not run.
 
 - A reset of a bridge alone, without a drain first, loses the lines of its
-  socket that the far socket holds E. They read back later with the home's older
-  value, unpoisoned. The specification's reset section states this and requires
-  software to clear `CTRL.LINK_EN` and wait for `STATUS.QUIESCED` before such a
-  reset, so that the drain poisons those lines. `reset_mid` and
+  socket that the far socket holds E. They read back later with the home's
+  older value, unpoisoned. The specification's reset section states this and
+  requires software to clear `CTRL.LINK_EN` and wait for `STATUS.QUIESCED`
+  before such a reset, so that the drain poisons those lines. `reset_mid` and
   `reset_first_access` reset without a drain and expect the loss.
-- Timing at 575 MHz is not met. The miss was listed after two real attempts
-  with its best figure, -1,198 ps worst setup slack at the slow corner after
-  synthesis of the full design (`make synth`, on an older tree mapped with
-  the speed script). The full design on the RTL before this revision's
-  redesign times at -2,911 ps (`make synth`, ABC area script, 1,192,254 cells),
-  and the reduced top at -2,835 ps (`make gl-sta`). Those worst paths run
-  from the filter store's write-queue set register through the filter's
-  decision into the snoop tracker's entry update. This revision redesigns that
-  logic: the filter's result stage is split so that the tag compare and the
-  hit, valid and E masks are registered before the decision, the inbound
-  tracker's pin-way compare is registered, the snoop tracker's entry update is
-  per-entry next-state logic, the outbound, inbound and conflict tables decode
-  every event per entry, the header pool writes through a one-hot slot decode
-  and reads queue heads through a one-hot head, and conflict port A offers its
-  result whatever the outbound tracker's hold. Synthesized alone at the
-  default sizes, the decision stage gains 70 ps (+794.0 ps), the filter store
-  keeps +86.3 ps, the outbound tracker table goes from -210.7 to +101.8 ps and
-  the inbound tracker table from +143.7 to +277.9 ps. The header pool at 32
-  entries goes from 52,191 to 32,411 cells and from -10.8 to +8.0 ps. These
-  are module runs with the stock flow and the layout SDC, made by hand during
-  the redesign. `make synth-units`, whose table above was measured on the
-  RTL before the redesign, and a full-size `make synth` have not yet run on
-  this revision, so the redesign's effect on the unit and block figures is not
-  measured. The failing paths of that table are the conflict unit's port B
-  result into the inbound table's successor update (-852.7 ps register to
-  register), link transmit's send queue read pointer into its credit counters
-  (-335 ps), and port paths that cross a neighbouring unit in the same cycle.
-  The crossings of two unit boundaries in one cycle around the outbound
-  tracker, containment and the registers are now registered. Timer expiries
-  leave containment from a register, and each tracker drops an expiry for the
-  entry whose timer start it gave in the previous cycle. The request register
-  moved from the fabric input into the outbound tracker, which compares its
-  waiting WriteBacks with the taken line itself and offers the port A lookup
-  from its own registers. The outbound entry frees and CompAck-table
-  allocations reach the conflict unit from registers. A read is reported free
-  when it moves into the CompAck table, so the read loop keeps its length,
-  and any other entry freed with no other entry free is offered again one
-  cycle later than before. Containment registers the log pop. The
-  conflict unit's side of the free vector is unchanged. Measured alone with
-  `make synth-unit-<unit>` (ABC area script, slow corner) on this revision:
-  outbound tracker 90,438 cells and -281.6 ps (from -758.5 ps on the tree
-  before), its worst paths from the data-flit-sent stream (`i_sent`) through
-  the 128-way state select into the answer flags; fabric input 17,128 cells
-  and +412.6 ps; registers 7,149 cells and +30.5 ps; containment 79,225 cells
-  and -498.4 ps (from -607.3 ps), its worst path from the units' fault
-  streams through the drop count of a full merge queue to `o_rec_lost`.
+- Timing at 575 MHz is not met. The miss was first listed with -1,198 ps
+  after two attempts at flow settings. Two rounds of RTL redesign followed.
+  The first (per-entry table updates, the split filter result stage, the
+  one-hot header pool) measures -2,630.5 ps at full size (`make synth`,
+  1,095,852 cells), its worst path running from the data pool's read
+  register through the snoop tracker's far-answer judgement into the entry
+  update and the wake flag. The second, in this revision, registers the
+  crossings between units and the snoop tracker's inputs, applies the
+  conflict unit's table updates a cycle after their results and precomputes
+  link transmit's spendable credit. It brings every unit to within 500 ps
+  except the remote filter (-1,230.2 ps), and the conflict unit to -29.1 ps
+  (unit table above). The full-size synthesis and `make gl-sta` have not run
+  on it, because the full-size run takes about three hours. Paths still
+  failing: the snoop tracker's home-side pick of 32 entries (a ripple chain)
+  into an unbuffered net of fanout 159 and the entry next state, the pin ways
+  into the filter's far result, containment's record-lost count, link
+  transmit's drain into its credit choice, and the outbound tracker's
+  data-flit-sent free through its state select. The outbound tracker's send
+  path for parked requests (a 128-entry pick, a RAM read) has not been
+  timed. Unit synthesis takes no buffering of high-fanout nets, so nets of
+  fanout 80 to 160 cost 350 to 750 ps each in these figures.
+- Link receive grew from 225,711 to 331,282 cells (33,900 to 43,300 µm²)
+  when the header pool's entry writes and queue-head reads moved into their
+  own modules, because each is mapped on its own. Its logic did not change.
+- Two contention seeds that passed before this revision's pipeline registers
+  now fail: `race_d100_s35_hold` logs one orphan response in fault-free
+  traffic, and `race_d100_s53_far_faults` one duplicate CancelAck with no
+  resent Cancel seen. They may be second answers of legally resent Cancels,
+  but neither has been analysed to the end.
+- Local-home snoops after a drain are answered only at the next link up
+  (`race_d20_s51_far_linkdown` trace, bridge 0: far reads finish their local
+  side in the drain, and home snoops at cycles 29526 and 29542 are answered
+  at 33557 and 33560). The specification's drain clears the filter, so such a
+  snoop must get SnpResp_I at once. This is a hang while the link stays down.
+  It is not fixed, and no test that fails only for it exists yet.
+- `race_heavy_s62_far_faults` fails with a link down at cycle 1492 that has
+  no injected cause and an answer-bound assertion at cycle 16535; it has not
+  been analysed. `race_d20_s51_far_linkdown` fails only because its
+  fault-free check counts the link-down records (cause 15) that the option
+  causes on purpose. `race_d100_s65_far_faults_stall` fails because its
+  WriteBack guard does not cover the fabric stalls, so a WriteBack times out
+  after it has left.
+- The snoop timers carry a 3-bit allocation count, and an expiry is taken
+  only when its count matches the entry's. The count could wrap if one entry
+  were allocated eight times before any of its new timer starts reached
+  containment, which is argued, not proved. Containment still takes the link
+  down on the expiry of a resent snoop's timer that the tracker drops as
+  stale.
+- After a link up, new lookups wait until every parked request has been
+  sent, and requests behind them wait untimed in the request registers while
+  the far side returns REQ credits slowly. The outbound tracker's timeout
+  proof counts the bound from the take out of the request register, not from
+  acceptance at the fabric port, and a request can wait in that register
+  while the tracker is full or quiesced.
+- The conflict unit registers the home's answered mark before the local-home
+  snoop compare, so a snoop that reaches the compare in the cycle after the
+  answer is treated as unanswered. The design review argues this safe
+  (the home snoops the bridge only after its CompAck, which follows the data
+  flit), and no test lands that exact cycle.
 - The filter holds a lookup of a set in the cycle after a lookup of the same
   set, so back-to-back accesses to one set run at half rate. Lookups of other
   sets start every cycle, and the throughput and latency figures above are
   unchanged.
-- A far WriteBack that misses the filter while a back-invalidation of its
-  line waits is answered as held E with way 0, and the inbound tracker may
-  then pin way 0 of that set for it. This could keep an unrelated line held E
-  out of the drain sweep's mask while the set is cleared. It was seen by
-  reading the RTL and has not been worked through or tested.
 - The header pool merges the next-pointer writes of one flit without
   priority, which relies on the link addresses of one cycle being distinct.
   An assertion checks it in simulation only, because the pool's proof reads
   the RTL without assertions.
-- Layout (`make pnr`) now lays out each unit whole at reduced sizes: link
+- Layout (`make pnr`) lays out each unit whole at reduced sizes: link
   transmit (QUEUE_DEPTH 8, DATA_DEPTH 32), registers (TRACKER_DEPTH 32,
   FILTER_SETS 256, PA_WIDTH 44), fabric input and output (LINE_W 38),
   containment (TRACKER_DEPTH 32), both trackers and the conflict unit
-  (TRACKER_DEPTH 32, LINE_W 38) and the remote filter with its macros
-  (FILTER_SETS 256, LINE_W 38). Link receive runs at its default sizes,
-  because the header pool depth and the snoop tracker depth are package
-  constants and no unit takes them as parameters, so link receive and the
-  filter cannot yet be reduced below about 40,000 cells. The minimum input
-  delay is 32 ps, the smallest fast-corner clock-to-output delay of the
-  library's flops, and the minimum output delay of 20 ps has no written
-  reason yet. Cells after synthesis (`make pnr-synth-<unit>`): registers
-  4,448, fabric input 14,056, fabric output 16,630. The registers sign off
-  at both corners on this revision's RTL (`make pnr-regs`, then the check of
-  `make pnr-check` for that unit): 4,573 cells, every net routed, no DRC
-  violation, worst setup slack 115.7 ps at WC and 520.7 ps at BC, worst hold
-  slack 45.7 ps at WC and 38.6 ps at BC. `make pnr-check` as a whole fails,
-  because no other unit has finished layout on this revision. The three
-  units that signed off on earlier trees (link receive credits, link receive
-  errors, link transmit credits) were parts of units now laid out whole.
-- Gate level: `make gl-test` now compiles the netlist model without C++
-  optimization to shorten its build. It has not built or run. On the RTL
-  before this revision's redesign, `make gl-netlist` synthesized the reduced
-  top in about 75 minutes (808,725 cells, the header pool alone 186,507) and
-  `make gl-x` passed (every control output known after 8 reset cycles,
-  started from X in Icarus). Neither has run on this revision.
-- M07 and M23 are waived with their reasons in `dv/mutants/waivers.tsv`. M22
-  left the table because the split filter stage removed its line, and M35 was
-  drawn for the filter in its place.
-- Three contention seeds with a faulty far side (`race_d20_s51_far_faults`,
-  `race_d1_s52_far_faults`, `race_d100_s53_far_faults`) fail. Their far side
-  repeats tags and answers late, and the link goes down several times without
-  an injected cause. After a link up one bridge logs CancelAcks as orphan
-  responses, and two seeds fail the answer-time assertion after such a link
-  down. The likely cause is in the stimulus (WriteBacks queued before the
-  late window reach the held home and time out), but no analysis has
-  confirmed it. The link monitor's check of a CompData_E against a
-  ReadShared compares tags without generations and raises false alarms when
-  a timed-out ReadUnique's tag is reused. Conflict row 5 is hit in random
-  traffic by `race_d20_s51_far_faults`, and row 13 is still reached only by
-  the directed test `late_home`.
-- The test plan figure above predates `linkdown_sweep_drop` and the present
-  `linkdown_poison_full`, which reach the points `down.out.drop` and
-  `down.in.poison`. A coverage build ran only those two tests and hit both,
-  and the whole coverage run has not been repeated.
-- The testbench link now keeps the link's order in every test. The cases
-  that used to reach their race only through a message passing an earlier one
-  were reworked (`model_victim_under_snoop` now holds a fabric output
-  instead). The order-dependent logic found in link receive, both trackers,
-  the conflict unit and the filter is listed in the microarchitecture under
-  Message order, and none of it serves only such orders. The search was not
-  a line-by-line review of those units.
+  (TRACKER_DEPTH 32, LINE_W 38), the remote filter with its macros
+  (FILTER_SETS 256, LINE_W 38, SNOOP_DEPTH 16, SNOOP_FLOOR 4) and link
+  receive (HDR_DEPTH 32, DAT_DEPTH 32). The filter at those sizes is 121,164
+  cells after synthesis (`make pnr-synth-filter`), because below 32 entries
+  the snoop data buffer leaves the register-file macros, and link receive's
+  logic outside its pools is already about 41,000 cells, so neither gets
+  under 40,000 cells. The minimum input delay is 32 ps (the fastest flop's
+  clock-to-output at the fast corner), and the minimum output delay is now
+  -34 ps (the largest hold time of the flop synthesis maps to, at the fast
+  corner). The registers signed off at both corners with the previous
+  minimum output delay of 20 ps (4,573 cells, worst setup slack 115.7 ps at
+  WC, worst hold slack 38.6 ps at BC) and have not been laid out again.
+  FABRIC_OUT_LAYOUT
+  `make pnr-check` as a whole fails, because the other units have not
+  finished layout.
+- The link receive unit testbench at the reduced pool sizes
+  (`make unit-link_rx.32_32`) fails 3 of its 20 cases (running-count
+  recovery, error flood, backpressure), which have not been analysed, so it
+  is not in the unit test list.
+- Gate level: `make gl-test` compiles the netlist model without C++
+  optimization and has not built or run. `make gl-netlist` and `make gl-x`
+  passed on an older revision (808,725 cells, every control output known
+  after 8 reset cycles) and have not run on this one.
+- M07 and M23 are waived with their reasons in `dv/mutants/waivers.tsv`.
+- Conflict rows 5 and 13 are now hit in random traffic by the faulty-far-side
+  seeds. Row 9 is hit only by `race_d100_s65_far_faults_stall`, which fails,
+  and the printed counts of rows 3, 4, 5, 6 and 11 in those seeds were too
+  high before the cover monitor learned to retire requests at their
+  CancelAck.
+- The testbench link keeps the link's order in every test. The
+  order-dependent logic found in link receive, both trackers, the conflict
+  unit and the filter is listed in the microarchitecture under Message order,
+  and none of it serves only orders the link cannot produce. The search was
+  not a line-by-line review of those units.
 - The parameter corners are not in CI and have not run on this revision. At
-  the small corner `make corner-small` passed all 39 of its tests on the
-  previous revision, and at the large corner `make corner-large` passed all 41
+  the small corner `make corner-small` passed all 39 of its tests two
+  revisions ago, and at the large corner `make corner-large` passed all 41
   with 1,800 s per test on an older one.
-- `.ci/run` took 37 minutes on a clean clone of this revision's RTL with an
-  empty HOME (tests 2,214 s, mutants 2,212 s and formal 615 s side by side),
-  against an aim of half an hour, while four unit syntheses, two layouts and
-  three proof runs from outside it shared the 8-core machine. No unloaded run
-  has been timed. In that run the outbound tracker's timeout proof (depth 27,
-  abc bmc3) stopped at its 540 s limit at depth 25. Of three runs of the same
-  proof made beside it on the same loaded machine, one passed and two stopped
-  at the limit, and one of those was on the RTL before this revision. On the
-  final tree with the machine nearly idle, `make formal` (four proofs at once)
-  passed all 16 tasks, the timeout proof in 213 s. The proof took 240 to
-  510 s on earlier revisions and passed in every earlier CI run. The tests now run at lower priority than the proofs so that the proofs
-  keep whole cores. No other engine was faster.
+- CI_TIMING
 - The message-level rumur model runs its WriteBack-in-fabric variant in
   `make model` with one requesting core in socket 0 (391,882 states). The cut
   leaves out the states where both cores of socket 0 hold or request the line
   while a WriteBack waits in the fabric, which the model still checks without
   that variant. The pipeline model does not include the per-line waiter
-  queues, the registered readies of the conflict unit or the filter's
-  same-set hold.
+  queues, the registered readies of the conflict unit, the filter's same-set
+  hold or this revision's pipeline registers.
 - WriteDataCancel reaches the bridge only from the heavy contention seeds
   (`race_heavy_s7`, `race_heavy_s11`, 7 to 11 cancels each), because the
   directed cases cannot hold a WriteBack in the fabric while a snoop takes its
   data. A far Cancel that names a WriteBack whose WriteDataCancel was already
   taken still removes the filter entry, which a correct far bridge never
   causes.
-- The RTL is about 21,600 lines against the requirements' guide of 7,000 to
+- The RTL is about 22,800 lines against the requirements' guide of 7,000 to
   9,000. Every file is within about 600 lines of logic.
