@@ -347,7 +347,7 @@ task automatic race_setup(int lines, int queue, int pct, int bp);
     rf.strict_outcomes = 0;
     rf.grant_order_on = 0;
   end
-  for (int d = 0; d < 2; d++) link.dir[d].predict_cancel_again = race_far_late > 0;
+  for (int d = 0; d < 2; d++) link.dir[d].predict_cancel_again = race_far_late > 0 || race_hold > 0;
   start_cover();
 endtask
 
@@ -372,7 +372,8 @@ task automatic race_report();
   if (race_far_late > 0 || race_dup_tags > 0)
     print_err_counts(1, 17'(1 << C_LATE | 1 << C_DUP_FAR_TAG | 1 << C_TIMEOUT | 1 << C_ORPHAN |
                             1 << C_DUPLICATE));
-  else if (race_hold > 0) print_err_counts(1, 17'(1 << 6 | 1 << 13));
+  else if (race_hold > 0)
+    print_err_counts(1, 17'(1 << C_LATE | 1 << C_TIMEOUT | 1 << C_ORPHAN | 1 << C_DUPLICATE));
   else print_err_counts(1);
 endtask
 
@@ -401,7 +402,7 @@ task automatic test_race(int lines, int queue, int pct, int bp, int ncycles);
   end
   wait_idle_bounded((race_hold > 0 || race_far_late > 0) ? 16 * 1024 : 3 * timeout_cycles(),
                     "race");
-  if (race_dup_tags > 0 || race_far_late > 0) race_match_faults();
+  if (race_dup_tags > 0 || race_far_late > 0 || race_hold > 0) race_match_faults();
   race_report();
 endtask
 
