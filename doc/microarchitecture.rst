@@ -983,8 +983,9 @@ counter that counts every record that reaches the merge, including records
 lost to a full log. The lost count adds records dropped at a full log, at a
 full merge queue and, reported by the units, at a full queue in the outbound
 tracker, the snoop tracker, link transmit or link receive. The unit counts are summed in a
-register first, which adds one cycle. The log pop from the registers is taken
-into a register before it reaches the log. The pop therefore acts one cycle
+register first, which adds one cycle. The registers raise the log pop only
+while the log holds a record, and the pop is taken into a register before it
+reaches the log. The pop therefore acts one cycle
 after the read of ``ERR_LOG_HEAD1``, and the next APB transfer, which starts
 at least two cycles after it, already sees the new head.
 

@@ -146,9 +146,9 @@ tracker's allocation count), which were not synthesized.
 
 Tests that fail stay in the suite. Each is listed with its reason in
 `dv/tests/known_failures.list`; they run in CI and do not fail it. This
-revision is not releasable: timing at 575 MHz is not met, two faults of the
-bridge found by the contention tests are open (below), only the registers
-have signed off in layout, and the gate-level test has not run.
+revision is not releasable: timing at 575 MHz is not met, a hang of
+local-home snoops after a drain is open (below), only the registers have
+signed off in layout, and the gate-level test has not run.
 
 - A reset of a bridge alone, without a drain first, loses the lines of its
   socket that the far socket holds E. They read back later with the home's
@@ -180,11 +180,16 @@ have signed off in layout, and the gate-level test has not run.
 - Link receive grew from 225,711 to 331,282 cells (33,900 to 43,300 µm²)
   when the header pool's entry writes and queue-head reads moved into their
   own modules, because each is mapped on its own. Its logic did not change.
-- Two contention seeds that passed before this revision's pipeline registers
-  now fail: `race_d100_s35_hold` logs one orphan response in fault-free
-  traffic, and `race_d100_s53_far_faults` one duplicate CancelAck with no
-  resent Cancel seen. They may be second answers of legally resent Cancels,
-  but neither has been analysed to the end.
+- `race_d100_s53_far_faults` passed just before this revision's pipeline
+  registers and now fails. Bridge 0 resends a Cancel 10 cycles after the
+  CancelAck of its first send has arrived, because the send register checks
+  the stale mark only as the Cancel leaves, and the second CancelAck is then
+  logged as a duplicate response. The specification gives no limit on the
+  time from a CancelAck's arrival to the clearing of its stale mark, so it
+  is not settled whether the bridge or the check must change.
+  `race_d100_s35_hold` failed the same way on this revision until its check
+  learned to expect the second answer of a Cancel resent before the first
+  answer arrived, as the specification allows.
 - Local-home snoops after a drain are answered only at the next link up
   (`race_d20_s51_far_linkdown` trace, bridge 0: far reads finish their local
   side in the drain, and home snoops at cycles 29526 and 29542 are answered
