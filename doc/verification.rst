@@ -558,13 +558,11 @@ coverage run. The proofs start longest first. The two-socket
 testbench is built once for the tests and coverage, and ``make mutants``
 builds its own copy with the deliberate test bugs armed.
 
-One whole ``.ci/run`` has been timed since the parts run side by side, on a
-clean clone with an empty HOME, before the priorities and the test limit
-above were set. It took 37 minutes (tests 2,214 s, mutants 2,212 s, formal
-615 s), while four unit syntheses, two layouts and three proof runs from
-outside it shared the 8-core machine. The slowest instrumented tests were
-``faults`` (504 s) and ``faults_s2`` (449 s). The timeout proof stopped at
-its limit in that run.
+A whole ``.ci/run`` of this revision, on a clean clone with an empty HOME,
+took 36 minutes (tests 2,174 s, mutants 1,775 s, formal 310 s), while one
+layout with two threads ran beside it. The instrumented testbench build takes
+about 10 minutes, and the slowest instrumented tests were ``faults`` (458 s)
+and ``faults_s2`` (444 s).
 
 Protocol models
 ---------------

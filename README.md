@@ -102,9 +102,9 @@ default, 1,200 in `.ci/run` because its tests run instrumented) and
 | read data cycles, 128 reads outstanding, 100-cycle round trip, footprint within the far filter | at least 95% | 95.2% (20.0 lines per header flit, 128 reads outstanding) | `make test` (test `throughput`) |
 | read data cycles with the far filter full (every read costs a back-invalidation) | reported only | 43.2% (1.0 line per header flit, one back-invalidation per read) | `make test` (test `throughput_filter_full`) |
 | injected bad messages logged with the right cause | at least 99% | 210 of 210 (seed 1), 269 of 269 (seed 2), with the testbench link keeping the link's order | `make test` (tests `faults`, `faults_s2`) |
-| RTL line and branch coverage over the CI test list | at least 90% each | 97.1% of lines (1,810 of 1,864), 96.5% of branches (1,295 of 1,342), on the previous revision | `make test` then `make coverage-report` |
-| test plan cover points | every point hit | 92 of 94 hit on the previous revision, the other two hit since by `linkdown_sweep_drop` and `linkdown_poison_full` alone | `make test` then `make coverage-report` |
-| mutant rows killed by the test named in their row | every row killed or proved equivalent, at most two waived | 27 of 30 killed, 1 proved equivalent (M34), 2 waived, on the previous revision | `make mutants` |
+| RTL line and branch coverage over the CI test list | at least 90% each | 97.4% of lines (1,915 of 1,966), 96.9% of branches (1,394 of 1,438) | `make test` then `make coverage-report` |
+| test plan cover points | every point hit | 93 of 94 hit, `down.in.poison` listed as a known miss | `make test` then `make coverage-report` |
+| mutant rows killed by the test named in their row | every row killed or proved equivalent, at most two waived | 27 of 30 killed, 1 proved equivalent (M34), 2 waived | `make mutants` |
 | worst setup slack at 575 MHz, slow corner, after synthesis, default sizes | 0 ps or more | -2,630.5 ps, 1,095,852 cells (2.08E+05 µm²), on the RTL of the first redesign round (before the pipeline registers of this revision), ABC area script | `make synth` |
 | worst setup slack at 575 MHz, slow corner, reduced top (TRACKER_DEPTH 32, FILTER_SETS 256, PA_WIDTH 52), ABC area script | 0 ps or more | -2,835 ps, 808,725 cells, on an older revision | `make gl-sta` |
 | worst setup slack per unit at 575 MHz, slow corner, default sizes, unit SDC | 0 ps or more | see the unit table below | `make synth-units` |
@@ -244,7 +244,8 @@ signed off in layout, and the gate-level test has not run.
   corner). The registers signed off at both corners with the previous
   minimum output delay of 20 ps (4,573 cells, worst setup slack 115.7 ps at
   WC, worst hold slack 38.6 ps at BC) and have not been laid out again.
-  FABRIC_OUT_LAYOUT
+  A layout of the fabric output with the new constraint had not finished
+  routing when this revision was made, so it has no result.
   `make pnr-check` as a whole fails, because the other units have not
   finished layout.
 - The link receive unit testbench at the reduced pool sizes
@@ -270,7 +271,18 @@ signed off in layout, and the gate-level test has not run.
   the small corner `make corner-small` passed all 39 of its tests two
   revisions ago, and at the large corner `make corner-large` passed all 41
   with 1,800 s per test on an older one.
-- CI_TIMING
+- `.ci/run` took 36 minutes on a clean clone of this revision with an empty
+  HOME (tests 2,174 s, mutants 1,775 s, formal 310 s, side by side), against
+  an aim of half an hour, while one layout with two threads ran beside it.
+  The tests part is the longest: the instrumented testbench build takes
+  about 10 minutes, and the slowest instrumented tests are `faults` and
+  `faults_s2`. Every proof passed, the outbound tracker's timeout proof in
+  336 s of its 540 s limit in the run before.
+- Cover point `down.in.poison` is missed again: `linkdown_poison_full`
+  reached it on the tree before the pipeline registers, and on this revision
+  the drain no longer starts with the inbound entry in POISON. The test must
+  fill the held write path further. `down.out.drop` is reached by
+  `linkdown_sweep_drop`.
 - The message-level rumur model runs its WriteBack-in-fabric variant in
   `make model` with one requesting core in socket 0 (391,882 states). The cut
   leaves out the states where both cores of socket 0 hold or request the line
