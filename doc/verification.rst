@@ -484,19 +484,19 @@ below.
      - measured
    * - RTL lines
      - 90%
-     - 97.5% (1,762 of 1,808)
+     - 97.4% (1,915 of 1,966)
    * - RTL branches
      - 90%
-     - 96.7% (1,286 of 1,330)
+     - 96.9% (1,394 of 1,438)
    * - cover points
      - all hit
-     - 92 hit, 2 missed
+     - 93 hit, 1 missed
 
-The 2 missed points were the outbound DROP and inbound POISON tracker states
-at the start of a link-down drain. ``linkdown_sweep_drop`` and the present
-``linkdown_poison_full`` were then written for them, and a coverage build of
-this revision that ran only those two tests hit both points. The whole
-coverage run has not been repeated since.
+The figures come from the coverage run of ``make test`` in a clean-clone
+``.ci/run`` of this revision. ``linkdown_sweep_drop`` reaches the outbound
+DROP point. The inbound POISON point is missed again, because the pipeline
+registers of this revision moved the cycles that ``linkdown_poison_full`` was
+set for, and it is listed as a known miss.
 
 The contention tests with a faulty far side were run one at a time on this
 revision and printed the row counts below. Row 5 is hit wherever far tags are
