@@ -65,7 +65,9 @@ joins ``dcb_link``, ``dcb_local`` and ``dcb_control``. The blocks only wire
 their units.
 
 Shared primitives are ``dcb_skid`` (built on ``dcb_skid_spare``, which also
-shows its spare entry), ``dcb_pick`` (lowest set bit),
+shows its spare entry), ``dcb_pick`` (lowest set bit as an index, built on
+``dcb_pick_first``, a prefix OR of log2 depth that gives it as a one-hot, and
+``dcb_pick_encode``, which turns a one-hot into its index),
 ``dcb_pick_staged`` (the same pick split over two cycles by groups of 16),
 ``dcb_fifo`` (flop based, first-word fall-through), ``dcb_rr_arb``
 (combinational grant, pointer advance on request), ``dcb_crc`` and
@@ -644,9 +646,6 @@ The unit is split into seven modules.
    * - ``dcb_conflict_wake``
      - the blockers waited on in one table and the registered wake-up
        broadcast, used four times
-   * - ``dcb_conflict_first``, ``dcb_conflict_encode``
-     - the lowest set bit of a vector as a one-hot, found by a prefix OR of
-       log2 depth, and the index of a one-hot
 
 Port A serves the outbound tracker, whose lines are homed in the far socket.
 Port B is shared by the inbound tracker and the filter, whose far-snoop

@@ -27,7 +27,7 @@ hierarchy -top dcb_conflict_port_b
 flatten
 rename dcb_conflict_port_b dcb_conflict_port_b_gold
 design -stash gold
-read_slang --ignore-assertions rtl/dcb_pkg.sv rtl/dcb_conflict_pkg.sv rtl/dcb_conflict_first.sv rtl/dcb_conflict_encode.sv mutant.sv -G DEPTH=32 -G LINE_W=6 --top dcb_conflict_port_b
+read_slang --ignore-assertions rtl/dcb_pkg.sv rtl/dcb_conflict_pkg.sv rtl/dcb_pick_first.sv rtl/dcb_pick_encode.sv mutant.sv -G DEPTH=32 -G LINE_W=6 --top dcb_conflict_port_b
 hierarchy -top dcb_conflict_port_b
 flatten
 rename dcb_conflict_port_b dcb_conflict_port_b_gate

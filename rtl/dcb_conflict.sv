@@ -521,7 +521,7 @@ module dcb_conflict
     end
   end
 
-  dcb_conflict_first #(
+  dcb_pick_first #(
       .WIDTH(DEPTH)
   ) u_first_taken (
       .i_bits (take2_hit),
@@ -529,7 +529,7 @@ module dcb_conflict
       .o_first(take2_hit_first)
   );
 
-  dcb_conflict_encode #(
+  dcb_pick_encode #(
       .WIDTH(DEPTH)
   ) u_encode_taken (
       .i_one_hot(take2_hit_first),

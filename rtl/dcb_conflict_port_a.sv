@@ -74,7 +74,7 @@ module dcb_conflict_port_a
   logic               retry_go;
   logic               ra2_valid_nxt;
 
-  dcb_conflict_first #(
+  dcb_pick_first #(
       .WIDTH(DEPTH)
   ) u_first_woken (
       .i_bits (i_out_woken),
@@ -82,7 +82,7 @@ module dcb_conflict_port_a
       .o_first(woken_first)
   );
 
-  dcb_conflict_encode #(
+  dcb_pick_encode #(
       .WIDTH(DEPTH)
   ) u_encode_woken (
       .i_one_hot(woken_first),
@@ -248,7 +248,7 @@ module dcb_conflict_port_a
   logic   [ACK_DEPTH-1:0] s2_ack_hit_first;
   logic   [    ACK_W-1:0] ack_first;
 
-  dcb_conflict_first #(
+  dcb_pick_first #(
       .WIDTH(DEPTH)
   ) u_first_done (
       .i_bits (s2_done_hit),
@@ -256,14 +256,14 @@ module dcb_conflict_port_a
       .o_first(s2_done_hit_first)
   );
 
-  dcb_conflict_encode #(
+  dcb_pick_encode #(
       .WIDTH(DEPTH)
   ) u_encode_done (
       .i_one_hot(s2_done_hit_first),
       .o_idx    (done_first)
   );
 
-  dcb_conflict_first #(
+  dcb_pick_first #(
       .WIDTH(DEPTH)
   ) u_first_tail (
       .i_bits (s2_tail_hit),
@@ -271,14 +271,14 @@ module dcb_conflict_port_a
       .o_first(s2_tail_hit_first)
   );
 
-  dcb_conflict_encode #(
+  dcb_pick_encode #(
       .WIDTH(DEPTH)
   ) u_encode_tail (
       .i_one_hot(s2_tail_hit_first),
       .o_idx    (tail_first)
   );
 
-  dcb_conflict_first #(
+  dcb_pick_first #(
       .WIDTH(ACK_DEPTH)
   ) u_first_ack (
       .i_bits (s2_ack_hit),
@@ -286,7 +286,7 @@ module dcb_conflict_port_a
       .o_first(s2_ack_hit_first)
   );
 
-  dcb_conflict_encode #(
+  dcb_pick_encode #(
       .WIDTH(ACK_DEPTH)
   ) u_encode_ack (
       .i_one_hot(s2_ack_hit_first),

@@ -151,7 +151,7 @@ module dcb_conflict_port_b
     end
   end
 
-  dcb_conflict_first #(
+  dcb_pick_first #(
       .WIDTH(ST_DEPTH)
   ) u_first_woken_st (
       .i_bits (woken_st_ready),
@@ -159,14 +159,14 @@ module dcb_conflict_port_b
       .o_first(woken_st_first)
   );
 
-  dcb_conflict_encode #(
+  dcb_pick_encode #(
       .WIDTH(ST_DEPTH)
   ) u_encode_woken_st (
       .i_one_hot(woken_st_first),
       .o_idx    (woken_st_idx)
   );
 
-  dcb_conflict_first #(
+  dcb_pick_first #(
       .WIDTH(DEPTH)
   ) u_first_woken_in (
       .i_bits (woken_in_ready),
@@ -174,7 +174,7 @@ module dcb_conflict_port_b
       .o_first(woken_in_first)
   );
 
-  dcb_conflict_encode #(
+  dcb_pick_encode #(
       .WIDTH(DEPTH)
   ) u_encode_woken_in (
       .i_one_hot(woken_in_first),
@@ -514,7 +514,7 @@ module dcb_conflict_port_b
   logic   [ ST_DEPTH-1:0] st_tail_hit_first;
   logic   [     ST_W-1:0] st_tail_first;
 
-  dcb_conflict_first #(
+  dcb_pick_first #(
       .WIDTH(DEPTH)
   ) u_first_out (
       .i_bits (out_hit),
@@ -522,14 +522,14 @@ module dcb_conflict_port_b
       .o_first(out_hit_first)
   );
 
-  dcb_conflict_encode #(
+  dcb_pick_encode #(
       .WIDTH(DEPTH)
   ) u_encode_out (
       .i_one_hot(out_hit_first),
       .o_idx    (out_first)
   );
 
-  dcb_conflict_first #(
+  dcb_pick_first #(
       .WIDTH(ACK_DEPTH)
   ) u_first_ack (
       .i_bits (ack_hit),
@@ -537,14 +537,14 @@ module dcb_conflict_port_b
       .o_first(ack_hit_first)
   );
 
-  dcb_conflict_encode #(
+  dcb_pick_encode #(
       .WIDTH(ACK_DEPTH)
   ) u_encode_ack (
       .i_one_hot(ack_hit_first),
       .o_idx    (ack_first)
   );
 
-  dcb_conflict_first #(
+  dcb_pick_first #(
       .WIDTH(DEPTH)
   ) u_first_in (
       .i_bits (in_hit),
@@ -552,14 +552,14 @@ module dcb_conflict_port_b
       .o_first(in_hit_first)
   );
 
-  dcb_conflict_encode #(
+  dcb_pick_encode #(
       .WIDTH(DEPTH)
   ) u_encode_in (
       .i_one_hot(in_hit_first),
       .o_idx    (in_first)
   );
 
-  dcb_conflict_first #(
+  dcb_pick_first #(
       .WIDTH(ST_DEPTH)
   ) u_first_st (
       .i_bits (st_hit),
@@ -567,14 +567,14 @@ module dcb_conflict_port_b
       .o_first(st_hit_first)
   );
 
-  dcb_conflict_encode #(
+  dcb_pick_encode #(
       .WIDTH(ST_DEPTH)
   ) u_encode_st (
       .i_one_hot(st_hit_first),
       .o_idx    (st_first)
   );
 
-  dcb_conflict_first #(
+  dcb_pick_first #(
       .WIDTH(ST_DEPTH)
   ) u_first_join (
       .i_bits (join_hit),
@@ -582,14 +582,14 @@ module dcb_conflict_port_b
       .o_first(join_hit_first)
   );
 
-  dcb_conflict_encode #(
+  dcb_pick_encode #(
       .WIDTH(ST_DEPTH)
   ) u_encode_join (
       .i_one_hot(join_hit_first),
       .o_idx    (joined_first)
   );
 
-  dcb_conflict_first #(
+  dcb_pick_first #(
       .WIDTH(DEPTH)
   ) u_first_in_tail (
       .i_bits (in_tail_hit),
@@ -597,14 +597,14 @@ module dcb_conflict_port_b
       .o_first(in_tail_hit_first)
   );
 
-  dcb_conflict_encode #(
+  dcb_pick_encode #(
       .WIDTH(DEPTH)
   ) u_encode_in_tail (
       .i_one_hot(in_tail_hit_first),
       .o_idx    (in_tail_first)
   );
 
-  dcb_conflict_first #(
+  dcb_pick_first #(
       .WIDTH(ST_DEPTH)
   ) u_first_st_tail (
       .i_bits (st_tail_hit),
@@ -612,7 +612,7 @@ module dcb_conflict_port_b
       .o_first(st_tail_hit_first)
   );
 
-  dcb_conflict_encode #(
+  dcb_pick_encode #(
       .WIDTH(ST_DEPTH)
   ) u_encode_st_tail (
       .i_one_hot(st_tail_hit_first),

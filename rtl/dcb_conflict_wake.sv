@@ -56,7 +56,7 @@ module dcb_conflict_wake #(
 
   assign waited_now = waited_r | mark_vec;
 
-  dcb_conflict_first #(
+  dcb_pick_first #(
       .WIDTH(DEPTH)
   ) u_first (
       .i_bits (pending_r),
@@ -64,7 +64,7 @@ module dcb_conflict_wake #(
       .o_first(pending_first)
   );
 
-  dcb_conflict_encode #(
+  dcb_pick_encode #(
       .WIDTH(DEPTH)
   ) u_encode (
       .i_one_hot(pending_first),

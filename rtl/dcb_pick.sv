@@ -8,13 +8,21 @@ module dcb_pick #(
 );
 
   // lowest set bit
-  always_comb begin
-    o_idx = '0;
-    for (int i = WIDTH - 1; i >= 0; i--) begin
-      if (i_bits[i]) o_idx = IDX_W'(i);
-    end
-  end
+  logic [WIDTH-1:0] first;
 
-  assign o_valid = |i_bits;
+  dcb_pick_first #(
+      .WIDTH(WIDTH)
+  ) u_first (
+      .i_bits (i_bits),
+      .o_valid(o_valid),
+      .o_first(first)
+  );
+
+  dcb_pick_encode #(
+      .WIDTH(WIDTH)
+  ) u_encode (
+      .i_one_hot(first),
+      .o_idx    (o_idx)
+  );
 
 endmodule

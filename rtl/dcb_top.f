@@ -68,8 +68,8 @@ rtl/dcb_filter_cfl.sv
 rtl/dcb_filter_contain.sv
 rtl/dcb_filter.sv
 rtl/dcb_remote.sv
-rtl/dcb_conflict_first.sv
-rtl/dcb_conflict_encode.sv
+rtl/dcb_pick_first.sv
+rtl/dcb_pick_encode.sv
 rtl/dcb_conflict_wake.sv
 rtl/dcb_conflict_table.sv
 rtl/dcb_conflict_port_a.sv

@@ -1,4 +1,4 @@
-module dcb_conflict_first #(
+module dcb_pick_first #(
     parameter int unsigned WIDTH = 128
 ) (
     input  logic [WIDTH-1:0] i_bits,

@@ -1,4 +1,4 @@
-module dcb_conflict_encode #(
+module dcb_pick_encode #(
     parameter  int unsigned WIDTH = 128,
     localparam int unsigned IDX_W = (WIDTH > 1) ? $clog2(WIDTH) : 1
 ) (
