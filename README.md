@@ -169,8 +169,10 @@ signed off in layout, and the gate-level test has not run.
   except the remote filter (-1,230.2 ps), and the conflict unit to -29.1 ps
   (unit table above). The full-size synthesis and `make gl-sta` have not run
   on it, because the full-size run takes about three hours. Paths still
-  failing: the snoop tracker's home-side pick of 32 entries (a ripple chain)
-  into an unbuffered net of fanout 159 and the entry next state, the pin ways
+  failing: the snoop tracker's home-side pick of 32 entries (a ripple chain
+  in that run, and since then the shared `dcb_pick` finds the lowest set bit
+  through the conflict unit's log-depth prefix OR, not yet synthesized) into
+  an unbuffered net of fanout 159 and the entry next state, the pin ways
   into the filter's far result, containment's record-lost count, link
   transmit's drain into its credit choice, and the outbound tracker's
   data-flit-sent free through its state select. The outbound tracker's send
