@@ -853,6 +853,21 @@ task automatic run_test(string cases_dir);
       end
       if (!found) begin
         fork
+          run_bound_test(found);
+        join
+      end
+      if (!found) begin
+        fork
+          run_flit_test(found);
+        join
+      end
+      if (!found) begin
+        fork
+          run_snoop_test(found);
+        join
+      end
+      if (!found) begin
+        fork
           run_case($sformatf("%s/%s.case", cases_dir, test_name));
         join
       end

@@ -691,6 +691,9 @@ module tb_top #(
   `include "tb_tests_cover.svh"
   `include "tb_tests_late.svh"
   `include "tb_tests_meet.svh"
+  `include "tb_tests_bound.svh"
+  `include "tb_tests_flit.svh"
+  `include "tb_tests_snoop.svh"
 
   initial begin
     string cases_dir;
