@@ -4,6 +4,10 @@ export TMPDIR ?= /tmp
 BUILD := build
 VERILATOR := verilator
 VFLAGS := -Wall -Irtl --assert
+# simulation builds start every run from a random initial state, seeded by the test name
+SIMFLAGS := $(VFLAGS) --x-assign unique --x-initial unique
+reset_seed = $$(( $$(cksum <<<"$(1)" | cut -d' ' -f1) % 1000000 + 1 ))
+RESET_ARGS = +verilator+rand+reset+2 +verilator+seed+$(call reset_seed,$(1))
 JOBS ?= $(shell nproc)
 
 # shipped builds: default sizes, then the low and high ends of the parameter ranges
@@ -46,7 +50,19 @@ test: test-unit test-regs test-top
 # unit testbenches: name and sizes as FILTER_SETS_PA_WIDTH, with SNOOP_DEPTH as an optional third field
 UNIT_TESTS := link_rx.default filter.256_44 filter.2048_52 filter.4096_44 filter.256_44_16 conflict.default
 
-test-unit: $(foreach u,$(UNIT_TESTS),unit-$(u))
+UNIT_LOGS := $(BUILD)/unit_logs
+
+# every unit test runs, and the known-failures list judges the failures as for the top level
+test-unit:
+	@rm -rf $(UNIT_LOGS); mkdir -p $(UNIT_LOGS); \
+	  for u in $(UNIT_TESTS); do \
+	    start=$$SECONDS; verdict=PASS; \
+	    $(MAKE) --no-print-directory unit-$$u > $(UNIT_LOGS)/unit-$$u.log 2>&1 || verdict=FAIL; \
+	    echo "unit-$$u $$verdict"; \
+	    grep -E "passed|failed|FAILED" $(UNIT_LOGS)/unit-$$u.log | tail -n 3; \
+	    echo "unit-$$u $$verdict $$((SECONDS - start)) 0" >> $(UNIT_LOGS)/results.txt; \
+	  done; \
+	  python3 scripts/known_list.py judge $(UNIT_LOGS)/results.txt $(UNIT_LOGS)
 
 unit-%:
 	@set -e; name=$(word 1,$(subst ., ,$*)); size=$(word 2,$(subst ., ,$*)); \
@@ -57,9 +73,9 @@ unit-%:
 	       g="-GFILTER_SETS=$$sets -GPA_WIDTH=$$pa$${snoops:+ -GSNOOP_DEPTH=$$snoops}";; \
 	  esac; \
 	  dir=$(BUILD)/unit_$${name}_$$size; mkdir -p $$dir; \
-	  $(VERILATOR) --binary --timing $(VFLAGS) -Wno-fatal -j $(JOBS) $$g --top-module tb_$$name \
+	  $(VERILATOR) --binary --timing $(SIMFLAGS) -Wno-fatal -j $(JOBS) $$g --top-module tb_$$name \
 	    -Mdir $$dir -f rtl/dcb_top.f dv/unit/tb_$$name.sv > $$dir/build.log; \
-	  $$dir/Vtb_$$name
+	  $$dir/Vtb_$$name $(call RESET_ARGS,unit-$*)
 
 # register header against the register block
 test-regs:
@@ -81,22 +97,23 @@ test-top: coverage-build
 # one top-level test by name, as listed in dv/tests/tests.list
 top-one:
 	@mkdir -p $(BUILD)/tb
-	$(VERILATOR) --binary --timing $(VFLAGS) -Wno-fatal -j $(JOBS) -Idv/tb --top-module tb_top \
+	$(VERILATOR) --binary --timing $(SIMFLAGS) -Wno-fatal -j $(JOBS) -Idv/tb --top-module tb_top \
 	  -Mdir $(BUILD)/tb -f rtl/dcb_top.f $(TB_FILES) > $(BUILD)/tb/build.log
-	$(BUILD)/tb/Vtb_top $$(grep "^$(TEST) " dv/tests/tests.list | cut -d' ' -f2-)
+	$(BUILD)/tb/Vtb_top $$(grep "^$(TEST) " dv/tests/tests.list | cut -d' ' -f2-) $(call RESET_ARGS,$(TEST))
 
 # long contention runs outside CI: every link delay, a few seeds, ten times the list's length
 SOAK_CYCLES ?= 200000
 SOAK_SEEDS ?= 11 12 13
 soak:
 	@mkdir -p $(BUILD)/tb $(BUILD)/soak
-	$(VERILATOR) --binary --timing $(VFLAGS) -Wno-fatal -j $(JOBS) -Idv/tb --top-module tb_top \
+	$(VERILATOR) --binary --timing $(SIMFLAGS) -Wno-fatal -j $(JOBS) -Idv/tb --top-module tb_top \
 	  -Mdir $(BUILD)/tb -f rtl/dcb_top.f $(TB_FILES) > $(BUILD)/tb/build.log
 	@failed=0; for seed in $(SOAK_SEEDS); do for delay in 1 20 100; do \
 	  log=$(BUILD)/soak/race_$${seed}_$$delay.log; \
 	  echo "soak seed $$seed link delay $$delay"; \
 	  $(BUILD)/tb/Vtb_top +test=race +seed=$$seed +link_delay=$$delay +race_cycles=$(SOAK_CYCLES) \
-	    +race_lines=30 +race_stall +race_quiesce +max_cycles=$$(( $(SOAK_CYCLES) * 3 )) > $$log 2>&1 || failed=$$((failed + 1)); \
+	    +race_lines=30 +race_stall +race_quiesce +max_cycles=$$(( $(SOAK_CYCLES) * 3 )) \
+	    $(call RESET_ARGS,soak_$${seed}_$$delay) > $$log 2>&1 || failed=$$((failed + 1)); \
 	  grep -E "^race: [0-9]+ operations|passed," $$log || echo "no summary, see $$log"; \
 	done; done; \
 	echo "soak: $$failed runs failed"; [ $$failed -eq 0 ]

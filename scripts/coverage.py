@@ -10,7 +10,7 @@ import subprocess
 import sys
 from collections import defaultdict
 
-from known_list import known_with_prefix, read_known
+from known_list import known_with_prefix
 
 TARGET = 90.0
 EXCLUSIONS = "dv/coverage/exclusions.tsv"
@@ -105,10 +105,9 @@ def main():
     args = parser.parse_args()
     failed = []
 
-    # runs: every listed test must have run, and a failure outside the known list is an error
+    # runs: every listed test must have run, and only the runner's KNOWN verdict excuses a failure
     names = [line.split()[0] for line in open(args.tests)
              if line.strip() and not line.startswith("#")]
-    known = set(read_known())
     # the test runner's results, one line per test: name, verdict, wall and processor seconds
     verdicts = {}
     runs = os.path.join(args.dir, "logs", "results.txt")
@@ -122,7 +121,7 @@ def main():
     for name in names:
         if name not in verdicts:
             failed.append(f"test {name} did not run")
-        elif verdicts[name] != "PASS" and name not in known:
+        elif verdicts[name] not in ("PASS", "KNOWN"):
             failed.append(f"test {name} ended {verdicts[name]}, see {args.dir}/logs/{name}.log")
     dats = [os.path.join(args.dir, "dat", f"{n}.dat") for n in names
             if os.path.exists(os.path.join(args.dir, "dat", f"{n}.dat"))]

@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # usage: run_tests.sh SIM TEST_LIST
-# each list line: NAME PLUSARGS...; a test named in dv/tests/known_failures.list may fail without failing the run
+# each list line: NAME PLUSARGS...; a test named in dv/tests/known_failures.list may fail on its listed check
 # TEST_LIMIT sets the seconds each test may run and TEST_JOBS the tests run at once
 # TEST_LOGS names the log folder (beside SIM by default), and TEST_COVERAGE a folder for each
 # test's coverage file when SIM was built with coverage
@@ -27,7 +27,10 @@ run_one() {
   if [ -n "$COVERAGE" ]; then
     coverage=("+verilator+coverage+file+$COVERAGE/$name.dat")
   fi
-  processor=$({ time timeout "$LIMIT" "$SIM" "$@" "${coverage[@]}" >"$LOGDIR/$name.log" 2>&1; } 2>&1)
+  # every run starts from its own random initial state, fixed by the test's name
+  local reset_seed=$(( $(cksum <<<"$name" | cut -d' ' -f1) % 1000000 + 1 ))
+  processor=$({ time timeout "$LIMIT" "$SIM" "$@" "${coverage[@]}" +verilator+rand+reset+2 \
+    "+verilator+seed+$reset_seed" >"$LOGDIR/$name.log" 2>&1; } 2>&1)
   status=$?
   case $status in
     0) ;;
@@ -42,28 +45,13 @@ export SIM=$sim LOGDIR=$logdir LIMIT=${TEST_LIMIT:-600} COVERAGE=${TEST_COVERAGE
 results=$(grep -v -e '^#' -e '^\s*$' "$list" | xargs -P "${TEST_JOBS:-$(nproc)}" -L 1 bash -c 'run_one "$@"' _)
 echo "$results" >"$logdir/results.txt"
 
-passed=0
-failed=0
-known_failed=0
-while read -r name verdict seconds _; do
-  if [ "$verdict" = PASS ]; then
-    passed=$((passed + 1))
-  elif grep -q "^$name " "$known" 2>/dev/null; then
-    known_failed=$((known_failed + 1))
-    echo "known failure: $name ($(grep "^$name " "$known" | cut -d' ' -f2-))"
-    tail -n 3 "$logdir/$name.log"
-  else
-    failed=$((failed + 1))
-    if [ "$verdict" = TIMEOUT ]; then
-      echo "FAILED: $name, cut off after $seconds s (log $logdir/$name.log)"
-    else
-      echo "FAILED: $name (log $logdir/$name.log)"
-    fi
-    tail -n 20 "$logdir/$name.log"
-  fi
-done <<<"$results"
+# a listed test must fail on its listed check, and anything else fails the run
+status=0
+python3 "$(dirname "$0")/known_list.py" judge "$logdir/results.txt" "$logdir" || status=1
+results=$(cat "$logdir/results.txt")
+passed=$(grep -c ' PASS ' <<<"$results")
+failed=$(grep -c -v -e ' PASS ' -e ' KNOWN ' <<<"$results")
 
 echo "slowest: $(sort -k3,3nr <<<"$results" | head -5 | awk '{printf "%s%s %s s (processor %s s)", sep, $1, $3, $4; sep=", "}')"
-echo "known failures run and listed: $known_failed"
 echo "top-level: $passed passed, $failed failed"
-[ "$failed" -eq 0 ]
+[ "$failed" -eq 0 ] && [ "$status" -eq 0 ]

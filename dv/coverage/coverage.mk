@@ -13,7 +13,7 @@ coverage:
 
 coverage-build:
 	@rm -rf $(COV_DIR)/dat $(COV_DIR)/logs; mkdir -p $(COV_DIR)
-	$(VERILATOR) --binary --timing $(VFLAGS) $(COV_FLAGS) -Wno-fatal -j $(JOBS) -Idv/tb --top-module tb_top \
+	$(VERILATOR) --binary --timing $(SIMFLAGS) $(COV_FLAGS) -Wno-fatal -j $(JOBS) -Idv/tb --top-module tb_top \
 	  -Mdir $(COV_DIR)/obj -f rtl/dcb_top.f $(COV_FILES) $(TB_FILES) > $(COV_DIR)/build.log 2>&1 \
 	  || { tail -n 40 $(COV_DIR)/build.log; exit 1; }
 

@@ -447,12 +447,12 @@ function automatic int match_faults(output int injected, input bit print_all);
           if (!rec_fits(r, exp[j], 1'(pass))) continue;
           exp[j].matched = 1;
           r.matched = 1;
-          if (exp[j].chk_cls) check(r.cls == exp[j].cls, $sformatf("record class: %s, expected %s", r.str(), exp[j].str()));
-          if (exp[j].chk_op) check(r.op == exp[j].op, $sformatf("record opcode: %s, expected %s", r.str(), exp[j].str()));
-          if (exp[j].chk_tag) check(r.tag == exp[j].tag, $sformatf("record tag: %s, expected %s", r.str(), exp[j].str()));
-          if (exp[j].chk_gen) check(r.gen == exp[j].gen, $sformatf("record generation: %s, expected %s", r.str(), exp[j].str()));
+          if (exp[j].chk_cls) check(r.cls == exp[j].cls, $sformatf("record_class: %s, expected %s", r.str(), exp[j].str()));
+          if (exp[j].chk_op) check(r.op == exp[j].op, $sformatf("record_opcode: %s, expected %s", r.str(), exp[j].str()));
+          if (exp[j].chk_tag) check(r.tag == exp[j].tag, $sformatf("record_tag: %s, expected %s", r.str(), exp[j].str()));
+          if (exp[j].chk_gen) check(r.gen == exp[j].gen, $sformatf("record_generation: %s, expected %s", r.str(), exp[j].str()));
           if (exp[j].cause == C_EXCESS_CREDIT)
-            check(r.flit == 0, $sformatf("record flit number: %s, expected %s", r.str(), exp[j].str()));
+            check(r.flit == 0, $sformatf("record_flit: %s, expected %s", r.str(), exp[j].str()));
           if (r.cause != exp[j].cause)
             note($sformatf("accepted alternative cause: %s for %s", r.str(), exp[j].str()));
           break;
@@ -475,7 +475,7 @@ function automatic int match_faults(output int injected, input bit print_all);
       if (c >= 0 && c <= 16) extra[c]++;
       if (print_all || (c != C_TIMEOUT && c != C_LATE)) begin
         note($sformatf("record with no injected fault: %s", log_recs[s][i].str()));
-        check(0, $sformatf("s%0d logged cause %0d with no injected fault", s, c));
+        check(0, $sformatf("unexpected_record_c%0d: s%0d logged cause %0d with no injected fault", c, s, c));
       end
     end
   end

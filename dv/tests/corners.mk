@@ -39,7 +39,7 @@ corner-%:
 	    line=$$(grep "^$$t " dv/tests/tests.list) || { echo "corner $*: no test $$t in the list" >&2; exit 1; }; \
 	    echo "$*.$$line" >> $$dir/tests.list; \
 	  done; \
-	  $(VERILATOR) --binary --timing $(VFLAGS) -Wno-fatal -j $(JOBS) -Idv/tb --top-module tb_top \
+	  $(VERILATOR) --binary --timing $(SIMFLAGS) -Wno-fatal -j $(JOBS) -Idv/tb --top-module tb_top \
 	    $(CORNER_GEN_$*) -Mdir $$dir -f rtl/dcb_top.f $(TB_FILES) > $$dir/build.log; \
 	  built=$$SECONDS; \
 	  status=0; TEST_LIMIT=$(CORNER_LIMIT_$*) TEST_JOBS=$(JOBS) scripts/run_tests.sh $$dir/Vtb_top $$dir/tests.list \
