@@ -28,12 +28,12 @@ switch [current_design] {
     # logic on both sides of the boundary, or between units
     set crossing_ports {
       i_dat_in_ready i_dat_out_ready i_req_ready i_rsp_in_ready i_rsp_out_ready o_dat_in
-      o_dat_in_valid o_dat_out o_dat_out_valid o_req o_req_taken o_req_valid o_rsp_in
+      o_dat_in_valid o_dat_out o_dat_out_valid o_req o_req_valid o_rsp_in
       o_rsp_in_valid o_rsp_out o_rsp_out_valid
     }
     # far unit not yet classified from its netlist, so taken as a crossing
     set unclassified_ports {
-      i_dat_snp_ready i_rsp_snp_ready i_snp_ready i_taken_addr i_taken_valid o_dat_snp
+      i_dat_snp_ready i_rsp_snp_ready i_snp_ready o_dat_snp
       o_dat_snp_valid o_rsp_snp o_rsp_snp_valid o_snp o_snp_valid
     }
   }
@@ -89,18 +89,18 @@ switch [current_design] {
   }
   dcb_out_tracker {
     set block_ports {
-      i_rst_n
+      i_link_up i_req i_req_valid i_rst_n
     }
     # logic on both sides of the boundary, or between units
     set crossing_ports {
-      i_req_taken i_sent_valid o_ack_ready o_occ o_occ_ack o_req_ready o_wdat_ready
+      i_ack i_ack_valid i_sent_valid i_wdat i_wdat_valid o_ack_ready o_occ o_occ_ack o_req_ready o_wdat_ready
     }
     # far unit not yet classified from its netlist, so taken as a crossing
     set unclassified_ports {
       i_cancel_gen i_cancel_idx i_cancel_valid i_clear_stale i_dat_ready i_drain
       i_expire_gen i_expire_idx i_expire_valid i_hold_new i_ldat i_ldat_valid i_link_en
       i_look_ready i_look_res_addr i_look_res_entry i_look_res_proceed i_look_res_valid
-      i_lrsp i_lrsp_valid i_mark i_mark_valid i_rsp_ready i_sent i_tick i_tick_count
+      i_lrsp i_lrsp_valid i_mark i_mark_valid i_rsp_ready i_sent i_taken_addr i_taken_valid i_tick i_tick_count
       i_tx_dat_ready i_tx_req_ready i_wb_taken_idx i_wb_taken_valid o_ack_alloc_entry
       o_ack_alloc_from o_ack_alloc_valid o_ack_free_entry o_ack_free_valid
       o_cancel_ready o_dat o_dat_valid o_drained o_err o_err_lost o_err_valid o_idle
@@ -224,6 +224,11 @@ foreach {ports delay} [list $block_ports $io_max $crossing_ports $crossing \
                            $unclassified_ports $crossing] {
   if {$ports eq ""} {
     continue
+  }
+  foreach name $ports {
+    if {[llength [get_ports -quiet $name]] == 0} {
+      error "[current_design] has no port $name"
+    }
   }
   foreach port [get_ports $ports] {
     if {[get_property $port direction] eq "input"} {
