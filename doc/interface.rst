@@ -134,7 +134,7 @@ builds the pools at the sizes below.
      -
    * - snoop tracker
      - 32 entries
-     - 8 of them only for back-invalidations
+     - a back-invalidation takes any free entry, a local-home snoop is accepted only while at least 10 are free (so local-home snoops hold at most 23), and a snoop before read needs more than 8 free
    * - inbound entries only for far snoops
      - 8
      - part of ``TRACKER_DEPTH``
@@ -378,7 +378,7 @@ Flush, link and APB
    * - ``o_link_tx_valid``
      - out
      - 1
-     - a flit is sent in this cycle (there is no ready)
+     - a flit is sent in this cycle (there is no ready), never while ``i_link_up`` is low
    * - ``o_link_tx_flit``
      - out
      - 512
@@ -521,7 +521,9 @@ name the unit and bits [7:0] the entry within it.
      - writes of far data issued by the remote filter, and the local answers to them
 
 Every response and data transfer that the fabric sends to the bridge carries a
-bridge id in its id field.
+bridge id in its id field. An inbound tracker id (unit 2) is used again once
+the local home has answered its previous request, which can be before the
+CompAck of that request has transferred.
 
 Fabric flows
 ------------
@@ -548,7 +550,7 @@ These flows serve a local request for a line homed in the far socket.
      - response CompDBID (id = requester id, idx = bridge id of unit 0), or Comp, or ErrResp
      - after CompDBID, data WriteData or WriteDataCancel (id = that idx)
    * - Evict
-     - response Comp, at once and without a link message
+     - response Comp without a link message, once the Evict reaches the head of the request port after the requests accepted before it
      - nothing
 
 Data from the far home is delivered with the opcode and poison bits it arrived
@@ -829,8 +831,8 @@ Every other 5-bit value is an unknown opcode.
 
 Values 0 and 7 are unknown opcodes. There is no CompAck on the link, and
 Evict is never sent on the link. Requests and snoops carry their line address.
-Every other full-slot message carries address zero, and the receiver ignores
-its address field.
+Every other full-slot message, Cancel and SnpCancel included, carries address
+zero, and the receiver ignores its address field.
 
 Flit format
 -----------
@@ -1100,7 +1102,8 @@ Messages lost on the link take credits that would never return. Each header
 flit carries the sender's running count for one credit type, and the
 transmitter rotates rc_type through REQ, SNP, RSP, SHARED and DAT, one step
 per header flit. The receiver keeps its own count, modulo 256, of the
-messages of each type it has parsed. A message is parsed when its slot or
+messages of each type it has parsed. Both counts start at zero at every link
+up. A message is parsed when its slot or
 group passed its CRC and its opcode is known, including a message it then
 drops and logs. At each header flit that passes the control CRC, the
 difference between rc_count and the receiver's count for rc_type, modulo 256
@@ -1343,10 +1346,11 @@ the filter only when no such request is live.
 When a new line needs a way and the set is full, an invalid way is taken
 first, then a way chosen round robin among the ways whose line has no
 far-request entry and no snoop-tracker entry. The line in that way is
-back-invalidated. The back-invalidation takes one of the snoop-tracker entries
-reserved for it, sends SnpUnique to the far socket, and writes any data the
-far socket returns to the local home with a WriteBack under its own bridge id
-(unit 3). The new line takes the way at once.
+back-invalidated. The back-invalidation takes any free snoop-tracker entry,
+because local-home snoops and snoops before read always leave some free (see
+the sizes table under Parameters). It sends SnpUnique to the far socket, and
+writes any data the far socket returns to the local home with a WriteBack
+under its own bridge id (unit 3). The new line takes the way at once.
 
 A far WriteBack is accepted only for a line the filter holds in E. Otherwise
 it is answered Comp and its data is never taken.
@@ -2087,7 +2091,8 @@ bit set, and a clearing write that meets a counted event leaves the counter at
 
 Status and occupancy fields show the state of the previous cycle, and a
 counter counts in the cycle after its event. ``TX_COUNT[DAT]`` and
-``RX_COUNT[DAT]`` count a data message at its data flit.
+``RX_COUNT[DAT]`` count a data message at its data flit, so a line of a burst
+cut short, which has no data flit, is not counted.
 
 Latency and throughput
 ----------------------
