@@ -1493,7 +1493,10 @@ fabric port and runs in every state, while it waits on another entry, in a
 send queue, or for the far response. It stops when the far response has been
 decoded. The timer of a snoop-tracker entry starts when its snoop is accepted
 or its back-invalidation created, runs in every state, and stops when the far
-snoop response has been decoded. Far-request entries time only their wait for
+snoop response has been decoded. An entry that has taken late SnpRespData of
+its first snoop (see `Generations`_) keeps its timer running until the resent
+snoop is answered. An expiry that reaches an entry whose timer has stopped is
+ignored. Far-request entries time only their wait for
 far WriteData. CompAck-table entries and far-snoop entries wait only on the
 local fabric and are not timed.
 
@@ -1514,7 +1517,8 @@ local fabric and are not timed.
        removed
    * - a far snoop response (first expiry)
      - the snoop is sent again under a new generation, and a SnpCancel follows
-       for the old one
+       for the old one. When every other generation of the entry is marked
+       stale, the expiry is handled as a second expiry.
    * - a far snoop response (second expiry)
      - described under `Unanswered snoops`_
 
@@ -1624,7 +1628,8 @@ Unanswered snoops
 ~~~~~~~~~~~~~~~~~
 
 An unanswered snoop is never answered I on the far socket's behalf. When a
-resent snoop also expires, the snoop tracker answers for the line as follows
+resent snoop also expires, or a snoop expires while every other generation of
+its entry is marked stale, the snoop tracker answers for the line as follows
 and the link is taken down. The far socket's drain then flushes its copies
 before the link can come up again.
 
@@ -1652,8 +1657,10 @@ Link down and drain
 
 The link goes down when ``i_link_up`` falls, or when the bridge takes it down
 by clearing ``CTRL.LINK_EN`` and driving ``o_link_en`` low. The bridge does so
-when generations are exhausted, on a credit timeout, on a second snoop expiry,
-and when a WriteBack that had left on the link times out. Either way a drain
+when an entry frees with every generation stale (generations exhausted), on a
+credit timeout (credit timeout), when a snoop-tracker entry expires a second
+time or cannot resend its snoop (timeout), and when a WriteBack that had left
+on the link times out (timeout). No other expiry takes the link down. Either way a drain
 starts, and the bridge clears ``CTRL.LINK_EN`` at its start. ``o_link_en``
 follows ``CTRL.LINK_EN`` and stays low until software sets it again. A write
 of 1 to ``CTRL.LINK_EN`` before the drain has finished is ignored, and the

@@ -862,6 +862,15 @@ can wait several cycles in the start pick while the old timer is still due.
 A stale expiry could be taken only if its entry were allocated eight times
 before any of the new starts reached containment.
 
+An entry is timed (``o_timed``) from its allocation until the far answer of
+its current generation has been decoded, and while its late bit is set. When
+the flag falls, ``dcb_filter_contain`` sends a timer stop. The snoop tracker
+itself tells containment when to take the link down, through ``o_lost``, which
+leaves from a register a cycle after an entry answers for its line on a final
+expiry, ends a late wait at a second expiry, or frees with every generation
+marked stale. An expiry that no entry acts on, such as one still on its way
+when the far answer arrived, therefore never takes the link down.
+
 Far answers take three cycles. A response or snoop data is registered on
 arrival, judged in the next cycle against the registered table, and the
 judgement is applied to the table in the cycle after that. Snoop data is

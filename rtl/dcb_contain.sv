@@ -73,10 +73,10 @@ module dcb_contain
     output logic [IDX_W-1:0] o_out_cancel_idx,
     output gen_t             o_out_cancel_gen,
 
-    // snoop-tracker entry timers; a resent snoop starts with the resend flag
+    // snoop-tracker entry timers, and the snoop tracker's take-down
     input  logic                                i_snp_start_valid,
     input  logic [SNP_IDX_W-1:0]                i_snp_start_idx,
-    input  logic                                i_snp_start_resend,
+    input  logic                                i_snp_lost,
     input  gen_t                                i_snp_start_count,
     input  logic [    STOPS-1:0]                i_snp_stop_valid,
     input  logic [    STOPS-1:0][SNP_IDX_W-1:0] i_snp_stop_idx,
@@ -187,10 +187,11 @@ module dcb_contain
   assign o_rx_flush = o_draining;
   assign o_clear_stale = drain_clear;
 
-  // The outbound timers carry no flag, and no busy output is needed because
-  // the drain waits on the trackers themselves.
+  // The outbound and snoop timers carry no flag, and no busy output is needed
+  // because the drain waits on the trackers themselves.
   /* verilator lint_off UNUSEDSIGNAL */
   logic out_flag_unused;
+  logic snp_flag_unused;
   logic out_busy_unused;
   logic snp_busy_unused;
   logic in_busy_unused;
@@ -230,8 +231,6 @@ module dcb_contain
   /* verilator lint_on UNUSEDSIGNAL */
 
   // snoop-tracker timers
-  logic snp_expire_final;
-
   dcb_contain_timers #(
       .DEPTH(SNOOP_TRACKER_DEPTH),
       .STOPS(STOPS),
@@ -244,7 +243,7 @@ module dcb_contain
       .i_start_valid (i_snp_start_valid),
       .i_start_idx   (i_snp_start_idx),
       .i_start_gen   (i_snp_start_count),
-      .i_start_flag  (i_snp_start_resend),
+      .i_start_flag  (1'b0),
       .i_stop_valid  (i_snp_stop_valid),
       .i_stop_idx    (i_snp_stop_idx),
       .i_stop_all    (1'b0),
@@ -252,7 +251,7 @@ module dcb_contain
       .i_expire_ready(1'b1),
       .o_expire_idx  (o_snp_expire_idx),
       .o_expire_gen  (o_snp_expire_count),
-      .o_expire_flag (snp_expire_final),
+      .o_expire_flag (snp_flag_unused),
       .o_busy        (snp_busy_unused)
   );
 
@@ -319,8 +318,7 @@ module dcb_contain
     if (!i_rst_n) begin
       take_down_r <= 1'b0;
     end else begin
-      take_down_r <= out_exhausted_valid || credit_timeout
-          || (o_snp_expire_valid && snp_expire_final) || i_out_write_lost;
+      take_down_r <= out_exhausted_valid || credit_timeout || i_snp_lost || i_out_write_lost;
     end
   end
 

@@ -22,7 +22,6 @@ module dcb_filter_contain
     // containment side
     output logic                   o_start_valid,
     output snoop_idx_t             o_start_idx,
-    output logic                   o_start_resend,
     output gen_t                   o_start_count,
     output logic       [STOPS-1:0] o_stop_valid,
     output snoop_idx_t [STOPS-1:0] o_stop_idx,
@@ -35,11 +34,9 @@ module dcb_filter_contain
 
   // pending timer events, one start and two stops a cycle
   logic       [SNOOPS-1:0] start_due_r;
-  logic       [SNOOPS-1:0] resend_due_r;
   logic       [SNOOPS-1:0] stop_due_r;
   logic       [SNOOPS-1:0] timed_r;
   logic       [SNOOPS-1:0] fell;
-  logic       [SNOOPS-1:0] resend_now;
   logic       [SNOOPS-1:0] stop_vec;
   logic       [SNOOPS-1:0] stop_rest;
   logic                    stop_any0;
@@ -51,25 +48,6 @@ module dcb_filter_contain
 
   assign fell = timed_r & ~i_timed;
 
-  // The filter registers an expiry on its way in and the timer start on its way out, so
-  // the start of a resend comes two cycles after its expiry.
-  logic       [1:0] expire_valid_r;
-  snoop_idx_t [1:0] expire_idx_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) expire_valid_r <= '0;
-    else expire_valid_r <= {expire_valid_r[0], i_expire_valid};
-  end
-
-  always_ff @(posedge i_clk) begin
-    expire_idx_r <= {expire_idx_r[0], i_expire_idx};
-  end
-
-  always_comb begin
-    resend_now = '0;
-    if (expire_valid_r[1]) resend_now[expire_idx_r[1]] = i_timer_start[expire_idx_r[1]];
-  end
-
   dcb_pick #(
       .WIDTH(SNOOPS)
   ) u_start_pick (
@@ -78,7 +56,6 @@ module dcb_filter_contain
       .o_idx  (o_start_idx)
   );
 
-  assign o_start_resend = resend_due_r[o_start_idx];
   assign o_start_count = i_timer_count[o_start_idx];
 
   // a start wins over a stop of the same entry, so stops wait behind starts
@@ -115,15 +92,13 @@ module dcb_filter_contain
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      start_due_r  <= '0;
-      resend_due_r <= '0;
-      stop_due_r   <= '0;
-      timed_r      <= '0;
+      start_due_r <= '0;
+      stop_due_r  <= '0;
+      timed_r     <= '0;
     end else begin
-      start_due_r  <= ((start_due_r & ~start_sent) & ~fell) | i_timer_start;
-      resend_due_r <= ((resend_due_r & ~start_sent) & ~i_timer_start) | resend_now;
-      stop_due_r   <= ((stop_due_r & ~stop_sent) | fell) & ~i_timer_start;
-      timed_r      <= i_timed;
+      start_due_r <= ((start_due_r & ~start_sent) & ~fell) | i_timer_start;
+      stop_due_r  <= ((stop_due_r & ~stop_sent) | fell) & ~i_timer_start;
+      timed_r     <= i_timed;
     end
   end
 

@@ -479,7 +479,8 @@ module dcb_filter_snoop
   );
   assign exp_resend = exp_valid && exp_sent && !ent_r[i_expire_idx].expired && exp_gen_ok;
   assign exp_final    = exp_valid && ((exp_sent && !exp_resend)
-                                      || ((ent_r[i_expire_idx].state == ST_SEND) && ent_r[i_expire_idx].expired));
+                                      || ((ent_r[i_expire_idx].state == ST_SEND) && ent_r[i_expire_idx].expired)
+                                      || ent_r[i_expire_idx].late);
 
   // allocation generations
   logic fsnp_gen_ok;
@@ -654,33 +655,49 @@ module dcb_filter_snoop
   logic [DEPTH-1:0] cfl_freed_r;
   logic [DEPTH-1:0] restart_r;
   logic             wake_r;
+  logic             lost_r;
+
+  // the timer runs until the far answer of the entry's current generation is decoded
+  logic [DEPTH-1:0] far_due;
+
+  always_comb begin
+    for (int e = 0; e < DEPTH; e++) begin
+      case (ent_r[e].state)
+        ST_CFL_Q, ST_CFL_WAIT, ST_FLT_Q, ST_FLT_WAIT, ST_SEND, ST_SENT, ST_BEHIND, ST_JOINED:
+        far_due[e] = 1'b1;
+        default: far_due[e] = 1'b0;
+      endcase
+    end
+  end
 
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
       freed_vec[e] = (ent_r[e].state != ST_FREE) && (ent_nxt[e].state == ST_FREE);
       cfl_freed[e] = ent_r[e].cfl && (ent_nxt[e].state == ST_FREE);
-      o_timed[e]   = (ent_r[e].state != ST_FREE) && (ent_r[e].kind != KIND_SWEEP);
+      o_timed[e]   = (ent_r[e].kind != KIND_SWEEP) && (far_due[e] || ent_r[e].late);
     end
   end
 
-  // Frees, timer starts and the wake-up leave from registers, because they depend on link
-  // input. Port B hears of a free in the cycle after the entry reads free.
+  // Frees, timer starts, the take-down and the wake-up leave from registers, because they
+  // depend on link input. Port B hears of a free in the cycle after the entry reads free.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wake_r      <= 1'b0;
       cfl_freed_r <= '0;
       restart_r   <= '0;
+      lost_r      <= 1'b0;
     end else begin
       wake_r      <= freed_vec != '0;
       cfl_freed_r <= cfl_freed;
       restart_r   <= restart;
+      lost_r      <= lost || (exhausted != '0);
     end
   end
 
   assign o_wake = wake_r;
   assign o_freed = cfl_freed_r;
   assign o_timer_start = restart_r;
-  assign o_lost = lost;
+  assign o_lost = lost_r;
   assign o_idle = (free_vec == '1) && !new_valid_r && !o_cfl_req_valid && !op_valid_r
                   && !o_tx_snp_valid && home_idle;
 

@@ -380,7 +380,7 @@ module dcb_filter_snoop_entry_next
       o_ent.state     = ST_SEND;
       o_restart       = 1'b1;
     end else if (i_exp_final && exp_here) begin
-      if (i_exp_sent) begin
+      if (i_exp_sent || i_ent.late) begin
         o_stale[i_gen]  = 1'b1;
         o_cancel[i_gen] = 1'b1;
       end

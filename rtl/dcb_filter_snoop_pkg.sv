@@ -87,11 +87,12 @@ package dcb_filter_snoop_pkg;
         y.state = x.held_e ? ST_WB_REQ : ST_GO_DUE;
       end
     endcase
-    // the late data of the first snoop has already answered for the line
+    // The late data of the first snoop has already answered for the line, so only the wait
+    // for the resent snoop ends, and an entry still writing that data goes on.
     if (x.late) begin
-      y       = x;
-      y.late  = 1'b0;
-      y.state = ST_FREE;
+      y      = x;
+      y.late = 1'b0;
+      if (x.state == ST_SENT) y.state = ST_FREE;
     end
     return y;
   endfunction

@@ -88,7 +88,7 @@ module dcb_remote
     output logic       [BUSY_W-1:0] o_busy,
     output logic                    o_start_valid,
     output snoop_idx_t              o_start_idx,
-    output logic                    o_start_resend,
+    output logic                    o_lost,
     output gen_t                    o_start_count,
     output logic       [       1:0] o_stop_valid,
     output snoop_idx_t [       1:0] o_stop_idx,
@@ -223,7 +223,6 @@ module dcb_remote
   logic [$clog2(SNOOP_DEPTH+1)-1:0] flt_busy;
   logic snp_start_valid;
   snoop_idx_t snp_start_idx;
-  logic snp_start_resend;
   gen_t snp_start_count;
   logic [1:0] snp_stop_valid;
   snoop_idx_t [1:0] snp_stop_idx;
@@ -233,6 +232,7 @@ module dcb_remote
   logic flt_err_valid;
   err_rec_t flt_err;
   logic flt_err_lost;
+  logic flt_lost;
 
   assign contain_drain_req = i_drain;
   assign contain_clear_stale = i_clear_stale;
@@ -241,7 +241,7 @@ module dcb_remote
   assign o_busy = BUSY_W'(flt_busy);
   assign o_start_valid = snp_start_valid;
   assign o_start_idx = snp_start_idx;
-  assign o_start_resend = snp_start_resend;
+  assign o_lost = flt_lost;
   assign o_start_count = snp_start_count;
   assign o_stop_valid = snp_stop_valid;
   assign o_stop_idx = snp_stop_idx;
@@ -267,11 +267,6 @@ module dcb_remote
   logic [SNOOP_DEPTH-1:0] flt_timed;
   logic flt_sweep_start;
   logic flt_sweep_done;
-
-  // the second expiry of a snoop is reported by containment, which takes the link down
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic flt_lost;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   dcb_filter #(
       .FILTER_SETS(FILTER_SETS),
@@ -388,7 +383,6 @@ module dcb_remote
       .i_idle        (flt_idle),
       .o_start_valid (snp_start_valid),
       .o_start_idx   (snp_start_idx),
-      .o_start_resend(snp_start_resend),
       .o_start_count (snp_start_count),
       .o_stop_valid  (snp_stop_valid),
       .o_stop_idx    (snp_stop_idx),

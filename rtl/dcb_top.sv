@@ -279,7 +279,7 @@ module dcb_top
   logic [1:0][ENTRY_W-1:0] in_stop_idx;
   logic snp_start_valid;
   dcb_filter_pkg::snoop_idx_t snp_start_idx;
-  logic snp_start_resend;
+  logic snp_lost;
   gen_t snp_start_count;
   logic [1:0] snp_stop_valid;
   dcb_filter_pkg::snoop_idx_t [1:0] snp_stop_idx;
@@ -418,7 +418,7 @@ module dcb_top
       .i_snp_expire_count     (snp_expire_count),
       .o_snp_start_valid      (snp_start_valid),
       .o_snp_start_idx        (snp_start_idx),
-      .o_snp_start_resend     (snp_start_resend),
+      .o_snp_lost             (snp_lost),
       .o_snp_start_count      (snp_start_count),
       .o_snp_stop_valid       (snp_stop_valid),
       .o_snp_stop_idx         (snp_stop_idx),
@@ -502,7 +502,7 @@ module dcb_top
       .o_snp_expire_count     (snp_expire_count),
       .i_snp_start_valid      (snp_start_valid),
       .i_snp_start_idx        (snp_start_idx),
-      .i_snp_start_resend     (snp_start_resend),
+      .i_snp_lost             (snp_lost),
       .i_snp_start_count      (snp_start_count),
       .i_snp_stop_valid       (snp_stop_valid),
       .i_snp_stop_idx         (snp_stop_idx),

@@ -160,7 +160,7 @@ switch [current_design] {
     set crossing_ports {
       i_cfl_req_ready i_far i_pin_ways i_sweep_start o_busy o_cfl_req o_cfl_req_valid
       o_far_ready o_far_res o_far_res_valid o_fsnp_ready o_go_entry o_go_valid
-      o_hdat_ready o_hrsp_ready o_idle o_pin_set o_sweep_done o_timed o_timer_start
+      o_hdat_ready o_hrsp_ready o_idle o_lost o_pin_set o_sweep_done o_timed o_timer_start
       o_wake
     }
     # far unit not yet classified from its netlist, so taken as a crossing
@@ -178,7 +178,7 @@ switch [current_design] {
     # logic on both sides of the boundary, or between units
     set crossing_ports {
       i_cfg_link_en i_in_err i_in_err_valid i_in_idle i_log_lost_clear i_log_pop
-      i_out_cancel_ready i_snp_start_idx i_snp_start_resend i_snp_start_valid
+      i_out_cancel_ready i_snp_start_idx i_snp_lost i_snp_start_valid
       i_snp_stop_idx i_snp_stop_valid o_drain_req o_draining o_flush_req o_hold_new
       o_in_expire_idx o_in_expire_valid o_link_en o_link_en_clear o_log_count o_log_head
       o_log_lost o_log_valid o_out_cancel_gen o_out_cancel_idx o_out_cancel_valid

@@ -208,9 +208,7 @@ signed off in layout, and the gate-level test has not run.
 - The snoop timers carry a 3-bit allocation count, and an expiry is taken
   only when its count matches the entry's. The count could wrap if one entry
   were allocated eight times before any of its new timer starts reached
-  containment, which is argued, not proved. Containment still takes the link
-  down on the expiry of a resent snoop's timer that the tracker drops as
-  stale.
+  containment, which is argued, not proved.
 - After a link up, new lookups wait until every parked request has been
   sent, and requests behind them wait untimed in the request registers while
   the far side returns REQ credits slowly. The outbound tracker's timeout
