@@ -1579,32 +1579,41 @@ resent snoop is answered, and that answer is not passed on. A resent snoop
 that has not yet left when the late data arrives is not sent. A second expiry
 still takes the link down, without a further answer to the local home.
 
-The far transmitter can hold the first snoop's SnpRespData behind the resent
-snoop's SnpResp while DAT lacks credits, but its SnpCancelAck for the old
-generation always follows that data. When the filter held the line E and the
-resent snoop is answered without data while the old generation is still marked
-stale, the entry keeps that answer and waits. Late SnpRespData of the old
-generation is then used as above, and the line is written to the home once. A
-SnpCancelAck for the old generation lets the dataless answer stand. The entry
-timer keeps running while it waits, and a second expiry is handled as under
-`Unanswered snoops`_.
-
 Cancel
 ~~~~~~
 
 A Cancel names the outbound tag and generation of a request that timed out,
 and a SnpCancel the snoop-tracker tag and generation of a snoop. The receiver
 retires the named transaction. When it is live, only its local side is
-finished and its link response is never sent. A far read completes at the
-local home and its data is discarded. A far WriteBack that was given CompDBID
-writes a poisoned line. A far snoop completes at the local caches and its
-result is discarded. The CancelAck or SnpCancelAck echoes the tag and
-generation and is sent after every message already queued for that
-transaction has left. A Cancel that names no live transaction is answered at
-once, after any such queued message. A Cancel without an answer is sent again
-after a further timeout, until it is answered or the link goes down. The
-resend timer is kept per entry and restarts whenever the entry gets a new
-stale mark.
+finished, and no link response is sent for it other than snoop data as stated
+below. A far read completes at the local home and its data is discarded. A far
+WriteBack that was given CompDBID writes a poisoned line. A far snoop that has
+been issued to the local caches completes there. When the caches answer with
+data, SnpRespData_I or SnpRespData_S, as the caches answered, is sent under
+the cancelled tag and generation ahead of the SnpCancelAck, because it may be
+the only copy of a dirty line. A dataless result is discarded. A far snoop
+cancelled before it was issued to the local caches is never issued. The
+CancelAck or SnpCancelAck echoes the tag and generation and is sent after
+every message already queued for that transaction has left. A Cancel that
+names no live transaction is answered at once, after any such queued message.
+A Cancel without an answer is sent again after a further timeout, until it is
+answered or the link goes down. The resend timer is kept per entry and
+restarts whenever the entry gets a new stale mark.
+
+The snooping bridge uses SnpRespData of a cancelled snoop as late data, as
+stated under `Generations`_. The far transmitter can hold that data behind the
+resent snoop's SnpResp while DAT lacks credits, but the SnpCancelAck for the
+old generation always follows it. When the filter held the line E and the
+resent snoop is answered without data while the old generation is still marked
+stale, the entry keeps that answer and waits. Late SnpRespData of the old
+generation is then used, and the line is written to the home once. When the
+SnpCancelAck for the old generation arrives and no data of that generation has
+arrived, the dataless answer does not stand, because the first snoop's data
+may have been lost on the link. The line is then answered poisoned as under
+`Unanswered snoops`_ for a line held E, and the link stays up. Note that this
+poisons the line needlessly when the far socket wrote the line back while the
+first snoop was outstanding. The entry timer keeps running while the entry
+waits, and a second expiry is handled as under `Unanswered snoops`_.
 
 Poisoning
 ~~~~~~~~~

@@ -118,6 +118,8 @@ type
     retry  : boolean;
     arr    : boolean;
     wd     : Data;
+    first  : GenT;
+    kept   : boolean;
   end;
 
   FiltSt : enum { FI, FS, FE };
@@ -445,6 +447,11 @@ begin
       end;
     elsif st[m.tag].st = SS_FAR & st[m.tag].gen = m.gen & !st[m.tag].arr then
       st[m.tag].arr := true;
+    elsif sstale[m.tag][m.gen] & HasData(m.op) & st[m.tag].st = SS_FAR & st[m.tag].retry
+          & st[m.tag].first = m.gen & filt = FE then
+      -- late data of the first snoop still answers for the line, and its
+      -- mark waits for the SnpCancelAck that follows it
+      Log(E_LATE);
     elsif sstale[m.tag][m.gen] then
       sstale[m.tag][m.gen] := false;
       Log(E_LATE);
@@ -584,6 +591,19 @@ begin
   CanonAll();
 end;
 
+function StDataQueued(j : StId) : boolean;
+begin
+  for x : 0..QLEN-1 do
+    if x < q[1][Q_DAT].n then
+      if q[1][Q_DAT].m[x].op != L_WDATA & q[1][Q_DAT].m[x].op != L_WDCANCEL
+         & q[1][Q_DAT].m[x].tag = j then
+        return true;
+      end;
+    end;
+  end;
+  return false;
+end;
+
 procedure FreeSt(j : StId);
 begin
   st[j].st := SS_FREE;
@@ -594,6 +614,8 @@ begin
   st[j].retry := false;
   st[j].arr := false;
   undefine st[j].wd;
+  undefine st[j].first;
+  undefine st[j].kept;
   CanonAll();
 end;
 
@@ -639,6 +661,7 @@ begin
   st[j].joined := false;
   st[j].retry := false;
   st[j].arr := false;
+  st[j].kept := false;
   Send(0, Q_SNP, (k = K_SNPS) ? L_SNPS : L_SNPU, j, st[j].gen, NoData());
 end;
 
@@ -1140,6 +1163,7 @@ rule "socket 1 snoop response leaves"
   isn.st = IS_DONE & Space(1, Q_RSP) & Space(1, Q_DAT)
 ==>
   if isn.cx then
+    if isn.dv then Send(1, Q_DAT, isn.sh ? L_SRDS : L_SRDI, isn.tag, isn.gen, isn.d); end;
     Send(1, Q_RSP, L_SCACK, isn.tag, isn.gen, NoData());
   elsif isn.dv then
     Send(1, Q_DAT, isn.sh ? L_SRDS : L_SRDI, isn.tag, isn.gen, isn.d);
@@ -1291,11 +1315,18 @@ rule "socket 0 takes write data or snoop data"
         end;
       end;
       if !found then Log(E_ORPHAN); end;
-    else
-      assert st[m.tag].st = SS_FAR & st[m.tag].gen = m.gen "snoop data passed decode with no entry";
+    elsif st[m.tag].st = SS_FAR & st[m.tag].gen = m.gen then
       if m.op = L_SRDS & (st[m.tag].k = K_SNPU | filt = FS) then Log(E_ILLEGAL); end;
       if filt = FS then Log(E_ILLEGAL); end;
       StResult(m.tag, m.op = L_SRDS, true, m.d);
+    elsif st[m.tag].st = SS_FAR & st[m.tag].retry & st[m.tag].first = m.gen then
+      -- late data of the first snoop answers for the line, and a resent snoop
+      -- not yet answered is cancelled rather than waited for
+      if !st[m.tag].arr then sstale[m.tag][st[m.tag].gen] := true; end;
+      StResult(m.tag, m.op = L_SRDS, true, m.d);
+    else
+      -- the entry has already answered from late data
+      assert anomaly "snoop data passed decode with no entry";
     end;
 end;
 
@@ -1306,9 +1337,27 @@ rule "socket 0 takes snoop response"
   begin
     m := q[1][Q_RSP].m[0];
     QPop(1, Q_RSP);
-    assert st[m.tag].st = SS_FAR & st[m.tag].gen = m.gen "snoop response passed decode with no entry";
-    if m.op = L_SRS & st[m.tag].k = K_SNPU then Log(E_ILLEGAL); end;
-    StResult(m.tag, m.op = L_SRS, false, NoData());
+    if st[m.tag].st = SS_FAR & st[m.tag].gen = m.gen then
+      if m.op = L_SRS & st[m.tag].k = K_SNPU then Log(E_ILLEGAL); end;
+      if st[m.tag].retry & filt = FE
+         & (sstale[m.tag][st[m.tag].first] | StDataQueued(m.tag)) then
+        -- the first snoop's data may still come, so the dataless answer waits
+        st[m.tag].kept := true;
+      else
+        StResult(m.tag, m.op = L_SRS, false, NoData());
+      end;
+    else
+      -- the entry has already answered from late data
+      assert anomaly "snoop response passed decode with no entry";
+    end;
+end;
+
+ruleset j : StId do
+  rule "kept snoop answer acknowledged without data"
+    st[j].st = SS_FAR & st[j].kept & !sstale[j][st[j].first] & !StDataQueued(j)
+  ==>
+    StResult(j, false, true, PoisonData());
+  end;
 end;
 
 rule "local-home snoop at bridge"
@@ -1368,6 +1417,7 @@ ruleset j : StId do
     sstale[j][st[j].gen] := true;
     Send(0, Q_SNP, L_SNPCANCEL, j, st[j].gen, NoData());
     if !st[j].retry then
+      st[j].first := st[j].gen;
       st[j].gen := NewGen(st[j].gen, sstale[j]);
       st[j].retry := true;
       Send(0, Q_SNP, (st[j].k = K_SNPS) ? L_SNPS : L_SNPU, j, st[j].gen, NoData());

@@ -201,6 +201,7 @@ module dcb_filter_snoop_entry
   // far snoop responses
   // The far bridge can hold the first snoop's SnpRespData behind the resent snoop's dataless
   // answer. That answer is kept until the first SnpCancel is acknowledged or the data arrives.
+  // An acknowledgement without that data leaves the line unknown, so it is answered poisoned.
   logic lrsp_wait;
   logic kept_release;
   logic lrsp_go;
@@ -363,6 +364,7 @@ module dcb_filter_snoop_entry
         .i_cfl_join_zero       (cfl_join_ent.zero),
         .i_cfl_join_poison     (cfl_join_ent.res_poison),
         .i_lrsp_go             (lrsp_go),
+        .i_lrsp_poison         (kept_release),
         .i_lrsp_wait           (lrsp_wait),
         .i_lrsp_ack            (i_lrsp_ack),
         .i_lrsp_done           (i_lrsp_done),

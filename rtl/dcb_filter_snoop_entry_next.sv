@@ -78,6 +78,7 @@ module dcb_filter_snoop_entry_next
 
     // far answers
     input logic       i_lrsp_go,
+    input logic       i_lrsp_poison,
     input logic       i_lrsp_wait,
     input logic       i_lrsp_ack,
     input logic       i_lrsp_done,
@@ -271,7 +272,11 @@ module dcb_filter_snoop_entry_next
     end
 
     // far snoop response without data
-    if (i_lrsp_go && lrsp_here) begin
+    if (i_lrsp_go && lrsp_here && i_lrsp_poison) begin
+      o_ent.answered = 1'b0;
+      o_ent = lost_self(o_ent, SELF);
+      if (has_joiner) o_ent.hold = 1'b1;
+    end else if (i_lrsp_go && lrsp_here) begin
       o_ent.answered = 1'b0;
       case (i_ent.kind)
         KIND_HOME: begin
@@ -348,7 +353,10 @@ module dcb_filter_snoop_entry_next
     end
 
     // answers passed on by the entry this one joined
-    if (i_lrsp_pass && (i_lrsp_pass_idx == SELF)) begin
+    if (i_lrsp_pass && (i_lrsp_pass_idx == SELF) && i_lrsp_poison) begin
+      o_ent     = lost_joiner(1'b1, o_ent, SELF);
+      o_ent.src = i_lrsp_idx;
+    end else if (i_lrsp_pass && (i_lrsp_pass_idx == SELF)) begin
       o_ent.res_shared = 1'b0;
       o_ent.res_data   = 1'b0;
       o_ent.src        = i_lrsp_pass_back_inval ? SELF : i_lrsp_idx;
