@@ -1576,8 +1576,11 @@ generation, arriving while the same snoop-tracker entry waits on the snoop it
 resent for that line, is logged as a late response, and its data is taken as
 the entry's result and answers the local home. The entry then frees when the
 resent snoop is answered, and that answer is not passed on. A resent snoop
-that has not yet left when the late data arrives is not sent. A second expiry
-still takes the link down, without a further answer to the local home.
+that has not yet left when the late data arrives is not sent. A local-home
+snoop can join the entry as stated under `Conflicts and ordering`_ until it
+frees. It is answered from the late data while the entry writes it, and
+SnpResp_I once that write has finished. A second expiry still takes the link
+down, without a further answer to the local home.
 
 Cancel
 ~~~~~~

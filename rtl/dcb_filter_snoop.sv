@@ -148,7 +148,7 @@ module dcb_filter_snoop
     for (int e = 0; e < DEPTH; e++) begin
       writing[e] = (ent_r[e].state == ST_WB_REQ) || (ent_r[e].state == ST_WB_WAIT)
                    || (ent_r[e].state == ST_WD_DUE);
-      joinable[e] = !ent_r[e].has_joiner && !ent_r[e].late
+      joinable[e] = !ent_r[e].has_joiner
                     && (((ent_r[e].kind == KIND_BACK_INVAL)
                          && ((ent_r[e].state == ST_SEND) || (ent_r[e].state == ST_SENT)
                              || writing[e]))

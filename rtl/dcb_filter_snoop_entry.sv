@@ -158,7 +158,11 @@ module dcb_filter_snoop_entry
 
   always_comb begin
     res_join_mode = JOIN_NONE;
-    if (res_join) res_join_mode = i_writing[i_res.join_idx] ? JOIN_WITH_DATA : JOIN_WAIT;
+    if (res_join) begin
+      if (i_writing[i_res.join_idx]) res_join_mode = JOIN_WITH_DATA;
+      else if (join_ent.late) res_join_mode = JOIN_WITHOUT_DATA;
+      else res_join_mode = JOIN_WAIT;
+    end
   end
 
   // conflict result
@@ -175,7 +179,7 @@ module dcb_filter_snoop_entry
   assign cfl_join_dat_now = i_dat_take && (i_dat_idx == i_cfl_res.join_entry);
   assign cfl_join_try = i_cfl_res_valid && (cfl_ent.state == ST_CFL_WAIT)
       && (cfl_ent.kind == KIND_HOME) && (i_cfl_res.outcome == CRES_JOIN)
-      && (cfl_join_ent.state != ST_FREE) && !cfl_join_ent.late
+      && (cfl_join_ent.state != ST_FREE)
       && ((cfl_join_ent.kind == KIND_BACK_INVAL) || cfl_join_before_read)
       && !cfl_join_ent.has_joiner && !(res_join && (i_res.join_idx == i_cfl_res.join_entry));
 
@@ -183,7 +187,9 @@ module dcb_filter_snoop_entry
     cfl_join_mode = JOIN_NONE;
     if (cfl_join_try) begin
       case (cfl_join_ent.state)
-        ST_CFL_Q, ST_CFL_WAIT, ST_SEND, ST_SENT: cfl_join_mode = JOIN_WAIT;
+        ST_CFL_Q, ST_CFL_WAIT, ST_SEND: cfl_join_mode = JOIN_WAIT;
+        // an entry waiting only for its resent snoop has finished its write
+        ST_SENT: cfl_join_mode = cfl_join_ent.late ? JOIN_WITHOUT_DATA : JOIN_WAIT;
         ST_WB_REQ, ST_WB_WAIT: cfl_join_mode = JOIN_WITH_DATA;
         // the WriteData leaving in this cycle ends the write
         ST_WD_DUE: begin

@@ -230,6 +230,11 @@ module dcb_filter_snoop_entry_next
         o_ent.res_shared = 1'b0;
         o_ent.zero       = i_res_join_zero;
         o_ent.res_poison = i_res_join_poison;
+      end else if (i_res_join_mode == JOIN_WITHOUT_DATA) begin
+        o_ent.state      = ST_RSP_DUE;
+        o_ent.src        = i_res.join_idx;
+        o_ent.res_data   = 1'b0;
+        o_ent.res_shared = 1'b0;
       end else if (i_res_join_mode == JOIN_WAIT) begin
         o_ent.state = ST_JOINED;
       end else if (i_res.join_found) begin
@@ -251,7 +256,7 @@ module dcb_filter_snoop_entry_next
     if (res_join_here) begin
       o_ent.has_joiner = 1'b1;
       o_ent.joiner     = i_res.entry;
-      if (i_res_join_mode == JOIN_WITH_DATA) o_ent.hold = 1'b1;
+      if (i_res_join_mode != JOIN_WAIT) o_ent.hold = 1'b1;
     end
     if (cfl_join_here) begin
       o_ent.has_joiner = 1'b1;
@@ -410,7 +415,7 @@ module dcb_filter_snoop_entry_next
       o_ent.behind = 1'b0;
       if (o_ent.state == ST_BEHIND) o_ent.state = ST_SEND;
     end
-    if ((o_ent.kind == KIND_BACK_INVAL) || (o_ent.kind == KIND_SWEEP)) begin
+    if (o_ent.kind != KIND_HOME) begin
       if (o_ent.hold && (o_ent.state == ST_FREE)) o_ent.state = ST_HOLD;
       if (!o_ent.hold && (o_ent.state == ST_HOLD)) o_ent.state = ST_FREE;
     end
