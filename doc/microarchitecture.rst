@@ -945,8 +945,27 @@ conflict outcomes states for what else it finds.
 An entry that takes the late SnpRespData of its first snoop sets a late bit and
 answers the home from that data. When its answer or write is done it returns
 to the sent state instead of freeing, and the answer of the resent snoop then
-frees it without being passed on. While the bit is set the entry takes no
-joiner, and an expiry or the drain frees it without a further answer.
+frees it without being passed on. A local-home snoop can join the entry while
+the bit is set. During the write it is answered from the data as for any
+write, and once the entry is back in the sent state it is answered SnpResp_I,
+because the line is already at the home. Either answer holds the entry, in
+``ST_HOLD`` if it has returned to the sent state and frees meanwhile, until
+the fabric takes it. A second expiry or the drain ends the wait for the
+resent snoop without a further answer, and an entry still writing goes on.
+
+A resent snoop of a line held E that is answered without data while the
+first generation is still stale sets the answered bit and waits in the sent
+state. If the SnpCancelAck of the first generation arrives first, the entry
+answers for the line as at a final expiry (poisoned SnpRespData_I or a
+poisoned WriteBack, and a joiner gets poisoned data), without taking the link
+down.
+
+A local-home snoop answered with far SnpRespData answers the home from the
+data first and then updates the filter. The entry keeps its way pinned and
+stays in the conflict table until the update has been made, so no far
+request, local-home snoop, back-invalidation or sweep of that line can read
+the old filter state in between. Dataless answers and answers for a lost line
+still update the filter before they answer the home.
 
 A far WriteBack check that misses the filter while a back-invalidation of its
 line has not yet passed its conflict lookup is answered as held E. Port B

@@ -209,6 +209,7 @@ module dcb_filter_snoop_entry_next
     if (i_go_take && (i_go_idx == SELF)) o_ent.state = ST_FREE;
     if (i_dat_take && (i_dat_idx == SELF)) begin
       o_ent.state = (i_ent.kind == KIND_BEFORE_READ) ? ST_GO_DUE : ST_FREE;
+      if (i_ent.update_after) o_ent.state = ST_UPD_Q;
     end
     if (i_dat_release && (i_dat_release_idx == SELF)) o_ent.hold = 1'b0;
 
@@ -250,6 +251,10 @@ module dcb_filter_snoop_entry_next
       end
     end else if (update_here) begin
       o_ent.state = i_ent.res_data ? ST_DAT_DUE : ST_RSP_DUE;
+      if (i_ent.update_after) begin
+        o_ent.update_after = 1'b0;
+        o_ent.state        = ST_FREE;
+      end
     end
 
     // joined by a filter or conflict result
@@ -310,8 +315,10 @@ module dcb_filter_snoop_entry_next
                      && !i_ent.answered;
       end
       o_ent.answered = 1'b0;
+      // the home is answered first, and the pinned line keeps others off it until the update
       if (i_ent.kind == KIND_HOME) begin
-        o_ent.state = i_ent.keep ? ST_DAT_DUE : ST_UPD_Q;
+        o_ent.state        = ST_DAT_DUE;
+        o_ent.update_after = !i_ent.keep;
       end else if (!has_joiner) begin
         o_ent.state = ST_WB_REQ;
       end else begin

@@ -62,6 +62,7 @@ package dcb_filter_snoop_pkg;
     logic late;
     logic answered;
     gen_t first_gen;
+    logic update_after;
   } snoop_entry_t;
 
   // an entry gives up on the far socket and answers for the line itself

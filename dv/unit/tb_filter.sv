@@ -240,6 +240,7 @@ module tb_filter;
   longint hold_addr = -1;
   bit hold_seen = 0;
   bit freq_seen[longint];
+  int lost_count = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -260,6 +261,7 @@ module tb_filter;
       if (frsp_valid) frsp_cycle = cycle;
       if (fdat_valid) fdat_cycle = cycle;
       if (cfl_req_valid && cfl_req_ready) cfl_q.push_back(cfl_req);
+      if (lost) lost_count++;
     end
   end
 
@@ -507,7 +509,9 @@ module tb_filter;
     int entry;
     gen_t old_count;
     msg_hdr_t resent;
+    msg_hdr_t cancel;
     longint reused_line;
+    longint probe;
 
     $display("tb_filter: FILTER_SETS %0d PA_WIDTH %0d SNOOP_DEPTH %0d", FILTER_SETS, PA_WIDTH,
              SNOOP_DEPTH);
@@ -705,6 +709,150 @@ module tb_filter;
     frsp_q.delete();
     err_q.delete();
     model_ways[set_of(reused_line)][model_find(reused_line)].valid = 0;
+
+    // the link goes down at the second expiry, not the first
+    probe = longint'(FILTER_SETS) * 7 + 211;
+    far_read(1, 48, probe, "read unique before a lost snoop");
+    local_snoop(FSNP_UNIQUE, 106, probe);
+    wait_q_snp(m, ok);
+    entry = int'(m.tag);
+    check(ok && timed[entry], "snoop timed while it waits for the far socket");
+    lost_count = 0;
+    expire(entry, started_count[entry]);
+    wait_q_snp(resent, ok);
+    check(ok && resent.gen != m.gen, "first expiry sends the snoop again");
+    tick(10);
+    check(lost_count == 0, "link kept up at the first expiry");
+    expire(entry, started_count[entry]);
+    tick(15);
+    check(lost_count == 1, "link taken down at the second expiry");
+    check(fdat_q.size() == 1 && fdat_q[0].opcode == DAT_SNP_DATA_I && fdat_q[0].id == 106
+          && fdat_q[0].poison == 2'b11 && fdat_q[0].data == '0, "lost line held E answered poisoned");
+    while (snp_q.size() > 0) send_rsp(LOP_SNP_CANCEL_ACK, snp_q.pop_front());
+    tick(5);
+    fdat_q.delete();
+    err_q.delete();
+    model_ways[set_of(probe)][model_find(probe)].valid = 0;
+
+    // a kept dataless answer whose first snoop is acknowledged without data answers poisoned
+    probe = longint'(FILTER_SETS) * 7 + 212;
+    far_read(1, 49, probe, "read unique before a kept answer");
+    local_snoop(FSNP_UNIQUE, 107, probe);
+    wait_q_snp(m, ok);
+    entry = int'(m.tag);
+    lost_count = 0;
+    expire(entry, started_count[entry]);
+    wait_q_snp(resent, ok);
+    wait_q_snp(cancel, ok);
+    check(ok && cancel.opcode == LOP_SNP_CANCEL && cancel.gen == m.gen, "SnpCancel of the first snoop");
+    send_rsp(LOP_SNP_RESP_I, resent);
+    tick(15);
+    check(frsp_q.size() == 0 && fdat_q.size() == 0, "dataless answer of a line held E kept");
+    send_rsp(LOP_SNP_CANCEL_ACK, cancel);
+    tick(15);
+    check(frsp_q.size() == 0 && fdat_q.size() == 1 && fdat_q[0].opcode == DAT_SNP_DATA_I
+          && fdat_q[0].id == 107 && fdat_q[0].poison == 2'b11 && fdat_q[0].data == '0,
+          "kept answer acknowledged without data answers poisoned");
+    check(lost_count == 0, "link kept up for a kept answer");
+    fdat_q.delete();
+    err_q.delete();
+    model_ways[set_of(probe)][model_find(probe)].valid = 0;
+
+    // the timer stops at the far data, so an expiry while the write waits does nothing
+    go_q.delete();
+    probe = longint'(FILTER_SETS) * 7 + 213;
+    far_read(1, 52, probe, "read unique before a held write");
+    far_read(0, 53, probe, "read shared of a line held E");
+    wait_q_snp(m, ok);
+    entry = int'(m.tag);
+    hold_addr = probe;
+    hold_seen = 0;
+    if (ok) send_dat(DAT_SNP_DATA_I, m, {16{32'h7e57_0001}});
+    tick(10);
+    check(hold_seen && !timed[entry], "timer stopped once the far data is decoded");
+    lost_count = 0;
+    expire(entry, started_count[entry]);
+    tick(10);
+    check(lost_count == 0 && err_q.size() == 0 && snp_q.size() == 0,
+          "expiry after the far data neither resends nor takes the link down");
+    hold_addr = -1;
+    tick(20);
+    check(go_q.size() == 1 && go_q[0] == 53, "read released after the held write");
+    go_q.delete();
+    fdat_q.delete();
+
+    // a local-home snoop joins a snoop before read that holds late data, while it writes
+    probe = longint'(FILTER_SETS) * 7 + 214;
+    far_read(1, 54, probe, "read unique before late data");
+    far_read(0, 55, probe, "snoop before read for late data");
+    wait_q_snp(m, ok);
+    entry = int'(m.tag);
+    expire(entry, started_count[entry]);
+    wait_q_snp(resent, ok);
+    wait_q_snp(cancel, ok);
+    hold_addr = probe;
+    hold_seen = 0;
+    send_dat(DAT_SNP_DATA_I, m, {16{32'h5ca1_ab1e}});
+    tick(10);
+    check(hold_seen, "late data of the first snoop written to the home");
+    send_rsp(LOP_SNP_CANCEL_ACK, cancel);
+    fdat_q.delete();
+    local_snoop(FSNP_SHARED, 108, probe);
+    tick(15);
+    check(snp_q.size() == 0 && fdat_q.size() == 1 && fdat_q[0].opcode == DAT_SNP_DATA_I
+          && fdat_q[0].id == 108 && fdat_q[0].data == {16{32'h5ca1_ab1e}},
+          "snoop joined to late data answered with it");
+    send_rsp(LOP_SNP_RESP_I, resent);
+    hold_addr = -1;
+    tick(20);
+    check(go_q.size() == 1 && go_q[0] == 55, "read released after the late write");
+    go_q.delete();
+    fdat_q.delete();
+    err_q.delete();
+
+    // a local-home snoop joins a late entry after its write, before the resent snoop's answer
+    probe = longint'(FILTER_SETS) * 7 + 215;
+    far_read(1, 56, probe, "read unique before late data");
+    far_read(0, 57, probe, "snoop before read for late data");
+    wait_q_snp(m, ok);
+    entry = int'(m.tag);
+    expire(entry, started_count[entry]);
+    wait_q_snp(resent, ok);
+    wait_q_snp(cancel, ok);
+    send_dat(DAT_SNP_DATA_I, m, {16{32'h5ca1_ab1f}});
+    send_rsp(LOP_SNP_CANCEL_ACK, cancel);
+    tick(20);
+    check(go_q.size() == 1 && go_q[0] == 57, "read released after the late write");
+    frsp_q.delete();
+    local_snoop(FSNP_SHARED, 109, probe);
+    tick(15);
+    check(snp_q.size() == 0 && frsp_q.size() == 1 && frsp_q[0].opcode == FRSP_SNP_RESP_I
+          && frsp_q[0].id == 109, "snoop of a late entry after its write answered SnpResp_I");
+    send_rsp(LOP_SNP_RESP_I, resent);
+    tick(10);
+    check(!timed[entry] && err_q.size() == 2, "late entry ends at the resent snoop's answer");
+    go_q.delete();
+    fdat_q.delete();
+    frsp_q.delete();
+    err_q.delete();
+
+    // snoop data answers the home ahead of the filter update
+    probe = longint'(FILTER_SETS) * 7 + 216;
+    far_read(1, 58, probe, "read unique before snoop data");
+    local_snoop(FSNP_UNIQUE, 110, probe);
+    wait_q_snp(m, ok);
+    update_enter.delete();
+    fdat_q.delete();
+    if (ok) send_dat(DAT_SNP_DATA_I, m, {16{32'h0da7_a001}});
+    tick(20);
+    check(fdat_q.size() == 1 && fdat_q[0].id == 110 && fdat_q[0].data == {16{32'h0da7_a001}}
+          && update_enter.exists(probe) && fdat_cycle <= update_enter[probe],
+          "snoop data answered ahead of the filter update");
+    far_op(FOP_WRITE_CHECK, 59, probe);
+    wait_res(r);
+    check(r.outcome == FRES_NOT_E, "line removed after the snoop data");
+    model_ways[set_of(probe)][model_find(probe)].valid = 0;
+    fdat_q.delete();
 
     // SnpResp_S to a SnpUnique is illegal
     local_snoop(FSNP_UNIQUE, 102, line);

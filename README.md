@@ -99,6 +99,7 @@ default, 1,200 in `.ci/run` because its tests run instrumented) and
 |---|---|---|---|
 | fabric request to link flit, uncontended | at most 8 cycles | 7 cycles | `make test` (test `latency`) |
 | link data flit to fabric data, uncontended | at most 8 cycles | 7 cycles | `make test` (test `latency`) |
+| link data flit to fabric data, local-home snoop answered at once with SnpRespData | at most 8 cycles | 10 cycles, missed | no test yet, read from a trace of a directed case (`+trace +fabric_trace`) |
 | read data cycles, 128 reads outstanding, 100-cycle round trip, footprint within the far filter | at least 95% | 95.2% (20.0 lines per header flit, 128 reads outstanding) | `make test` (test `throughput`) |
 | read data cycles with the far filter full (every read costs a back-invalidation) | reported only | 43.2% (1.0 line per header flit, one back-invalidation per read) | `make test` (test `throughput_filter_full`) |
 | injected bad messages logged with the right cause | at least 99% | 210 of 210 (seed 1), 269 of 269 (seed 2), with the testbench link keeping the link's order | `make test` (tests `faults`, `faults_s2`) |
@@ -205,6 +206,12 @@ signed off in layout, and the gate-level test has not run.
   causes on purpose. `race_d100_s65_far_faults_stall` fails because its
   WriteBack guard does not cover the fabric stalls, so a WriteBack times out
   after it has left.
+- Far snoop data misses the requirement's 8 cycles from link data to
+  fabric data. A local-home snoop answered at once with SnpRespData reaches
+  the fabric 10 cycles after its data flit. The snoop tracker answers the
+  home before its filter update, but the far answer still takes three cycles
+  to judge and apply, and the home side then picks the entry and queues the
+  line. The `latency` test measures CompData only.
 - The snoop timers carry a 3-bit allocation count, and an expiry is taken
   only when its count matches the entry's. The count could wrap if one entry
   were allocated eight times before any of its new timer starts reached
