@@ -178,13 +178,12 @@ module dcb_filter_snoop_home
     dat_hdr = '{
         opcode: DAT_WRITE_DATA,
         id: i_home[o_dat_idx],
-        idx: bridge_id(BID_SNP, BID_ENTRY_W'(o_dat_idx)),
+        idx: '0,
         poison: i_ent[o_dat_idx].zero ? '1 : i_ent[o_dat_idx].res_poison,
         data: '0
     };
     if (!dat_write) begin
       dat_hdr.opcode = i_ent[o_dat_idx].res_shared ? DAT_SNP_DATA_S : DAT_SNP_DATA_I;
-      dat_hdr.idx    = '0;
     end
   end
 
