@@ -1672,7 +1672,7 @@ by clearing ``CTRL.LINK_EN`` and driving ``o_link_en`` low. The bridge does so
 when an entry frees with every generation stale (generations exhausted), on a
 credit timeout (credit timeout), when a snoop-tracker entry expires a second
 time or cannot resend its snoop (timeout), and when a WriteBack that had left
-on the link times out (timeout). No other expiry takes the link down. Either way a drain
+on the link times out (timeout), and on no other expiry. Either way a drain
 starts, and the bridge clears ``CTRL.LINK_EN`` at its start. ``o_link_en``
 follows ``CTRL.LINK_EN`` and stays low until software sets it again. A write
 of 1 to ``CTRL.LINK_EN`` before the drain has finished is ignored, and the
