@@ -1497,7 +1497,10 @@ fabric port and runs in every state, while it waits on another entry, in a
 send queue, or for the far response. It stops when the far response has been
 decoded. The timer of a snoop-tracker entry starts when its snoop is accepted
 or its back-invalidation created, runs in every state, and stops when the far
-snoop response has been decoded. Far-request entries time only their wait for
+snoop response has been decoded. An entry that has taken late SnpRespData of
+its first snoop (see `Generations`_) keeps its timer running until the resent
+snoop is answered. An expiry that reaches an entry whose timer has stopped is
+ignored. Far-request entries time only their wait for
 far WriteData. CompAck-table entries and far-snoop entries wait only on the
 local fabric and are not timed.
 
@@ -1518,7 +1521,8 @@ local fabric and are not timed.
        removed
    * - a far snoop response (first expiry)
      - the snoop is sent again under a new generation, and a SnpCancel follows
-       for the old one
+       for the old one. When every other generation of the entry is marked
+       stale, the expiry is handled as a second expiry.
    * - a far snoop response (second expiry)
      - described under `Unanswered snoops`_
 
@@ -1576,18 +1580,11 @@ generation, arriving while the same snoop-tracker entry waits on the snoop it
 resent for that line, is logged as a late response, and its data is taken as
 the entry's result and answers the local home. The entry then frees when the
 resent snoop is answered, and that answer is not passed on. A resent snoop
-that has not yet left when the late data arrives is not sent. A second expiry
-still takes the link down, without a further answer to the local home.
-
-The far transmitter can hold the first snoop's SnpRespData behind the resent
-snoop's SnpResp while DAT lacks credits, but its SnpCancelAck for the old
-generation always follows that data. When the filter held the line E and the
-resent snoop is answered without data while the old generation is still marked
-stale, the entry keeps that answer and waits. Late SnpRespData of the old
-generation is then used as above, and the line is written to the home once. A
-SnpCancelAck for the old generation lets the dataless answer stand. The entry
-timer keeps running while it waits, and a second expiry is handled as under
-`Unanswered snoops`_.
+that has not yet left when the late data arrives is not sent. A local-home
+snoop can join the entry as stated under `Conflicts and ordering`_ until it
+frees. It is answered from the late data while the entry writes it, and
+SnpResp_I once that write has finished. A second expiry still takes the link
+down, without a further answer to the local home.
 
 Cancel
 ~~~~~~
@@ -1595,16 +1592,35 @@ Cancel
 A Cancel names the outbound tag and generation of a request that timed out,
 and a SnpCancel the snoop-tracker tag and generation of a snoop. The receiver
 retires the named transaction. When it is live, only its local side is
-finished and its link response is never sent. A far read completes at the
-local home and its data is discarded. A far WriteBack that was given CompDBID
-writes a poisoned line. A far snoop completes at the local caches and its
-result is discarded. The CancelAck or SnpCancelAck echoes the tag and
-generation and is sent after every message already queued for that
-transaction has left. A Cancel that names no live transaction is answered at
-once, after any such queued message. A Cancel without an answer is sent again
-after a further timeout, until it is answered or the link goes down. The
-resend timer is kept per entry and restarts whenever the entry gets a new
-stale mark.
+finished, and no link response is sent for it other than snoop data as stated
+below. A far read completes at the local home and its data is discarded. A far
+WriteBack that was given CompDBID writes a poisoned line. A far snoop that has
+been issued to the local caches completes there. When the caches answer with
+data, SnpRespData_I or SnpRespData_S, as the caches answered, is sent under
+the cancelled tag and generation ahead of the SnpCancelAck, because it may be
+the only copy of a dirty line. A dataless result is discarded. A far snoop
+cancelled before it was issued to the local caches is never issued. The
+CancelAck or SnpCancelAck echoes the tag and generation and is sent after
+every message already queued for that transaction has left. A Cancel that
+names no live transaction is answered at once, after any such queued message.
+A Cancel without an answer is sent again after a further timeout, until it is
+answered or the link goes down. The resend timer is kept per entry and
+restarts whenever the entry gets a new stale mark.
+
+The snooping bridge uses SnpRespData of a cancelled snoop as late data, as
+stated under `Generations`_. The far transmitter can hold that data behind the
+resent snoop's SnpResp while DAT lacks credits, but the SnpCancelAck for the
+old generation always follows it. When the filter held the line E and the
+resent snoop is answered without data while the old generation is still marked
+stale, the entry keeps that answer and waits. Late SnpRespData of the old
+generation is then used, and the line is written to the home once. When the
+SnpCancelAck for the old generation arrives and no data of that generation has
+arrived, the dataless answer does not stand, because the first snoop's data
+may have been lost on the link. The line is then answered poisoned as under
+`Unanswered snoops`_ for a line held E, and the link stays up. Note that this
+poisons the line needlessly when the far socket wrote the line back while the
+first snoop was outstanding. The entry timer keeps running while the entry
+waits, and a second expiry is handled as under `Unanswered snoops`_.
 
 Poisoning
 ~~~~~~~~~
@@ -1628,7 +1644,8 @@ Unanswered snoops
 ~~~~~~~~~~~~~~~~~
 
 An unanswered snoop is never answered I on the far socket's behalf. When a
-resent snoop also expires, the snoop tracker answers for the line as follows
+resent snoop also expires, or a snoop expires while every other generation of
+its entry is marked stale, the snoop tracker answers for the line as follows
 and the link is taken down. The far socket's drain then flushes its copies
 before the link can come up again.
 
@@ -1656,8 +1673,10 @@ Link down and drain
 
 The link goes down when ``i_link_up`` falls, or when the bridge takes it down
 by clearing ``CTRL.LINK_EN`` and driving ``o_link_en`` low. The bridge does so
-when generations are exhausted, on a credit timeout, on a second snoop expiry,
-and when a WriteBack that had left on the link times out. Either way a drain
+when an entry frees with every generation stale (generations exhausted), on a
+credit timeout (credit timeout), when a snoop-tracker entry expires a second
+time or cannot resend its snoop (timeout), and when a WriteBack that had left
+on the link times out (timeout), and on no other expiry. Either way a drain
 starts, and the bridge clears ``CTRL.LINK_EN`` at its start. ``o_link_en``
 follows ``CTRL.LINK_EN`` and stays low until software sets it again. A write
 of 1 to ``CTRL.LINK_EN`` before the drain has finished is ignored, and the

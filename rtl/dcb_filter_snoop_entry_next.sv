@@ -78,6 +78,7 @@ module dcb_filter_snoop_entry_next
 
     // far answers
     input logic       i_lrsp_go,
+    input logic       i_lrsp_poison,
     input logic       i_lrsp_wait,
     input logic       i_lrsp_ack,
     input logic       i_lrsp_done,
@@ -208,6 +209,7 @@ module dcb_filter_snoop_entry_next
     if (i_go_take && (i_go_idx == SELF)) o_ent.state = ST_FREE;
     if (i_dat_take && (i_dat_idx == SELF)) begin
       o_ent.state = (i_ent.kind == KIND_BEFORE_READ) ? ST_GO_DUE : ST_FREE;
+      if (i_ent.update_after) o_ent.state = ST_UPD_Q;
     end
     if (i_dat_release && (i_dat_release_idx == SELF)) o_ent.hold = 1'b0;
 
@@ -229,6 +231,11 @@ module dcb_filter_snoop_entry_next
         o_ent.res_shared = 1'b0;
         o_ent.zero       = i_res_join_zero;
         o_ent.res_poison = i_res_join_poison;
+      end else if (i_res_join_mode == JOIN_WITHOUT_DATA) begin
+        o_ent.state      = ST_RSP_DUE;
+        o_ent.src        = i_res.join_idx;
+        o_ent.res_data   = 1'b0;
+        o_ent.res_shared = 1'b0;
       end else if (i_res_join_mode == JOIN_WAIT) begin
         o_ent.state = ST_JOINED;
       end else if (i_res.join_found) begin
@@ -244,13 +251,17 @@ module dcb_filter_snoop_entry_next
       end
     end else if (update_here) begin
       o_ent.state = i_ent.res_data ? ST_DAT_DUE : ST_RSP_DUE;
+      if (i_ent.update_after) begin
+        o_ent.update_after = 1'b0;
+        o_ent.state        = ST_FREE;
+      end
     end
 
     // joined by a filter or conflict result
     if (res_join_here) begin
       o_ent.has_joiner = 1'b1;
       o_ent.joiner     = i_res.entry;
-      if (i_res_join_mode == JOIN_WITH_DATA) o_ent.hold = 1'b1;
+      if (i_res_join_mode != JOIN_WAIT) o_ent.hold = 1'b1;
     end
     if (cfl_join_here) begin
       o_ent.has_joiner = 1'b1;
@@ -271,7 +282,11 @@ module dcb_filter_snoop_entry_next
     end
 
     // far snoop response without data
-    if (i_lrsp_go && lrsp_here) begin
+    if (i_lrsp_go && lrsp_here && i_lrsp_poison) begin
+      o_ent.answered = 1'b0;
+      o_ent = lost_self(o_ent, SELF);
+      if (has_joiner) o_ent.hold = 1'b1;
+    end else if (i_lrsp_go && lrsp_here) begin
       o_ent.answered = 1'b0;
       case (i_ent.kind)
         KIND_HOME: begin
@@ -300,8 +315,10 @@ module dcb_filter_snoop_entry_next
                      && !i_ent.answered;
       end
       o_ent.answered = 1'b0;
+      // the home is answered first, and the pinned line keeps others off it until the update
       if (i_ent.kind == KIND_HOME) begin
-        o_ent.state = i_ent.keep ? ST_DAT_DUE : ST_UPD_Q;
+        o_ent.state        = ST_DAT_DUE;
+        o_ent.update_after = !i_ent.keep;
       end else if (!has_joiner) begin
         o_ent.state = ST_WB_REQ;
       end else begin
@@ -348,7 +365,10 @@ module dcb_filter_snoop_entry_next
     end
 
     // answers passed on by the entry this one joined
-    if (i_lrsp_pass && (i_lrsp_pass_idx == SELF)) begin
+    if (i_lrsp_pass && (i_lrsp_pass_idx == SELF) && i_lrsp_poison) begin
+      o_ent     = lost_joiner(1'b1, o_ent, SELF);
+      o_ent.src = i_lrsp_idx;
+    end else if (i_lrsp_pass && (i_lrsp_pass_idx == SELF)) begin
       o_ent.res_shared = 1'b0;
       o_ent.res_data   = 1'b0;
       o_ent.src        = i_lrsp_pass_back_inval ? SELF : i_lrsp_idx;
@@ -380,7 +400,7 @@ module dcb_filter_snoop_entry_next
       o_ent.state     = ST_SEND;
       o_restart       = 1'b1;
     end else if (i_exp_final && exp_here) begin
-      if (i_exp_sent) begin
+      if (i_exp_sent || i_ent.late) begin
         o_stale[i_gen]  = 1'b1;
         o_cancel[i_gen] = 1'b1;
       end
@@ -402,7 +422,7 @@ module dcb_filter_snoop_entry_next
       o_ent.behind = 1'b0;
       if (o_ent.state == ST_BEHIND) o_ent.state = ST_SEND;
     end
-    if ((o_ent.kind == KIND_BACK_INVAL) || (o_ent.kind == KIND_SWEEP)) begin
+    if (o_ent.kind != KIND_HOME) begin
       if (o_ent.hold && (o_ent.state == ST_FREE)) o_ent.state = ST_HOLD;
       if (!o_ent.hold && (o_ent.state == ST_HOLD)) o_ent.state = ST_FREE;
     end
