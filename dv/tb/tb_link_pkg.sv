@@ -161,6 +161,14 @@ package tb_link_pkg;
     longint crd_time[$];
     longint crd_hold_until;
 
+    // credits of a type with a gap pass one at a time, gap to gap plus spread cycles apart,
+    // and until crd_flood_until one unearned credit of every type is added in each cycle
+    int crd_gap[TB_NUM_TYPES];
+    int crd_gap_spread[TB_NUM_TYPES];
+    int crd_owed[TB_NUM_TYPES];
+    longint crd_next[TB_NUM_TYPES];
+    longint crd_flood_until;
+
     // message edits
     int drop_n[4];
     int dup_n[4];
@@ -172,6 +180,9 @@ package tb_link_pkg;
     int rate_dup;
     int rate_flag;
     int rate_corrupt;
+    int drop_op_n[32];
+    int flag_hdr_dat_op;
+    int flag_hdr_dat_n;
     tb_msg hold_q[$];
     tb_msg inject_q[$];
 
@@ -257,6 +268,14 @@ package tb_link_pkg;
       log_en = 0;
       keep_events = 0;
       crd_hold_until = 0;
+      crd_flood_until = 0;
+      flag_hdr_dat_op = 0;
+      flag_hdr_dat_n = 0;
+      foreach (drop_op_n[k]) drop_op_n[k] = 0;
+      for (int t = 0; t < TB_NUM_TYPES; t++) begin
+        crd_gap[t] = 0;
+        crd_gap_spread[t] = 0;
+      end
       for (int c = 0; c < 4; c++) begin
         n_cls[c] = 0;
         drop_n[c] = 0;
@@ -276,6 +295,10 @@ package tb_link_pkg;
       out_msg.delete();
       crd_val.delete();
       crd_time.delete();
+      for (int t = 0; t < TB_NUM_TYPES; t++) begin
+        crd_owed[t] = 0;
+        crd_next[t] = 0;
+      end
       hold_q.delete();
       hold_data_wait.delete();
       in_seq = 0;
@@ -749,7 +772,12 @@ package tb_link_pkg;
             e.msg = m;
             sent_log.push_back(e);
           end
-          act = pick_action(m.cls());
+          if (drop_op_n[m.op] > 0) begin
+            drop_op_n[m.op]--;
+            act = ACT_DROP;
+          end else begin
+            act = pick_action(m.cls());
+          end
           if (act != ACT_DROP && act != ACT_HOLD && held_ahead()) act = ACT_HOLD;
           m.act = act;
           if (act == ACT_DROP) begin
@@ -1042,6 +1070,19 @@ package tb_link_pkg;
         rx_crd = crd_val.pop_front();
         void'(crd_time.pop_front());
       end
+      for (int t = 0; t < TB_NUM_TYPES; t++) begin
+        if (crd_gap[t] == 0) continue;
+        crd_owed[t] += int'(rx_crd[3*t+:3]);
+        rx_crd[3*t+:3] = 3'd0;
+        if (crd_owed[t] > 0 && now >= crd_next[t]) begin
+          rx_crd[3*t+:3] = 3'd1;
+          crd_owed[t]--;
+          crd_next[t] = now + longint'(crd_gap[t] + int'(rnd_range(crd_gap_spread[t] + 1)));
+        end
+      end
+      if (now < crd_flood_until)
+        for (int t = 0; t < TB_NUM_TYPES; t++)
+          if (rx_crd[3*t+:3] != 3'd7) rx_crd[3*t+:3] = rx_crd[3*t+:3] + 3'd1;
 
       if (tx_valid) flit_in(tx_flit);
       inject_step();
@@ -1055,6 +1096,13 @@ package tb_link_pkg;
         is_data = out_data.pop_front();
         msgs = out_msg.pop_front();
         rx_err = out_err.pop_front();
+        if (!is_data && flag_hdr_dat_n > 0)
+          foreach (msgs[k])
+            if (msgs[k].is_dat && int'(msgs[k].op[2:0]) == flag_hdr_dat_op) begin
+              rx_err = 1;
+              flag_hdr_dat_n--;
+              break;
+            end
         // data flits still due at the receiver, for cutting a burst in half
         if (is_data) begin
           if (dlv_expect > 0) dlv_expect--;
@@ -1204,12 +1252,19 @@ package tb_link_pkg;
     int up_count;
     bit up;
 
+    // cycles the link stays up after a link enable falls, as a controller that first tells
+    // its partner
+    int linger;
+    int linger_left;
+
     function new(int delay);
       dir[0] = new(0, delay);
       dir[1] = new(1, delay);
       dir[0].peer = dir[1];
       dir[1].peer = dir[0];
       force_down = 0;
+      linger = 0;
+      linger_left = 0;
       train = 4;
       up_count = 0;
       up = 0;
@@ -1226,8 +1281,12 @@ package tb_link_pkg;
       bit next_up;
       if (en0 && en1 && !force_down) begin
         if (up_count < train) up_count++;
+        linger_left = linger;
+      end else if (up && linger_left > 0 && !force_down) begin
+        linger_left--;
       end else begin
         up_count = 0;
+        linger_left = 0;
       end
       next_up = (up_count >= train);
       if (!up) begin

@@ -10,6 +10,7 @@ function automatic void pre_config();
     "credit_timeout", "credit_timeout_rsp": cfg_timeout_bridge[0] = {8'd0, 8'd8, 16'd32};
     // the requester side of a snoop before read outlives two home-side snoop timeouts
     "late_before_read": cfg_timeout_bridge[1] = {8'd0, 8'd255, 16'd16};
+    "snoop_answer_writeback_held": cfg_timeout_bridge[1] = {8'd0, 8'd255, 16'd16};
     default: ;
   endcase
 endfunction
