@@ -112,6 +112,12 @@ that needs one class of a socket to wait while others move holds that socket's
 fabric output instead (``fabhold``), so the far bridge itself answers late, or
 withholds credits.
 
+A test can also pass the credits of one type one at a time with a gap of its
+choice between them, add an unearned credit of every type in each cycle for a
+while, drop every message of one opcode, flag the header flit that carries a
+data message of one opcode, and keep the link up for some cycles after a link
+enable falls, as a link controller does that first tells its partner.
+
 Contention tests
 ----------------
 
@@ -347,6 +353,88 @@ a load of about 20 on 8 cores. No test is on the known-failures list.
      - pass
      - 58 s
      - 22 s
+
+Bound tests
+-----------
+
+The bound tests check the timeout bound, the drain status, cancels of requests
+and snoops, and the error counters, each in one directed scene. Each names its
+checks with a token at the start of the failure message, and the list of known
+failures gives the token of the first one that fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - test
+     - scene
+     - checked
+   * - ``quiesced_request_bound``
+     - A ReadUnique accepted while ``CTRL.QUIESCE`` is set, which stays set
+       for 300 cycles (timeout 4 ticks of 16 cycles).
+     - ErrResp within the answer bound of its acceptance, and no link
+       message.
+   * - ``parked_request_bound``
+     - Sixteen ReadShared accepted while link enable is set and the link is
+       down, and four ReadUnique just after link up. The far bridge's header
+       pool has one REQ entry and no shared part, and its credit passes once
+       in 60 cycles.
+     - Every request answered within the answer bound of its acceptance.
+   * - ``snoop_answer_writeback_held``
+     - A far ReadShared of a line that the far socket wrote, whose snoop
+       before read is resent. The late data, the SnpCancelAck and the answer
+       to the resent snoop reach bridge 0 together, and the fabric holds the
+       WriteBack of the far data for 70 cycles.
+     - The link stays up, and the line is written once with the far data.
+   * - ``snoop_gen_exhausted_link_down``
+     - Eight home snoops of lines the far socket wrote. The link loses every
+       first snoop and every SnpCancelAck, so stale generations pile up on
+       one snoop-tracker entry.
+     - The link goes down when the eighth first snoop expires with no
+       generation left, and generations exhausted is logged.
+   * - ``link_en_clear_drain``
+     - Software clears ``CTRL.LINK_EN`` in traffic while the link stays up
+       for 100 more cycles, polls for ``STATUS.QUIESCED`` and then resets
+       the bridge alone.
+     - ``QUIESCED`` only with the link down and no drain running, no flit
+       sent or parsed after the clear, and the line held E by the far socket
+       written poisoned.
+   * - ``idx_zero_race``
+     - The random contention test with late far answers, repeated far tags
+       and timeouts.
+     - ``o_rsp_out_idx`` and ``o_dat_out_idx`` of both bridges are zero in
+       every transfer other than CompDBID and CompData.
+   * - ``compack_wait_read_data``
+     - Thirty-six reads while the requesters hold their CompAcks for 2,000
+       cycles.
+     - Every read gets its data.
+   * - ``overflow_flood_count``
+     - An unearned credit of every type in each of 400 cycles, with the
+       error log never read.
+     - ``COUNT`` 32 and ``OVERFLOW`` 1,968 when read a few cycles after the
+       last one, and the same values 1,500 cycles later.
+   * - ``expired_request_unsent``
+     - Ten reads with one REQ credit every 30 to 40 cycles (timeout 4 ticks
+       of 16 cycles).
+     - A request answered ErrResp never leaves afterwards, and no Cancel
+       names a request that left after it expired.
+   * - ``cancel_copy_spacing``
+     - The scene of ``expired_request_unsent``.
+     - Copies of a Cancel leave more than a timeout apart, none later than 16
+       cycles after its CancelAck arrived, and no CancelAck is logged as a
+       duplicate or orphan response.
+   * - ``flagged_snoop_data_poison``
+     - A home snoop of a line the far socket wrote, whose SnpRespData_I
+       travels in a flagged header flit.
+     - The home gets the written data or poisoned data, never a dataless
+       answer, and the link stays up.
+   * - ``cancelled_snoop_data_sent``
+     - A far snoop of a line a local cache wrote. The link loses the resent
+       snoop, and the caches answer 20 cycles after the SnpCancel arrived.
+     - Bridge 0 sends the cancelled snoop's data before its SnpCancelAck,
+       and the far home never gets a dataless answer or stale data.
+
+Every bound test fails on this revision and is on the known-failures list.
 
 Mutants
 -------

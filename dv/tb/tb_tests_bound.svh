@@ -246,9 +246,16 @@ task automatic test_snoop_gen_exhausted_link_down();
     tb_op op = new_op(OP_RU, lines[r], 0);
     t_round = cycle;
     link.dir[0].drop_op_n[L_SNPU] = 1;
-    if (r == 7) sock[0].hold_dat_out = 1;
     sock[0].cores[0].queue_op(op);
-    if (r == 7) break;
+
+    // The home's grant reaches the core 300 cycles late in the last round, so that the link
+    // is down before the core takes the line the far socket may still hold.
+    if (r == 7) begin
+      while (snoops_of(0, lines[r], t_round, snoops) == 0 && cycle - t_round < 2 * timeout)
+        @(negedge clk);
+      sock[0].home.lat_local = 300;
+      break;
+    end
     while (!op.done && cycle - t_round < 6 * timeout) @(negedge clk);
     void'(snoops_of(0, lines[r], t_round, snoops));
     foreach (snoops[k]) tags.push_back(int'(snoops[k].msg.tag));
@@ -270,7 +277,7 @@ task automatic test_snoop_gen_exhausted_link_down();
   check(t_down >= 0, $sformatf(
         "snoop_gen_exhausted_link_down: the link stayed up %0d cycles after the eighth home snoop of line %0h, which has no generation left for a resend",
         cycle - t_round, lines[7]));
-  sock[0].hold_dat_out = 0;
+  sock[0].home.lat_local = 3;
   link.dir[1].drop_op_n[L_SNPCANCELACK] = 0;
   wait_idle_bounded(20000, "home snoops after the exhausted generations");
   drain_log(0);
