@@ -387,11 +387,11 @@ failures gives the token of the first one that fails.
        WriteBack of the far data for 70 cycles.
      - The link stays up, and the line is written once with the far data.
    * - ``snoop_gen_exhausted_link_down``
-     - Eight home snoops of lines the far socket wrote. The link loses every
-       first snoop and every SnpCancelAck, so stale generations pile up on
-       one snoop-tracker entry.
-     - The link goes down when the eighth first snoop expires with no
-       generation left, and generations exhausted is logged.
+     - Home snoops of lines the far socket wrote, one at a time. The link
+       loses every first snoop and every SnpCancelAck, so stale generations
+       pile up on the snoop-tracker entries.
+     - The link goes down when a first snoop expires with no generation left
+       in its entry, and generations exhausted is logged.
    * - ``link_en_clear_drain``
      - Software clears ``CTRL.LINK_EN`` in traffic while the link stays up
        for 100 more cycles, polls for ``STATUS.QUIESCED`` and then resets

@@ -1077,7 +1077,7 @@ package tb_link_pkg;
         if (crd_owed[t] > 0 && now >= crd_next[t]) begin
           rx_crd[3*t+:3] = 3'd1;
           crd_owed[t]--;
-          crd_next[t] = now + longint'(crd_gap[t] + int'(rnd_range(crd_gap_spread[t] + 1)));
+          crd_next[t] = now + longint'(crd_gap[t]) + longint'(rnd_range(crd_gap_spread[t] + 1));
         end
       end
       if (now < crd_flood_until)

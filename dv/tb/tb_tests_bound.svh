@@ -99,8 +99,8 @@ task automatic test_quiesced_request_bound();
   cycles(200);
 
   check(op.done && op.t_done - op.t_accept <= longint'(bound), $sformatf(
-        "quiesced_request_bound: ReadUnique of line %0h accepted at %0d while quiesced, answered %0d (done %0d) at %0d, bound %0d cycles",
-        line, op.t_accept, op.t_done - op.t_accept, op.done, op.t_done, bound));
+        "quiesced_request_bound: ReadUnique of line %0h accepted at %0d while quiesced answered %0d cycles after acceptance (done %0d), bound %0d",
+        line, op.t_accept, (op.done ? op.t_done : longint'(cycle)) - op.t_accept, op.done, bound));
   check(op.outcome == OUT_ERR, $sformatf(
         "quiesced_request_error: ReadUnique of line %0h accepted while quiesced ended with outcome %0d",
         line, op.outcome));
@@ -144,11 +144,14 @@ task automatic test_parked_request_bound();
     @(negedge clk);
   end
 
-  foreach (ops[k])
-    check(ops[k].done && ops[k].t_done - ops[k].t_accept <= longint'(bound), $sformatf(
-          "parked_request_bound: request %0d (op %0d) of line %0h accepted at %0d answered %0d cycles later (done %0d, outcome %0d), bound %0d",
-          k, ops[k].kind, ops[k].line, ops[k].t_accept, ops[k].t_done - ops[k].t_accept,
-          ops[k].done, ops[k].outcome, bound));
+  foreach (ops[k]) begin
+    longint age = (ops[k].done ? ops[k].t_done : longint'(cycle)) - ops[k].t_accept;
+    string what = "answered";
+    if (!ops[k].done) what = "not answered";
+    check(ops[k].done && age <= longint'(bound), $sformatf(
+          "parked_request_bound: request %0d (op %0d) of line %0h accepted at %0d %s after %0d cycles (outcome %0d), bound %0d",
+          k, ops[k].kind, ops[k].line, ops[k].t_accept, what, age, ops[k].outcome, bound));
+  end
   link.dir[1].crd_gap[T_REQ] = 0;
   wait_idle_bounded(20000, "parked requests");
   final_checks();
@@ -225,58 +228,70 @@ task automatic test_snoop_answer_writeback_held();
   final_checks();
 endtask
 
-// eight home snoops of lines the far socket wrote, each first snoop lost and every
-// SnpCancelAck lost, so stale generations pile up
+// home snoops of lines the far socket wrote, with every first snoop and every SnpCancelAck
+// lost, so stale generations pile up until a first snoop takes the last generation of its
+// snoop-tracker entry
 task automatic test_snoop_gen_exhausted_link_down();
-  tb_line_t lines[$];
-  int tags[$];
+  int stale[int];
+  tb_line_t line;
   longint t_round;
   longint t_down;
+  int rounds;
+  int tag;
   int timeout;
+  bit last;
   timeout = timeout_cycles();
-  for (int k = 0; k < 8; k++) lines.push_back(home_line(0, 'h5e000 + tb_line_t'(k * 3)));
   wait_link(200);
   link.dir[0].log_en = 1;
   link.dir[1].log_en = 1;
-  take_far_dirty(lines, 32'h5e);
   link.dir[1].drop_op_n[L_SNPCANCELACK] = 1000000;
+  last = 0;
   t_round = cycle;
-  for (int r = 0; r < 8; r++) begin
+  tag = -1;
+  for (rounds = 0; rounds < 200 && !last; rounds++) begin
+    tb_line_t one[$];
     tb_seen snoops[$];
-    tb_op op = new_op(OP_RU, lines[r], 0);
+    tb_op op;
+    line = home_line(0, 'h5e000 + tb_line_t'(rounds * 3));
+    one.push_back(line);
+    take_far_dirty(one, 32'h5e);
+    op = new_op(OP_RU, line, 0);
     t_round = cycle;
     link.dir[0].drop_op_n[L_SNPU] = 1;
     sock[0].cores[0].queue_op(op);
+    while (snoops_of(0, line, t_round, snoops) == 0 && cycle - t_round < 2 * timeout)
+      @(negedge clk);
+    if (snoops.size() == 0) break;
+    tag = int'(snoops[0].msg.tag);
+    if (!stale.exists(tag)) stale[tag] = 0;
 
     // The home's grant reaches the core 300 cycles late in the last round, so that the link
     // is down before the core takes the line the far socket may still hold.
-    if (r == 7) begin
-      while (snoops_of(0, lines[r], t_round, snoops) == 0 && cycle - t_round < 2 * timeout)
-        @(negedge clk);
+    if (stale[tag] == 7) begin
       sock[0].home.lat_local = 300;
+      last = 1;
       break;
     end
+    stale[tag]++;
     while (!op.done && cycle - t_round < 6 * timeout) @(negedge clk);
-    void'(snoops_of(0, lines[r], t_round, snoops));
-    foreach (snoops[k]) tags.push_back(int'(snoops[k].msg.tag));
-    sock[0].cores[0].queue_op(new_op(OP_STORE, lines[r], {32'h5e, 32'(r)}));
+    sock[0].cores[0].queue_op(new_op(OP_STORE, line, {32'h5e, 32'(rounds)}));
     cycles(20);
   end
+  check(last, $sformatf(
+        "snoop_gen_exhausted_scene: no snoop-tracker entry reached its last generation in %0d rounds",
+        rounds));
 
-  // the last first snoop expires with no generation left
+  // the first snoop expires with no generation left
   t_down = -1;
   while (cycle - t_round < 4 * timeout) begin
     if (!link_en[0] && t_down < 0) t_down = cycle;
     @(negedge clk);
   end
-  begin
-    string txt = "";
-    foreach (tags[k]) txt = {txt, $sformatf(" %0d", tags[k])};
-    note($sformatf("snoop_gen_exhausted_link_down: snoop tags of the first seven rounds:%s", txt));
-  end
+  note($sformatf("snoop_gen_exhausted_link_down: entry %0d out of generations in round %0d",
+                 tag, rounds + 1));
   check(t_down >= 0, $sformatf(
-        "snoop_gen_exhausted_link_down: the link stayed up %0d cycles after the eighth home snoop of line %0h, which has no generation left for a resend",
-        cycle - t_round, lines[7]));
+        "snoop_gen_exhausted_link_down: the link stayed up %0d cycles after the home snoop of line %0h, whose snoop-tracker entry %0d has no generation left for a resend",
+        cycle - t_round, line, tag));
   sock[0].home.lat_local = 3;
   link.dir[1].drop_op_n[L_SNPCANCELACK] = 0;
   wait_idle_bounded(20000, "home snoops after the exhausted generations");
