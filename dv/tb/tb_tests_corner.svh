@@ -10,6 +10,11 @@ function automatic void pre_config();
     "credit_timeout", "credit_timeout_rsp": cfg_timeout_bridge[0] = {8'd0, 8'd8, 16'd32};
     // the requester side of a snoop before read outlives two home-side snoop timeouts
     "late_before_read": cfg_timeout_bridge[1] = {8'd0, 8'd255, 16'd16};
+    // a short snoop timeout at the home side, and a far read that outlives its snoop's resend
+    "snoop_join_late_backinv", "snoop_join_late_before_read": begin
+      cfg_timeout_bridge[0] = {8'd0, 8'd8, 16'd20};
+      cfg_timeout_bridge[1] = {8'd0, 8'd64, 16'd64};
+    end
     default: ;
   endcase
 endfunction

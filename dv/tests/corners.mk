@@ -18,7 +18,7 @@ CORNER_TESTS_COMMON := latency first_cycle regs reset_first_access reset_mid ran
 
 # The throughput figures, linkdown_busy and class_floor need at least 128 outbound entries, and the
 # injected orphans name tags 128 to 255, which are live entries at depth 256.
-CORNER_TESTS_small := $(CORNER_TESTS_COMMON) lost_records lost_records_outbound
+CORNER_TESTS_small := $(CORNER_TESTS_COMMON) lost_records lost_records_outbound drain_snoop_sweep_end
 CORNER_TESTS_large := $(CORNER_TESTS_COMMON) throughput throughput_filter_full linkdown_busy \
   class_floor
 
