@@ -347,9 +347,10 @@ task automatic test_drain_snoop_sweep_end();
   final_checks();
 endtask
 
-// local-home snoops reach the bridge during a drain, early and halfway through the sweep, and
-// each must be answered within the bound of the drain's snoop step.
-localparam int DRAIN_SNOOP_BOUND = 64;
+// local-home snoops reach the bridge during a drain, early and halfway through the sweep. Each
+// lookup proceeds at once, the fabric output is ready and no line of the snoop's set waits for
+// the sweep, so each answer is due within the drain's bound from the snoop's acceptance.
+localparam int DRAIN_SNOOP_BOUND = 32;
 
 task automatic test_drain_snoop_bound();
   int sets;
