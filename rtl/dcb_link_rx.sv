@@ -167,6 +167,7 @@ module dcb_link_rx
   dat_hdr_t                                       dline_hdr;
   flit_num_t                                      dline_flit_num;
   line_data_t                                     dline_data;
+  logic                                           dline_zero;
   logic                                           fline_valid;
   logic          [    KIDX_W-1:0]                 fline_kidx;
   dat_hdr_t                                       fline_hdr;
@@ -208,6 +209,7 @@ module dcb_link_rx
       .o_dline_hdr     (dline_hdr),
       .o_dline_flit_num(dline_flit_num),
       .o_dline_data    (dline_data),
+      .o_dline_zero    (dline_zero),
       .o_fline_valid   (fline_valid),
       .o_fline_kidx    (fline_kidx),
       .o_fline_hdr     (fline_hdr),
@@ -313,6 +315,7 @@ module dcb_link_rx
       .i_dline_hdr     (dline_hdr),
       .i_dline_flit_num(dline_flit_num),
       .i_dline_data    (dline_data),
+      .i_dline_zero    (dline_zero),
       .o_dline_mark    (dline_mark),
       .o_stamp         (dat_stamp),
       .i_ack_stamp     (ack_stamp),

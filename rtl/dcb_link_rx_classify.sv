@@ -42,6 +42,7 @@ module dcb_link_rx_classify
     output dat_hdr_t                o_dline_hdr,
     output flit_num_t               o_dline_flit_num,
     output line_data_t              o_dline_data,
+    output logic                    o_dline_zero,
 
     // line of a burst cut short, delivered poisoned with zero data
     output logic                   o_fline_valid,
@@ -251,12 +252,14 @@ module dcb_link_rx_classify
   line_sel_t cur_line;
   line_sel_t flush_line;
   logic      check_bad;
+  logic      data_bad;
   poison_t   data_poison;
 
   assign cur_line = burst_line(burst_r, pos_r);
   assign flush_line = burst_line(flush_r, flush_pos_r);
   assign check_bad = (i_check != cur_line.line.check);
-  assign data_poison = (i_err || poison_rest_r || check_bad) ? POISON_ALL : cur_line.line.poison;
+  assign data_bad = i_err || poison_rest_r || check_bad;
+  assign data_poison = data_bad ? POISON_ALL : cur_line.line.poison;
 
   // flit level error
   logic     flit_err_valid;
@@ -356,6 +359,7 @@ module dcb_link_rx_classify
   dat_hdr_t dline_hdr_r;
   flit_num_t dline_flit_num_r;
   line_data_t dline_data_r;
+  logic dline_zero_r;
   logic fline_valid_r;
   logic [KIDX_W-1:0] fline_kidx_r;
   dat_hdr_t fline_hdr_r;
@@ -412,6 +416,7 @@ module dcb_link_rx_classify
       };
       dline_flit_num_r <= burst_r.flit_num;
       dline_data_r <= i_data;
+      dline_zero_r <= data_bad;
     end
     if (flush_active_r) begin
       fline_kidx_r <= flush_line.kidx;
@@ -443,6 +448,7 @@ module dcb_link_rx_classify
   assign o_dline_hdr = dline_hdr_r;
   assign o_dline_flit_num = dline_flit_num_r;
   assign o_dline_data = dline_data_r;
+  assign o_dline_zero = dline_zero_r;
   assign o_fline_valid = fline_valid_r;
   assign o_fline_kidx = fline_kidx_r;
   assign o_fline_hdr = fline_hdr_r;

@@ -29,6 +29,7 @@ module dcb_link_rx_dat_pool
     input  dat_hdr_t                i_dline_hdr,
     input  flit_num_t               i_dline_flit_num,
     input  line_data_t              i_dline_data,
+    input  logic                    i_dline_zero,
     output logic                    o_dline_mark,
 
     // stamp of the header messages of this flit, and data still owed ahead of the two acks
@@ -187,7 +188,7 @@ module dcb_link_rx_dat_pool
         hdr: i_dline_hdr,
         flit_num: i_dline_flit_num,
         seq: burst_base_r + STAMP_W'(i_dline_kidx),
-        zero: 1'b0
+        zero: i_dline_zero
     };
     for (int l = 0; l < LANES; l++) lane_queue[l] = line_queue(lane_meta[l].hdr.opcode);
   end

@@ -521,15 +521,25 @@ module tb_link_rx #(
            ));
   endfunction
 
-  // lines of a cut burst form their own ordered stream beside the data flits that follow
+  // lines of a cut burst form their own ordered stream beside the data flits that follow; a
+  // zero poisoned line is also a data flit that failed, so it may be the next line of either
   function automatic void check_dat(input string port, ref edat_t q[$], input rx_dat_t d);
     int hit;
+    int first_flit;
     bit cut_line;
     hit = -1;
+    first_flit = -1;
     cut_line = (d.hdr.poison == 2'b11) && (d.data == '0);
     for (int i = 0; i < q.size() && hit < 0; i++) begin
       if (q[i].stream == cut_line) hit = i;
     end
+    for (int i = 0; i < q.size() && first_flit < 0; i++) begin
+      if (!q[i].stream) first_flit = i;
+    end
+    if (cut_line && first_flit >= 0 && q[first_flit].tag == d.hdr.tag
+        && q[first_flit].gen == d.hdr.gen && (hit < 0 || q[hit].tag != d.hdr.tag
+        || q[hit].gen != d.hdr.gen))
+      hit = first_flit;
     if (hit < 0 && q.size() != 0) hit = 0;
     if (hit < 0) begin
       fail($sformatf("%s: unexpected data tag %0d", port, d.hdr.tag));
@@ -1089,10 +1099,10 @@ module tb_link_rx #(
     expect_line(3'd3, s[0].ltag[0], s[0].lgen[0], s[0].lpois[0], s[0].ldata[0], fn, 1'b0);
     send_data(s[0].ldata[1] ^ 512'h1, 1'b0);
     expect_err(ERR_WRONG_BEAT_COUNT, next_fn - 1, 1'b1, s[0].ltag[1], s[0].lgen[1]);
-    expect_line(3'd3, s[0].ltag[1], s[0].lgen[1], 2'b11, s[0].ldata[1] ^ 512'h1, fn, 1'b0);
+    expect_line(3'd3, s[0].ltag[1], s[0].lgen[1], 2'b11, '0, fn, 1'b0);
     for (int j = 2; j < 4; j++) begin
       send_data(s[0].ldata[j], 1'b0);
-      expect_line(3'd3, s[0].ltag[j], s[0].lgen[j], 2'b11, s[0].ldata[j], fn, 1'b0);
+      expect_line(3'd3, s[0].ltag[j], s[0].lgen[j], 2'b11, '0, fn, 1'b0);
     end
 
     // flagged data flit is delivered poisoned
@@ -1102,7 +1112,7 @@ module tb_link_rx #(
     credit_released(s);
     send_data(s[0].ldata[0], 1'b1);
     expect_err(ERR_FLAGGED_FLIT, next_fn - 1, 1'b1, 8'd0, 3'd0);
-    expect_line(3'd5, s[0].ltag[0], s[0].lgen[0], 2'b11, s[0].ldata[0], fn, 1'b0);
+    expect_line(3'd5, s[0].ltag[0], s[0].lgen[0], 2'b11, '0, fn, 1'b0);
     send_data(s[0].ldata[1], 1'b0);
     expect_line(3'd5, s[0].ltag[1], s[0].lgen[1], s[0].lpois[1], s[0].ldata[1], fn, 1'b0);
 
