@@ -951,14 +951,23 @@ Data flit and scrambler
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 A data flit is the 512 bits of one line XORed with the scrambler mask of its
-flit. The scrambler has a 64-bit state *s*, set to 0x0123456789ABCDEF while
-``i_link_up`` is low. The mask of a flit is eight successive xorshift64 outputs
-starting from *s*. With *x* = *s*, for word *w* = 0 to 7 the generator computes
-*x* ^= *x* << 13, *x* ^= *x* >> 7, *x* ^= *x* << 17, and places *x* in mask
-bits [64\ *w*\ +63 : 64\ *w*]. After the flit, *s* becomes the eighth output.
-Every flit on the link advances the state once, header flits included. The
-transmitter advances for every flit it sends and the receiver for every flit
-received with ``i_link_rx_valid``, flagged flits included.
+flit. The scrambler has a 64-bit state *s*. The mask of a flit is eight
+successive xorshift64 outputs starting from *s*. With *x* = *s*, for word *w*
+= 0 to 7 the generator computes *x* ^= *x* << 13, *x* ^= *x* >> 7, *x* ^= *x*
+<< 17, and places *x* in mask bits [64\ *w*\ +63 : 64\ *w*].
+
+Every header flit reseeds the state. After a header flit whose control word
+bits [63:0] are *W*, *s* is *W* XOR 0x0123456789ABCDEF. This is never zero,
+because the sync differs from 0xCDEF. Every other flit advances the state
+once: after the flit, *s* becomes the eighth output of its mask. The
+transmitter reseeds at every header flit it sends and advances at every data
+flit. The receiver reseeds at every flit that `Flit classification`_ takes as
+a header flit, flagged flits included, and advances at every other flit
+received with ``i_link_rx_valid``. While ``i_link_up`` is low, *s* is
+0x0123456789ABCDEF, which matters only until the first header flit.
+
+A flit lost on the link leaves the receiver out of step for at most the rest
+of one burst, because the next header flit reseeds both ends.
 
 CRCs
 ~~~~
@@ -998,29 +1007,31 @@ Flit classification
 -------------------
 
 The receiver classifies every flit received with ``i_link_rx_valid`` while
-``i_link_up`` is high. Data flits are *expected* from a header flit with a
-data count above 0 until that many data flits have been taken.
+``i_link_up`` is high. A flit whose sync matches and whose control CRC passes
+is a header flit, in every state, whether data is expected or not and whether
+it is flagged or not. A header flit is never taken as a data flit. Data flits
+are *expected* from a header flit with a data count above 0 until that many
+data flits have been taken or the burst is cut short.
 
 When no data flit is expected:
 
-- A flit whose sync matches and whose control CRC passes is a header flit and
-  is decoded slot by slot.
+- A header flit is decoded slot by slot.
 - A flit whose sync matches and whose control CRC fails is a bad control word.
   The whole flit is dropped.
 - A flit whose sync does not match is an unannounced data flit. It is dropped
   and logged as a wrong beat count, once for a run of consecutive unannounced
   flits.
 
-When data flits are expected, a flit is a header flit only if all of these
-hold. The sync matches, the control CRC passes, at least one slot is used,
-every used full slot's CRC passes, the group CRC passes when a compact group
-is present, and the data count equals the sum of the compact counts. Such a
-header flit with data count 0 is a legal interleaved header flit and the data
-stays expected. Such a header flit with data count above 0 means the earlier
-burst was cut short. Every data message still expected is then delivered
-poisoned with zero data, one per cycle after that header flit, and none of
-them sets a response-arrived mark. One wrong beat count is logged, and the
-new header flit is decoded normally.
+When data flits are expected, a header flit keeps the burst going only if it
+passes the strict test. It is not flagged, its data count is 0, at least one
+slot is used, every used full slot's CRC passes, the group CRC passes when a
+compact group is present, and the data count equals the sum of the compact
+counts. Such a flit is a legal interleaved header flit. It is decoded, and the
+data stays expected. Any other header flit cuts the burst short. Every data
+message still expected is then delivered poisoned with zero data, one per
+cycle after that header flit, and none of them sets a response-arrived mark.
+One wrong beat count is logged, and the header flit is then handled as when
+no data is expected, or dropped whole when it is flagged.
 
 Any other flit, while data is expected, is the next data flit. It is
 descrambled and its CRC-7 is compared with the check of its compact header.
@@ -1029,11 +1040,16 @@ On a mismatch the line is delivered poisoned, one wrong beat count is logged,
 and every remaining data flit announced by the same header flit is also
 delivered poisoned while still taking its flit.
 
-A flit received with ``i_link_rx_err`` high is logged as a flagged flit. When
-no data is expected, or when it passes the header test above while data is
-expected, it is dropped whole. Otherwise it is taken as the next data flit and
-delivered poisoned, and the rest of its burst is not affected. A poisoned
-delivery sets both poison bits.
+A flit received with ``i_link_rx_err`` high is logged as a flagged flit. A
+flagged header flit is dropped whole, after it has cut short any burst in
+progress. A flagged flit that is not a header flit is taken as the next data
+flit and delivered poisoned when data is expected, and the rest of its burst
+is not affected. When no data is expected it is dropped.
+
+A poisoned delivery sets both poison bits and carries zero data. A data flit
+passes the sync and control CRC tests by chance one time in 2\ :sup:`40`.
+While data is expected it then cuts the burst short unless it also passes
+the strict test, so the lines are poisoned and never silently corrupted.
 
 Within a header flit the slots are decoded in order 0 to 3, and that order is
 the arrival order of their messages.
@@ -1060,13 +1076,13 @@ the arrival order of their messages.
    * - compact group with an unknown opcode, or count 0 or above 5
      - unknown opcode
      - group dropped, its data flits taken and dropped
-   * - header flit, no data expected, data count not equal to the sum of the compact counts
-     - wrong beat count
+   * - data count not equal to the sum of the compact counts
+     - wrong beat count (one record, also when the flit cuts a burst short)
      - every compact group of the flit dropped, the full slots decoded
 
-The data count of a header flit that passes its control CRC sets the number
-of data flits expected, even when its compact groups are dropped. The data
-flits of a dropped group are taken and dropped.
+The data count of a decoded header flit sets the number of data flits
+expected, even when its compact groups are dropped. The data flits of a
+dropped group are taken and dropped.
 
 Credits
 -------
@@ -1771,7 +1787,7 @@ record never reaches the log.
      - from the message
    * - 7
      - wrong beat count
-     - a header flit where data is expected with data count above 0, a data count that differs from the compact counts, an unannounced data flit, a data check mismatch
+     - a header flit that cuts a burst short, a data count that differs from the compact counts, an unannounced data flit, a data check mismatch
      - DAT, and the opcode, tag and generation of the affected line where there is one
    * - 8
      - illegal snoop result

@@ -248,6 +248,27 @@ next flit is computed one flit ahead, and descrambling is then one XOR. Decode
 turns the four slots into up to four messages and the compact groups into a
 queue of expected data headers.
 
+The check stage forms two candidate masks for the next flit at once: the
+mask advanced from the current state, and the mask seeded from bits [63:0] of
+the flit in the input register. Because the generator is linear, the seeded
+mask is a parity tree over those 64 bits, with the constant folded in. The
+header test of the same flit (sync and control CRC) drives only the select
+of the multiplexer in front of the mask register, so the reseed adds one
+multiplexer level after the control CRC compare and no cycle. The transmitter
+does the same in its output stage, where the select is whether the stage
+holds a header flit and the seed comes from the header flit's registered
+control word.
+
+In the classification stage the header test alone decides between header
+and data. The strict test, registered with the other checks, only decides
+whether a header flit keeps a burst going, and a header flit that fails it
+while data is expected starts the flush of the lines still owed. A data line
+that the receiver poisons (flagged flit, check mismatch, or the rest of a
+burst after one) carries a zero flag into the data pool, which clears the
+data at its output as it does for flushed lines. A flagged header flit that
+cuts a burst decodes no slot, so its wrong beat count record goes on the
+first slot's record lane beside the flagged-flit record on the flit lane.
+
 Both link units build every CRC from one primitive (``dcb_crc``) and the
 scrambler mask from another (``dcb_scrambler``). The CRCs and the scrambler are
 linear, so each output bit is the parity of the input bits that a constant row

@@ -49,22 +49,6 @@ module dcb_link_rx_check
     if (i_flit_valid) in_flit_r <= i_flit;
   end
 
-  // mask of the flit in the input register, advanced once per flit
-  logic [SCRAMBLE_W-1:0] state;
-  logic [    FLIT_W-1:0] mask_nxt;
-
-  assign state = mask_r[FLIT_W-1-:SCRAMBLE_W];
-
-  dcb_scrambler u_scrambler (
-      .i_state(state),
-      .o_mask (mask_nxt)
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_link_up) mask_r <= SEED_MASK;
-    else if (in_valid_r) mask_r <= mask_nxt;
-  end
-
   // field checks
   hdr_flit_t                               hdr;
   line_data_t                              data;
@@ -149,6 +133,33 @@ module dcb_link_rx_check
   assign strict = sync_ok && ctrl_ok && (hdr.ctrl.slot_fmt != '0) && ((is_full & ~slot_ok) == '0)
       && group_ok && count_ok;
 
+  // mask of the next flit: a header flit reseeds the scrambler, any other flit advances it
+  logic [SCRAMBLE_W-1:0] state;
+  logic [SCRAMBLE_W-1:0] seed;
+  logic [    FLIT_W-1:0] mask_step;
+  logic [    FLIT_W-1:0] mask_seed;
+  logic                  is_hdr;
+
+  assign state  = mask_r[FLIT_W-1-:SCRAMBLE_W];
+  assign seed   = in_flit_r[SCRAMBLE_W-1:0] ^ SCRAMBLE_SEED;
+  assign is_hdr = sync_ok && ctrl_ok;
+
+  dcb_scrambler u_step (
+      .i_state(state),
+      .o_mask (mask_step)
+  );
+
+  dcb_scrambler u_seed (
+      .i_state(seed),
+      .o_mask (mask_seed)
+  );
+
+  // both masks are ready before the header test, which only drives the select
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_link_up) mask_r <= SEED_MASK;
+    else if (in_valid_r) mask_r <= is_hdr ? mask_seed : mask_step;
+  end
+
   // check register
   logic valid_r;
   logic err_r;
@@ -228,8 +239,10 @@ module dcb_link_rx_check
   endproperty
 
   property p_mask;
-    @(posedge i_clk) disable iff (!i_rst_n) mask_nxt == scramble_mask(
+    @(posedge i_clk) disable iff (!i_rst_n) mask_step == scramble_mask(
         state
+    ) && mask_seed == scramble_mask(
+        seed
     );
   endproperty
 

@@ -134,6 +134,7 @@ module dcb_link_rx_classify
   // classification
   logic                     expecting;
   logic                     is_hdr;
+  logic                     keep;
   logic                     take_hdr;
   logic                     take_data;
   logic                     new_burst;
@@ -144,11 +145,12 @@ module dcb_link_rx_classify
   assign data_count_ok = (SUM_W'(i_hdr.ctrl.data_count) == i_sum);
 
   assign expecting = (expect_r != '0);
-  assign is_hdr = expecting ? i_strict : (i_sync_ok && i_ctrl_ok);
+  assign is_hdr = i_sync_ok && i_ctrl_ok;
+  assign keep = i_strict && !i_err && (i_hdr.ctrl.data_count == '0);
   assign take_hdr = i_valid && is_hdr && !i_err;
   assign take_data = i_valid && expecting && !is_hdr;
   assign new_burst = take_hdr && (i_hdr.ctrl.data_count != '0);
-  assign cut = new_burst && expecting;
+  assign cut = i_valid && expecting && is_hdr && !keep;
   assign count_bad = take_hdr && !data_count_ok;
 
   // slot decode
@@ -264,6 +266,10 @@ module dcb_link_rx_classify
   // flit level error
   logic     flit_err_valid;
   err_rec_t flit_err;
+  err_rec_t cut_err;
+
+  // a flagged header flit decodes no slot, so slot lane 0 carries the record of the burst it cuts
+  assign cut_err = make_err(ERR_WRONG_BEAT_COUNT, CLS_DAT, '0, '0, '0, flit_num_r);
 
   always_comb begin
     flit_err_valid = 1'b0;
@@ -319,6 +325,8 @@ module dcb_link_rx_classify
         expect_r      <= i_hdr.ctrl.data_count;
         pos_r         <= '0;
         poison_rest_r <= 1'b0;
+      end else if (cut) begin
+        expect_r <= '0;
       end else if (take_data) begin
         expect_r <= expect_r - 1'b1;
         pos_r    <= pos_r + 1'b1;
@@ -388,7 +396,7 @@ module dcb_link_rx_classify
       grp_kept_r       <= take_hdr ? grp_kept : '0;
       dline_valid_r    <= take_data && cur_line.kept;
       fline_valid_r    <= flush_active_r && flush_line.kept;
-      slot_err_valid_r <= take_hdr ? slot_err_valid : '0;
+      slot_err_valid_r <= take_hdr ? slot_err_valid : NUM_SLOTS'(cut && i_err);
       flit_err_valid_r <= flit_err_valid;
     end
   end
@@ -405,6 +413,8 @@ module dcb_link_rx_classify
         grp_op_r[i]    <= dat_op_e'(i_hdr.slot[i][DAT_OP_W-1:0]);
         grp_line0_r[i] <= slot_line(i_hdr.slot[i], '0);
       end
+    end else if (cut) begin
+      slot_err_r[0] <= cut_err;
     end
     if (take_data) begin
       dline_kidx_r <= cur_line.kidx;
@@ -467,6 +477,10 @@ module dcb_link_rx_classify
     @(posedge i_clk) disable iff (!i_rst_n) 32'(expect_r) + 32'(pos_r) <= 31;
   endproperty
 
+  property p_header_never_data;
+    @(posedge i_clk) disable iff (!i_rst_n) i_valid && i_sync_ok && i_ctrl_ok |-> !take_data;
+  endproperty
+
   property p_flush_in_range;
     @(posedge i_clk) disable iff (!i_rst_n) flush_active_r |-> flush_pos_r < flush_end_r;
   endproperty
@@ -475,6 +489,8 @@ module dcb_link_rx_classify
   assert property (p_data_only_when_expected);
   a_burst_in_range :
   assert property (p_burst_in_range);
+  a_header_never_data :
+  assert property (p_header_never_data);
   a_flush_in_range :
   assert property (p_flush_in_range);
 

@@ -157,19 +157,28 @@ module dcb_link_tx_out
     if (!crc_valid_r && i_rd_valid) sent_r <= i_rd_sent;
   end
 
-  // scrambler, one step per flit on the link
-  logic [FLIT_W-1:0] mask_nxt;
+  // scrambler: reseeded by every header flit sent, advanced by every data flit
+  logic [SCRAMBLE_W-1:0] seed;
+  logic [    FLIT_W-1:0] mask_step;
+  logic [    FLIT_W-1:0] mask_seed;
 
-  dcb_scrambler u_scrambler (
+  assign seed = crc_flit_r.ctrl[SCRAMBLE_W-1:0] ^ SCRAMBLE_SEED;
+
+  dcb_scrambler u_step (
       .i_state(mask_r[FLIT_W-1-:SCRAMBLE_W]),
-      .o_mask (mask_nxt)
+      .o_mask (mask_step)
+  );
+
+  dcb_scrambler u_seed (
+      .i_state(seed),
+      .o_mask (mask_seed)
   );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_link_up) begin
       mask_r <= FIRST_MASK;
     end else if (out_live_nxt) begin
-      mask_r <= mask_nxt;
+      mask_r <= crc_valid_r ? mask_seed : mask_step;
     end
   end
 
@@ -205,8 +214,10 @@ module dcb_link_tx_out
   endproperty
 
   property p_mask;
-    @(posedge i_clk) disable iff (!i_rst_n) mask_nxt == scramble_mask(
+    @(posedge i_clk) disable iff (!i_rst_n) mask_step == scramble_mask(
         mask_r[FLIT_W-1-:SCRAMBLE_W]
+    ) && mask_seed == scramble_mask(
+        seed
     );
   endproperty
 

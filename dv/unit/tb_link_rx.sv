@@ -138,6 +138,11 @@ module tb_link_rx #(
 
   longint unsigned tx_state;
 
+  // a header flit reseeds the scrambler from its control word
+  function automatic void reseed(input bit [511:0] hdr);
+    tx_state = hdr[63:0] ^ SEED;
+  endfunction
+
   function automatic bit [511:0] next_mask();
     bit [511:0] m;
     longint unsigned x;
@@ -272,6 +277,7 @@ module tb_link_rx #(
     bit [511:0] raw;
     bit is_data;
     bit err;
+    bit lost;
   } item_t;
 
   item_t send_q[$];
@@ -417,7 +423,7 @@ module tb_link_rx #(
     count_sent(s);
     f = build_hdr(s, o, rc_t, rc_c);
     rc_next = (rc_next + 1) % 5;
-    send_q.push_back('{raw: f, is_data: 1'b0, err: flag});
+    send_q.push_back('{raw: f, is_data: 1'b0, err: flag, lost: 1'b0});
     next_fn++;
     if (expect_msgs) begin
       for (int i = 0; i < 4; i++) begin
@@ -428,8 +434,23 @@ module tb_link_rx #(
   endfunction
 
   function automatic void send_data(input bit [511:0] d, input bit flag);
-    send_q.push_back('{raw: d, is_data: 1'b1, err: flag});
+    send_q.push_back('{raw: d, is_data: 1'b1, err: flag, lost: 1'b0});
     next_fn++;
+  endfunction
+
+  // a flit that the sender sends and the link loses: its scrambler step and running count stand
+  function automatic void lose_hdr(input slots_t s);
+    int rc_t;
+    int rc_c;
+    bit [511:0] f;
+    count_sent(s);
+    f = build_hdr(s, no_opt(), rc_t, rc_c);
+    rc_next = (rc_next + 1) % 5;
+    send_q.push_back('{raw: f, is_data: 1'b0, err: 1'b0, lost: 1'b1});
+  endfunction
+
+  function automatic void lose_data(input bit [511:0] d);
+    send_q.push_back('{raw: d, is_data: 1'b1, err: 1'b0, lost: 1'b1});
   endfunction
 
   // data flits of every line of the groups, expected as received
@@ -485,8 +506,8 @@ module tb_link_rx #(
       if (link_up && send_q.size() != 0) begin
         it   = send_q.pop_front();
         flit = it.is_data ? (it.raw ^ next_mask()) : it.raw;
-        if (!it.is_data) void'(next_mask());
-        flit_valid = 1'b1;
+        if (!it.is_data) reseed(it.raw);
+        flit_valid = !it.lost;
         flit_err = it.err;
         last_send_cycle = cycle;
       end else begin
@@ -988,6 +1009,85 @@ module tb_link_rx #(
     end_test("running-count recovery after dropped header flits");
   endtask
 
+  // a header flit whose slot fails its crc inside a burst cuts the burst short, and a lost flit
+  // costs at most the rest of its burst because the next header flit reseeds the scrambler
+  task automatic t_burst_faults();
+    slots_t s;
+    slots_t h;
+    int fn;
+    int fn2;
+    link_cycle();
+    for (int i = 0; i < 4; i++) begin
+      s[i] = empty_slot();
+      h[i] = empty_slot();
+    end
+
+    // bad slot crc in a header flit while a CompData burst is expected
+    s[0] = grp_slot(3'd1, 3, 8'd10);
+    fn   = send_hdr(s, no_opt(), 1'b0, 1'b1);
+    count_lines_parsed(s);
+    credit_released(s);
+    send_data(s[0].ldata[0], 1'b0);
+    expect_line(3'd1, s[0].ltag[0], s[0].lgen[0], s[0].lpois[0], s[0].ldata[0], fn, 1'b0);
+    mark_exp.push_back({s[0].ltag[0], s[0].lgen[0]});
+    h[0] = full_slot(5'h01, 1'b0, 8'd20, 3'd1);
+    h[1] = full_slot(5'h10, 1'b0, 8'd21, 3'd2);
+    h[1].bad_crc = 1'b1;
+    fn2 = send_hdr(h, no_opt(), 1'b0, 1'b1);
+    credit_released(h);
+    expect_err(ERR_BAD_HEADER, fn2, 1'b1, 8'd21, 3'd2);
+    expect_err(ERR_WRONG_BEAT_COUNT, fn2, 1'b0, 8'd0, 3'd0);
+    for (int j = 1; j < 3; j++) expect_line(3'd1, s[0].ltag[j], s[0].lgen[j], 2'b11, '0, fn, 1'b1);
+    for (int j = 1; j < 3; j++) send_data(s[0].ldata[j], 1'b0);
+    expect_err(ERR_WRONG_BEAT_COUNT, next_fn - 2, 1'b0, 8'd0, 3'd0);
+    s[0] = grp_slot(3'd2, 2, 8'd30);
+    fn   = send_hdr(s, no_opt(), 1'b0, 1'b1);
+    count_lines_parsed(s);
+    send_lines(s, fn, 1'b1);
+    credit_released(s);
+
+    // an empty header flit lost on the link, then eight bursts that all arrive intact
+    h[0] = empty_slot();
+    h[1] = empty_slot();
+    lose_hdr(h);
+    for (int n = 0; n < 8; n++) begin
+      s[0] = grp_slot(3'(1 + n % 6), 1 + n % 3, 8'(40 + n * 4));
+      fn   = send_hdr(s, no_opt(), 1'b0, 1'b1);
+      count_lines_parsed(s);
+      send_lines(s, fn, 1'b1);
+      credit_released(s);
+      wait_cycles(n * 7);
+    end
+
+    // a data flit lost inside a burst poisons the rest of that burst only
+    s[0] = grp_slot(3'd3, 3, 8'd80);
+    fn   = send_hdr(s, no_opt(), 1'b0, 1'b1);
+    count_lines_parsed(s);
+    credit_released(s);
+    send_data(s[0].ldata[0], 1'b0);
+    expect_line(3'd3, s[0].ltag[0], s[0].lgen[0], s[0].lpois[0], s[0].ldata[0], fn, 1'b0);
+    lose_data(s[0].ldata[1]);
+    send_data(s[0].ldata[2], 1'b0);
+    expect_err(ERR_WRONG_BEAT_COUNT, next_fn - 1, 1'b1, s[0].ltag[1], s[0].lgen[1]);
+    expect_line(3'd3, s[0].ltag[1], s[0].lgen[1], 2'b11, '0, fn, 1'b0);
+    expect_line(3'd3, s[0].ltag[2], s[0].lgen[2], 2'b11, '0, fn, 1'b1);
+    s[0] = grp_slot(3'd5, 4, 8'd90);
+    fn   = send_hdr(s, no_opt(), 1'b0, 1'b1);
+    expect_err(ERR_WRONG_BEAT_COUNT, fn, 1'b0, 8'd0, 3'd0);
+    count_lines_parsed(s);
+    send_lines(s, fn, 1'b1);
+    credit_released(s);
+
+    // the slot lost to its crc comes back through the running counts
+    for (int n = 0; n < 5; n++) begin
+      s[0] = full_slot(5'h14, 1'b0, 8'(100 + n), 3'd0);
+      fn   = send_hdr(s, no_opt(), 1'b0, 1'b1);
+      credit_released(s);
+    end
+    for (int t = 0; t < 5; t++) ret_exp[t] += sent_count[t] - parsed_count[t];
+    end_test("bad slot crc inside a burst, lost header and data flits");
+  endtask
+
   task automatic t_errors();
     slots_t s;
     hopt_t o;
@@ -1142,13 +1242,14 @@ module tb_link_rx #(
       send_lines(n, fn2, 1'b1);
     end
 
-    // flagged header flit where data is expected is dropped, the data still comes
+    // flagged header flit where data is expected is dropped and cuts the burst short
     s[0] = grp_slot(3'd4, 2, 8'd130);
     fn   = send_hdr(s, no_opt(), 1'b0, 1'b1);
     count_lines_parsed(s);
     credit_released(s);
     send_data(s[0].ldata[0], 1'b0);
     expect_line(3'd4, s[0].ltag[0], s[0].lgen[0], s[0].lpois[0], s[0].ldata[0], fn, 1'b0);
+    expect_line(3'd4, s[0].ltag[1], s[0].lgen[1], 2'b11, '0, fn, 1'b1);
     begin
       slots_t n;
       int fn2;
@@ -1158,9 +1259,10 @@ module tb_link_rx #(
       n[3] = empty_slot();
       fn2  = send_hdr(n, no_opt(), 1'b1, 1'b0);
       expect_err(ERR_FLAGGED_FLIT, fn2, 1'b0, 8'd0, 3'd0);
+      expect_err(ERR_WRONG_BEAT_COUNT, fn2, 1'b0, 8'd0, 3'd0);
     end
     send_data(s[0].ldata[1], 1'b0);
-    expect_line(3'd4, s[0].ltag[1], s[0].lgen[1], s[0].lpois[1], s[0].ldata[1], fn, 1'b0);
+    expect_err(ERR_WRONG_BEAT_COUNT, next_fn - 1, 1'b0, 8'd0, 3'd0);
 
     // lost messages come back through the running counts
     for (int n = 0; n < 5; n++) begin
@@ -1449,6 +1551,7 @@ module tb_link_rx #(
     t_dat_overrun();
     t_running_count();
     t_errors();
+    t_burst_faults();
     t_error_flood();
     t_backpressure();
     t_consumer_stall();
