@@ -8,6 +8,10 @@ module tb_link_rx #(
   localparam int FLOOR = 8;
   localparam int SHARED = HDR_DEPTH - 3 * FLOOR;
 
+  // messages outstanding before the random test sends another flit of up to 4 messages or 20 lines
+  localparam int HDR_WINDOW = (SHARED - 4 < 60) ? SHARED - 4 : 60;
+  localparam int DAT_WINDOW = (DAT_DEPTH - 20 < 80) ? DAT_DEPTH - 20 : 80;
+
   // flit layout, retyped from the link format
   localparam int SYNC_LSB = 0;
   localparam int FMT_LSB = 16;
@@ -982,13 +986,19 @@ module tb_link_rx #(
   task automatic t_running_count();
     slots_t s;
     int fn;
+    int shared_left;
     link_cycle();
+    shared_left = SHARED;
     for (int n = 0; n < 3; n++) begin
-      for (int i = 0; i < 4; i++) s[i] = full_slot(5'h01, 1'(i % 2), 8'(n * 4 + i), 3'd0);
+      for (int i = 0; i < 4; i++) begin
+        s[i] = full_slot(5'h01, 1'(i % 2) && (shared_left > 0), 8'(n * 4 + i), 3'd0);
+        if (s[i].shared) shared_left--;
+      end
       fn = send_hdr(s, no_opt(), 1'b1, 1'b0);
       expect_err(ERR_FLAGGED_FLIT, fn, 1'b0, 8'd0, 3'd0);
       s[0] = grp_slot(3'd4, 2, 8'(60 + n * 2));
-      s[1] = full_slot(5'h08, 1'b1, 8'(70 + n), 3'd0);
+      s[1] = full_slot(5'h08, shared_left > 0, 8'(70 + n), 3'd0);
+      if (s[1].shared) shared_left--;
       s[2] = empty_slot();
       s[3] = empty_slot();
       fn   = send_hdr(s, no_opt(), 1'b1, 1'b0);
@@ -1277,21 +1287,27 @@ module tb_link_rx #(
     end_test("error causes with their records");
   endtask
 
-  // a flood of bad slots overflows the record queues, and every record is either logged or lost,
-  // all within the shared credits
+  // a flood of bad slots overflows the record queues, and every record is either logged or lost;
+  // slots past the shared credits are sent in the reserved format, which spends no credit
   task automatic t_error_flood();
     localparam int FLITS = 24;
     slots_t s;
     int fn;
     int logged;
+    int shared_left;
     link_cycle();
+    shared_left = SHARED;
     for (int n = 0; n < FLITS; n++) begin
       for (int i = 0; i < 4; i++) begin
         s[i] = full_slot(5'h01, 1'b1, 8'(n * 4 + i), 3'(i));
         s[i].bad_crc = 1'b1;
+        if (shared_left > 0) shared_left--;
+        else s[i].kind = 2'(K_RSVD);
       end
       fn = send_hdr(s, no_opt(), 1'b0, 1'b1);
-      for (int i = 0; i < 4; i++) expect_err(ERR_BAD_HEADER, fn, 1'b1, s[i].tag, s[i].gen);
+      for (int i = 0; i < 4; i++)
+      expect_err((s[i].kind == 2'(K_RSVD)) ? ERR_UNKNOWN_OPCODE : ERR_BAD_HEADER, fn, 1'b1,
+                 s[i].tag, s[i].gen);
     end
     for (int n = 0; n < 5; n++) begin
       s[0] = full_slot(5'h14, 1'b0, 8'(200 + n), 3'd0);
@@ -1342,7 +1358,8 @@ module tb_link_rx #(
           default: s[i] = full_slot(OPS[$urandom%14], 1'b0, 8'($urandom), 3'($urandom));
         endcase
       end
-      // header messages spend shared credits, the waits below keep them within it
+      // header messages spend shared credits, the waits below keep them within it and data
+      // within the data pool
       for (int i = 0; i < 4; i++) begin
         if (s[i].kind == 2'(K_FULL)) s[i].shared = 1'b1;
       end
@@ -1352,8 +1369,10 @@ module tb_link_rx #(
       credit_released(s);
       for (int i = 0; i < 7; i++) ready_pct[i] = 20 + $urandom % 80;
       while (send_q.size() > 4) @(posedge clk);
-      while (q_req.size() + q_snp.size() + q_rsp_out.size() + q_rsp_snp.size() > 60) @(posedge clk);
-      while (q_dat_out.size() + q_dat_in.size() + q_dat_snp.size() > 80) @(posedge clk);
+      while (q_req.size() + q_snp.size() + q_rsp_out.size() + q_rsp_snp.size() > HDR_WINDOW) begin
+        @(posedge clk);
+      end
+      while (q_dat_out.size() + q_dat_in.size() + q_dat_snp.size() > DAT_WINDOW) @(posedge clk);
     end
     end_test("backpressure from every consumer");
   endtask
