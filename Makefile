@@ -44,7 +44,7 @@ elab:
 test: test-unit test-regs test-top
 
 # unit testbenches: name and sizes as FILTER_SETS_PA_WIDTH, with SNOOP_DEPTH as an optional third field
-UNIT_TESTS := link_rx.default filter.256_44 filter.2048_52 filter.4096_44 filter.256_44_16 conflict.default
+UNIT_TESTS := link_rx.default link_rx.32_32 filter.256_44 filter.2048_52 filter.4096_44 filter.256_44_16 conflict.default
 
 test-unit: $(foreach u,$(UNIT_TESTS),unit-$(u))
 

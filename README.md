@@ -134,7 +134,7 @@ tracker's allocation count), which were not synthesized.
 
 | check | what runs |
 |---|---|
-| unit testbenches | link receive pools (every consumer stalled in turn), remote filter (four sizes, one with 16 snoop entries, with the eviction races), conflict unit (waiter order) |
+| unit testbenches | link receive (two pool sizes, 128 and 32 entries, every consumer stalled in turn, header and data flits lost or damaged inside a burst), remote filter (four sizes, one with 16 snoop entries, with the eviction races), conflict unit (waiter order) |
 | register header | `sw/dcb_regs.h` against the register block |
 | two-socket testbench | directed cases in `dv/tests/cases/`, random traffic with backpressure, random contention on hot lines of both homes at link delays of 1, 20 and 100 cycles (with one-set, paired-WriteBack, held-snoop and imprecise-home variants, two heavy-load seeds that make caches cancel WriteBack data, and a link-down seed), directed cover-point tests (pool overrun, credits at zero, exhausted generations, repeated far tags, link down swept across chosen tracker states, each bridge reset alone), contention with a faulty far side (repeated tags, late answers, resent snoops, a far bridge that keeps its link enable low), directed meeting tests that sweep two events on one entry, line or set across each other cycle by cycle, late snoop data after a resent snoop, local-home snoops swept across the end of a back-invalidation, the bad-input stream with the fault matcher, registers over APB, latency and throughput, with the formal properties bound as concurrent assertions |
 | formal | SymbiYosys at small sizes: entries freed once (outbound tracker and CompAck table to depth 12, inbound tracker to depth 9), one transaction per line per direction (conflict unit, depth 9), transmit credits (k-induction), receive credit room and both pools (link receive depth 8, header pool depth 5), answer within the timeout bound (outbound tracker with its timers, depth 28), snoop tracker freed once and a joined snoop keeps its entry (12 entries, depth 10), and mutant M34 equivalent to conflict port B under the outbound tracker's arrived rule (abc pdr, unbounded). |
@@ -250,10 +250,6 @@ signed off in layout, and the gate-level test has not run.
   routing when this revision was made, so it has no result.
   `make pnr-check` as a whole fails, because the other units have not
   finished layout.
-- The link receive unit testbench at the reduced pool sizes
-  (`make unit-link_rx.32_32`) fails 3 of its 20 cases (running-count
-  recovery, error flood, backpressure), which have not been analysed, so it
-  is not in the unit test list.
 - Gate level: `make gl-test` compiles the netlist model without C++
   optimization and has not built or run. `make gl-netlist` and `make gl-x`
   passed on an older revision (808,725 cells, every control output known
