@@ -42,6 +42,7 @@ module dcb_link_rx_classify
     output dat_hdr_t                o_dline_hdr,
     output flit_num_t               o_dline_flit_num,
     output line_data_t              o_dline_data,
+    output logic                    o_dline_zero,
 
     // line of a burst cut short, delivered poisoned with zero data
     output logic                   o_fline_valid,
@@ -133,6 +134,7 @@ module dcb_link_rx_classify
   // classification
   logic                     expecting;
   logic                     is_hdr;
+  logic                     keep;
   logic                     take_hdr;
   logic                     take_data;
   logic                     new_burst;
@@ -143,11 +145,12 @@ module dcb_link_rx_classify
   assign data_count_ok = (SUM_W'(i_hdr.ctrl.data_count) == i_sum);
 
   assign expecting = (expect_r != '0);
-  assign is_hdr = expecting ? i_strict : (i_sync_ok && i_ctrl_ok);
+  assign is_hdr = i_sync_ok && i_ctrl_ok;
+  assign keep = i_strict && !i_err && (i_hdr.ctrl.data_count == '0);
   assign take_hdr = i_valid && is_hdr && !i_err;
   assign take_data = i_valid && expecting && !is_hdr;
   assign new_burst = take_hdr && (i_hdr.ctrl.data_count != '0);
-  assign cut = new_burst && expecting;
+  assign cut = i_valid && expecting && is_hdr && !keep;
   assign count_bad = take_hdr && !data_count_ok;
 
   // slot decode
@@ -251,16 +254,22 @@ module dcb_link_rx_classify
   line_sel_t cur_line;
   line_sel_t flush_line;
   logic      check_bad;
+  logic      data_bad;
   poison_t   data_poison;
 
   assign cur_line = burst_line(burst_r, pos_r);
   assign flush_line = burst_line(flush_r, flush_pos_r);
   assign check_bad = (i_check != cur_line.line.check);
-  assign data_poison = (i_err || poison_rest_r || check_bad) ? POISON_ALL : cur_line.line.poison;
+  assign data_bad = i_err || poison_rest_r || check_bad;
+  assign data_poison = data_bad ? POISON_ALL : cur_line.line.poison;
 
   // flit level error
   logic     flit_err_valid;
   err_rec_t flit_err;
+  err_rec_t cut_err;
+
+  // a flagged header flit decodes no slot, so slot lane 0 carries the record of the burst it cuts
+  assign cut_err = make_err(ERR_WRONG_BEAT_COUNT, CLS_DAT, '0, '0, '0, flit_num_r);
 
   always_comb begin
     flit_err_valid = 1'b0;
@@ -316,6 +325,8 @@ module dcb_link_rx_classify
         expect_r      <= i_hdr.ctrl.data_count;
         pos_r         <= '0;
         poison_rest_r <= 1'b0;
+      end else if (cut) begin
+        expect_r <= '0;
       end else if (take_data) begin
         expect_r <= expect_r - 1'b1;
         pos_r    <= pos_r + 1'b1;
@@ -356,6 +367,7 @@ module dcb_link_rx_classify
   dat_hdr_t dline_hdr_r;
   flit_num_t dline_flit_num_r;
   line_data_t dline_data_r;
+  logic dline_zero_r;
   logic fline_valid_r;
   logic [KIDX_W-1:0] fline_kidx_r;
   dat_hdr_t fline_hdr_r;
@@ -384,7 +396,7 @@ module dcb_link_rx_classify
       grp_kept_r       <= take_hdr ? grp_kept : '0;
       dline_valid_r    <= take_data && cur_line.kept;
       fline_valid_r    <= flush_active_r && flush_line.kept;
-      slot_err_valid_r <= take_hdr ? slot_err_valid : '0;
+      slot_err_valid_r <= take_hdr ? slot_err_valid : NUM_SLOTS'(cut && i_err);
       flit_err_valid_r <= flit_err_valid;
     end
   end
@@ -401,6 +413,8 @@ module dcb_link_rx_classify
         grp_op_r[i]    <= dat_op_e'(i_hdr.slot[i][DAT_OP_W-1:0]);
         grp_line0_r[i] <= slot_line(i_hdr.slot[i], '0);
       end
+    end else if (cut) begin
+      slot_err_r[0] <= cut_err;
     end
     if (take_data) begin
       dline_kidx_r <= cur_line.kidx;
@@ -412,6 +426,7 @@ module dcb_link_rx_classify
       };
       dline_flit_num_r <= burst_r.flit_num;
       dline_data_r <= i_data;
+      dline_zero_r <= data_bad;
     end
     if (flush_active_r) begin
       fline_kidx_r <= flush_line.kidx;
@@ -443,6 +458,7 @@ module dcb_link_rx_classify
   assign o_dline_hdr = dline_hdr_r;
   assign o_dline_flit_num = dline_flit_num_r;
   assign o_dline_data = dline_data_r;
+  assign o_dline_zero = dline_zero_r;
   assign o_fline_valid = fline_valid_r;
   assign o_fline_kidx = fline_kidx_r;
   assign o_fline_hdr = fline_hdr_r;
@@ -461,6 +477,10 @@ module dcb_link_rx_classify
     @(posedge i_clk) disable iff (!i_rst_n) 32'(expect_r) + 32'(pos_r) <= 31;
   endproperty
 
+  property p_header_never_data;
+    @(posedge i_clk) disable iff (!i_rst_n) i_valid && i_sync_ok && i_ctrl_ok |-> !take_data;
+  endproperty
+
   property p_flush_in_range;
     @(posedge i_clk) disable iff (!i_rst_n) flush_active_r |-> flush_pos_r < flush_end_r;
   endproperty
@@ -469,6 +489,8 @@ module dcb_link_rx_classify
   assert property (p_data_only_when_expected);
   a_burst_in_range :
   assert property (p_burst_in_range);
+  a_header_never_data :
+  assert property (p_header_never_data);
   a_flush_in_range :
   assert property (p_flush_in_range);
 

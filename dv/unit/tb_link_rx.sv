@@ -8,6 +8,10 @@ module tb_link_rx #(
   localparam int FLOOR = 8;
   localparam int SHARED = HDR_DEPTH - 3 * FLOOR;
 
+  // messages outstanding before the random test sends another flit of up to 4 messages or 20 lines
+  localparam int HDR_WINDOW = (SHARED - 4 < 60) ? SHARED - 4 : 60;
+  localparam int DAT_WINDOW = (DAT_DEPTH - 20 < 80) ? DAT_DEPTH - 20 : 80;
+
   // flit layout, retyped from the link format
   localparam int SYNC_LSB = 0;
   localparam int FMT_LSB = 16;
@@ -137,6 +141,11 @@ module tb_link_rx #(
   endfunction
 
   longint unsigned tx_state;
+
+  // a header flit reseeds the scrambler from its control word
+  function automatic void reseed(input bit [511:0] hdr);
+    tx_state = hdr[63:0] ^ SEED;
+  endfunction
 
   function automatic bit [511:0] next_mask();
     bit [511:0] m;
@@ -272,6 +281,7 @@ module tb_link_rx #(
     bit [511:0] raw;
     bit is_data;
     bit err;
+    bit lost;
   } item_t;
 
   item_t send_q[$];
@@ -417,7 +427,7 @@ module tb_link_rx #(
     count_sent(s);
     f = build_hdr(s, o, rc_t, rc_c);
     rc_next = (rc_next + 1) % 5;
-    send_q.push_back('{raw: f, is_data: 1'b0, err: flag});
+    send_q.push_back('{raw: f, is_data: 1'b0, err: flag, lost: 1'b0});
     next_fn++;
     if (expect_msgs) begin
       for (int i = 0; i < 4; i++) begin
@@ -428,8 +438,23 @@ module tb_link_rx #(
   endfunction
 
   function automatic void send_data(input bit [511:0] d, input bit flag);
-    send_q.push_back('{raw: d, is_data: 1'b1, err: flag});
+    send_q.push_back('{raw: d, is_data: 1'b1, err: flag, lost: 1'b0});
     next_fn++;
+  endfunction
+
+  // a flit that the sender sends and the link loses: its scrambler step and running count stand
+  function automatic void lose_hdr(input slots_t s);
+    int rc_t;
+    int rc_c;
+    bit [511:0] f;
+    count_sent(s);
+    f = build_hdr(s, no_opt(), rc_t, rc_c);
+    rc_next = (rc_next + 1) % 5;
+    send_q.push_back('{raw: f, is_data: 1'b0, err: 1'b0, lost: 1'b1});
+  endfunction
+
+  function automatic void lose_data(input bit [511:0] d);
+    send_q.push_back('{raw: d, is_data: 1'b1, err: 1'b0, lost: 1'b1});
   endfunction
 
   // data flits of every line of the groups, expected as received
@@ -485,8 +510,8 @@ module tb_link_rx #(
       if (link_up && send_q.size() != 0) begin
         it   = send_q.pop_front();
         flit = it.is_data ? (it.raw ^ next_mask()) : it.raw;
-        if (!it.is_data) void'(next_mask());
-        flit_valid = 1'b1;
+        if (!it.is_data) reseed(it.raw);
+        flit_valid = !it.lost;
         flit_err = it.err;
         last_send_cycle = cycle;
       end else begin
@@ -521,15 +546,25 @@ module tb_link_rx #(
            ));
   endfunction
 
-  // lines of a cut burst form their own ordered stream beside the data flits that follow
+  // lines of a cut burst form their own ordered stream beside the data flits that follow; a
+  // zero poisoned line is also a data flit that failed, so it may be the next line of either
   function automatic void check_dat(input string port, ref edat_t q[$], input rx_dat_t d);
     int hit;
+    int first_flit;
     bit cut_line;
     hit = -1;
+    first_flit = -1;
     cut_line = (d.hdr.poison == 2'b11) && (d.data == '0);
     for (int i = 0; i < q.size() && hit < 0; i++) begin
       if (q[i].stream == cut_line) hit = i;
     end
+    for (int i = 0; i < q.size() && first_flit < 0; i++) begin
+      if (!q[i].stream) first_flit = i;
+    end
+    if (cut_line && first_flit >= 0 && q[first_flit].tag == d.hdr.tag
+        && q[first_flit].gen == d.hdr.gen && (hit < 0 || q[hit].tag != d.hdr.tag
+        || q[hit].gen != d.hdr.gen))
+      hit = first_flit;
     if (hit < 0 && q.size() != 0) hit = 0;
     if (hit < 0) begin
       fail($sformatf("%s: unexpected data tag %0d", port, d.hdr.tag));
@@ -951,13 +986,19 @@ module tb_link_rx #(
   task automatic t_running_count();
     slots_t s;
     int fn;
+    int shared_left;
     link_cycle();
+    shared_left = SHARED;
     for (int n = 0; n < 3; n++) begin
-      for (int i = 0; i < 4; i++) s[i] = full_slot(5'h01, 1'(i % 2), 8'(n * 4 + i), 3'd0);
+      for (int i = 0; i < 4; i++) begin
+        s[i] = full_slot(5'h01, 1'(i % 2) && (shared_left > 0), 8'(n * 4 + i), 3'd0);
+        if (s[i].shared) shared_left--;
+      end
       fn = send_hdr(s, no_opt(), 1'b1, 1'b0);
       expect_err(ERR_FLAGGED_FLIT, fn, 1'b0, 8'd0, 3'd0);
       s[0] = grp_slot(3'd4, 2, 8'(60 + n * 2));
-      s[1] = full_slot(5'h08, 1'b1, 8'(70 + n), 3'd0);
+      s[1] = full_slot(5'h08, shared_left > 0, 8'(70 + n), 3'd0);
+      if (s[1].shared) shared_left--;
       s[2] = empty_slot();
       s[3] = empty_slot();
       fn   = send_hdr(s, no_opt(), 1'b1, 1'b0);
@@ -976,6 +1017,85 @@ module tb_link_rx #(
     end
     for (int t = 0; t < 5; t++) ret_exp[t] += sent_count[t] - parsed_count[t];
     end_test("running-count recovery after dropped header flits");
+  endtask
+
+  // a header flit whose slot fails its crc inside a burst cuts the burst short, and a lost flit
+  // costs at most the rest of its burst because the next header flit reseeds the scrambler
+  task automatic t_burst_faults();
+    slots_t s;
+    slots_t h;
+    int fn;
+    int fn2;
+    link_cycle();
+    for (int i = 0; i < 4; i++) begin
+      s[i] = empty_slot();
+      h[i] = empty_slot();
+    end
+
+    // bad slot crc in a header flit while a CompData burst is expected
+    s[0] = grp_slot(3'd1, 3, 8'd10);
+    fn   = send_hdr(s, no_opt(), 1'b0, 1'b1);
+    count_lines_parsed(s);
+    credit_released(s);
+    send_data(s[0].ldata[0], 1'b0);
+    expect_line(3'd1, s[0].ltag[0], s[0].lgen[0], s[0].lpois[0], s[0].ldata[0], fn, 1'b0);
+    mark_exp.push_back({s[0].ltag[0], s[0].lgen[0]});
+    h[0] = full_slot(5'h01, 1'b0, 8'd20, 3'd1);
+    h[1] = full_slot(5'h10, 1'b0, 8'd21, 3'd2);
+    h[1].bad_crc = 1'b1;
+    fn2 = send_hdr(h, no_opt(), 1'b0, 1'b1);
+    credit_released(h);
+    expect_err(ERR_BAD_HEADER, fn2, 1'b1, 8'd21, 3'd2);
+    expect_err(ERR_WRONG_BEAT_COUNT, fn2, 1'b0, 8'd0, 3'd0);
+    for (int j = 1; j < 3; j++) expect_line(3'd1, s[0].ltag[j], s[0].lgen[j], 2'b11, '0, fn, 1'b1);
+    for (int j = 1; j < 3; j++) send_data(s[0].ldata[j], 1'b0);
+    expect_err(ERR_WRONG_BEAT_COUNT, next_fn - 2, 1'b0, 8'd0, 3'd0);
+    s[0] = grp_slot(3'd2, 2, 8'd30);
+    fn   = send_hdr(s, no_opt(), 1'b0, 1'b1);
+    count_lines_parsed(s);
+    send_lines(s, fn, 1'b1);
+    credit_released(s);
+
+    // an empty header flit lost on the link, then eight bursts that all arrive intact
+    h[0] = empty_slot();
+    h[1] = empty_slot();
+    lose_hdr(h);
+    for (int n = 0; n < 8; n++) begin
+      s[0] = grp_slot(3'(1 + n % 6), 1 + n % 3, 8'(40 + n * 4));
+      fn   = send_hdr(s, no_opt(), 1'b0, 1'b1);
+      count_lines_parsed(s);
+      send_lines(s, fn, 1'b1);
+      credit_released(s);
+      wait_cycles(n * 7);
+    end
+
+    // a data flit lost inside a burst poisons the rest of that burst only
+    s[0] = grp_slot(3'd3, 3, 8'd80);
+    fn   = send_hdr(s, no_opt(), 1'b0, 1'b1);
+    count_lines_parsed(s);
+    credit_released(s);
+    send_data(s[0].ldata[0], 1'b0);
+    expect_line(3'd3, s[0].ltag[0], s[0].lgen[0], s[0].lpois[0], s[0].ldata[0], fn, 1'b0);
+    lose_data(s[0].ldata[1]);
+    send_data(s[0].ldata[2], 1'b0);
+    expect_err(ERR_WRONG_BEAT_COUNT, next_fn - 1, 1'b1, s[0].ltag[1], s[0].lgen[1]);
+    expect_line(3'd3, s[0].ltag[1], s[0].lgen[1], 2'b11, '0, fn, 1'b0);
+    expect_line(3'd3, s[0].ltag[2], s[0].lgen[2], 2'b11, '0, fn, 1'b1);
+    s[0] = grp_slot(3'd5, 4, 8'd90);
+    fn   = send_hdr(s, no_opt(), 1'b0, 1'b1);
+    expect_err(ERR_WRONG_BEAT_COUNT, fn, 1'b0, 8'd0, 3'd0);
+    count_lines_parsed(s);
+    send_lines(s, fn, 1'b1);
+    credit_released(s);
+
+    // the slot lost to its crc comes back through the running counts
+    for (int n = 0; n < 5; n++) begin
+      s[0] = full_slot(5'h14, 1'b0, 8'(100 + n), 3'd0);
+      fn   = send_hdr(s, no_opt(), 1'b0, 1'b1);
+      credit_released(s);
+    end
+    for (int t = 0; t < 5; t++) ret_exp[t] += sent_count[t] - parsed_count[t];
+    end_test("bad slot crc inside a burst, lost header and data flits");
   endtask
 
   task automatic t_errors();
@@ -1089,10 +1209,10 @@ module tb_link_rx #(
     expect_line(3'd3, s[0].ltag[0], s[0].lgen[0], s[0].lpois[0], s[0].ldata[0], fn, 1'b0);
     send_data(s[0].ldata[1] ^ 512'h1, 1'b0);
     expect_err(ERR_WRONG_BEAT_COUNT, next_fn - 1, 1'b1, s[0].ltag[1], s[0].lgen[1]);
-    expect_line(3'd3, s[0].ltag[1], s[0].lgen[1], 2'b11, s[0].ldata[1] ^ 512'h1, fn, 1'b0);
+    expect_line(3'd3, s[0].ltag[1], s[0].lgen[1], 2'b11, '0, fn, 1'b0);
     for (int j = 2; j < 4; j++) begin
       send_data(s[0].ldata[j], 1'b0);
-      expect_line(3'd3, s[0].ltag[j], s[0].lgen[j], 2'b11, s[0].ldata[j], fn, 1'b0);
+      expect_line(3'd3, s[0].ltag[j], s[0].lgen[j], 2'b11, '0, fn, 1'b0);
     end
 
     // flagged data flit is delivered poisoned
@@ -1102,7 +1222,7 @@ module tb_link_rx #(
     credit_released(s);
     send_data(s[0].ldata[0], 1'b1);
     expect_err(ERR_FLAGGED_FLIT, next_fn - 1, 1'b1, 8'd0, 3'd0);
-    expect_line(3'd5, s[0].ltag[0], s[0].lgen[0], 2'b11, s[0].ldata[0], fn, 1'b0);
+    expect_line(3'd5, s[0].ltag[0], s[0].lgen[0], 2'b11, '0, fn, 1'b0);
     send_data(s[0].ldata[1], 1'b0);
     expect_line(3'd5, s[0].ltag[1], s[0].lgen[1], s[0].lpois[1], s[0].ldata[1], fn, 1'b0);
 
@@ -1132,13 +1252,14 @@ module tb_link_rx #(
       send_lines(n, fn2, 1'b1);
     end
 
-    // flagged header flit where data is expected is dropped, the data still comes
+    // flagged header flit where data is expected is dropped and cuts the burst short
     s[0] = grp_slot(3'd4, 2, 8'd130);
     fn   = send_hdr(s, no_opt(), 1'b0, 1'b1);
     count_lines_parsed(s);
     credit_released(s);
     send_data(s[0].ldata[0], 1'b0);
     expect_line(3'd4, s[0].ltag[0], s[0].lgen[0], s[0].lpois[0], s[0].ldata[0], fn, 1'b0);
+    expect_line(3'd4, s[0].ltag[1], s[0].lgen[1], 2'b11, '0, fn, 1'b1);
     begin
       slots_t n;
       int fn2;
@@ -1148,9 +1269,10 @@ module tb_link_rx #(
       n[3] = empty_slot();
       fn2  = send_hdr(n, no_opt(), 1'b1, 1'b0);
       expect_err(ERR_FLAGGED_FLIT, fn2, 1'b0, 8'd0, 3'd0);
+      expect_err(ERR_WRONG_BEAT_COUNT, fn2, 1'b0, 8'd0, 3'd0);
     end
     send_data(s[0].ldata[1], 1'b0);
-    expect_line(3'd4, s[0].ltag[1], s[0].lgen[1], s[0].lpois[1], s[0].ldata[1], fn, 1'b0);
+    expect_err(ERR_WRONG_BEAT_COUNT, next_fn - 1, 1'b0, 8'd0, 3'd0);
 
     // lost messages come back through the running counts
     for (int n = 0; n < 5; n++) begin
@@ -1165,21 +1287,27 @@ module tb_link_rx #(
     end_test("error causes with their records");
   endtask
 
-  // a flood of bad slots overflows the record queues, and every record is either logged or lost,
-  // all within the shared credits
+  // a flood of bad slots overflows the record queues, and every record is either logged or lost;
+  // slots past the shared credits are sent in the reserved format, which spends no credit
   task automatic t_error_flood();
     localparam int FLITS = 24;
     slots_t s;
     int fn;
     int logged;
+    int shared_left;
     link_cycle();
+    shared_left = SHARED;
     for (int n = 0; n < FLITS; n++) begin
       for (int i = 0; i < 4; i++) begin
         s[i] = full_slot(5'h01, 1'b1, 8'(n * 4 + i), 3'(i));
         s[i].bad_crc = 1'b1;
+        if (shared_left > 0) shared_left--;
+        else s[i].kind = 2'(K_RSVD);
       end
       fn = send_hdr(s, no_opt(), 1'b0, 1'b1);
-      for (int i = 0; i < 4; i++) expect_err(ERR_BAD_HEADER, fn, 1'b1, s[i].tag, s[i].gen);
+      for (int i = 0; i < 4; i++)
+      expect_err((s[i].kind == 2'(K_RSVD)) ? ERR_UNKNOWN_OPCODE : ERR_BAD_HEADER, fn, 1'b1,
+                 s[i].tag, s[i].gen);
     end
     for (int n = 0; n < 5; n++) begin
       s[0] = full_slot(5'h14, 1'b0, 8'(200 + n), 3'd0);
@@ -1230,7 +1358,8 @@ module tb_link_rx #(
           default: s[i] = full_slot(OPS[$urandom%14], 1'b0, 8'($urandom), 3'($urandom));
         endcase
       end
-      // header messages spend shared credits, the waits below keep them within it
+      // header messages spend shared credits, the waits below keep them within it and data
+      // within the data pool
       for (int i = 0; i < 4; i++) begin
         if (s[i].kind == 2'(K_FULL)) s[i].shared = 1'b1;
       end
@@ -1240,8 +1369,10 @@ module tb_link_rx #(
       credit_released(s);
       for (int i = 0; i < 7; i++) ready_pct[i] = 20 + $urandom % 80;
       while (send_q.size() > 4) @(posedge clk);
-      while (q_req.size() + q_snp.size() + q_rsp_out.size() + q_rsp_snp.size() > 60) @(posedge clk);
-      while (q_dat_out.size() + q_dat_in.size() + q_dat_snp.size() > 80) @(posedge clk);
+      while (q_req.size() + q_snp.size() + q_rsp_out.size() + q_rsp_snp.size() > HDR_WINDOW) begin
+        @(posedge clk);
+      end
+      while (q_dat_out.size() + q_dat_in.size() + q_dat_snp.size() > DAT_WINDOW) @(posedge clk);
     end
     end_test("backpressure from every consumer");
   endtask
@@ -1439,6 +1570,7 @@ module tb_link_rx #(
     t_dat_overrun();
     t_running_count();
     t_errors();
+    t_burst_faults();
     t_error_flood();
     t_backpressure();
     t_consumer_stall();
