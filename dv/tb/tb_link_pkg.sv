@@ -121,6 +121,7 @@ package tb_link_pkg;
     tb_flit_t flit;
     bit is_data;
     bit err;
+    bit lost;
     tb_fault f;
   endclass
 
@@ -168,6 +169,9 @@ package tb_link_pkg;
     int flag_n;
     int flag_dat_at;
     int corrupt_n;
+    int damage_dat_n;
+    int burst_bad_n;
+    int burst_bad_mode;
     int rate_drop;
     int rate_dup;
     int rate_flag;
@@ -241,6 +245,9 @@ package tb_link_pkg;
       flag_n = 0;
       flag_dat_at = 0;
       corrupt_n = 0;
+      damage_dat_n = 0;
+      burst_bad_n = 0;
+      burst_bad_mode = 0;
       rate_drop = 0;
       rate_dup = 0;
       rate_flag = 0;
@@ -371,15 +378,19 @@ package tb_link_pkg;
     endfunction
 
     function void emit(tb_flit_t flit, bit is_data, tb_msg msgs[$], bit err = 0,
-                       tb_fault f = null);
+                       tb_fault f = null, bit lost = 0);
       tb_flit_t mask;
       tb_fault exps[$];
       int num;
       int pass_max;
       pass_max = 0;
+      mask = scr_next(out_scr);
+
+      // the sender sent it, the link controller never presents it
+      if (lost) return;
+
       num = emit_cnt % 65536;
       emit_cnt++;
-      mask = scr_next(out_scr);
       if (f != null) begin
         f.flit = num;
         exps.push_back(f);
@@ -476,6 +487,7 @@ package tb_link_pkg;
       r.flit = encode_hdr(h);
       r.is_data = 0;
       r.err = err;
+      r.lost = 0;
       r.f = f;
       return r;
     endfunction
@@ -485,8 +497,63 @@ package tb_link_pkg;
       r.flit = {16{rnd()}};
       r.is_data = 1;
       r.err = 0;
+      r.lost = 0;
       r.f = null;
       return r;
+    endfunction
+
+    // mask that a data flit sent next would carry
+    function tb_flit_t data_mask_next();
+      bit [63:0] s = out_scr;
+      return scr_next(s);
+    endfunction
+
+    // A header flit with data count 0 and one full slot whose CRC fails, for the inside of a
+    // burst. Mode 0 chooses the slot CRC so that the flit, taken as the next data flit, passes
+    // the check of that line; the other modes flip one to three slot bits at random.
+    function tb_flit_t burst_bad_hdr(bit [6:0] line_check, int mode);
+      tb_hdr h = new();
+      tb_flit_t f;
+      tb_flit_t mask;
+      bit [15:0] good;
+      bit [6:0] base;
+      bit [6:0] delta[16];
+      tb_hdr d;
+      int crc_lo = TB_SLOT_BASE + 90;
+      h.fmt[0] = 2'd1;
+      h.full[0] = new_full(L_COMP, 8'(rnd()), 3'(rnd()), '0, 0);
+      h.rc_type = 3'd7;
+      f = encode_hdr(h);
+      good = f[crc_lo+:16];
+      if (mode != 0) begin
+        int n = 1 + rnd_range(3);
+        for (int k = 0; k < n; k++) f[TB_SLOT_BASE+rnd_range(106)] ^= 1'b1;
+        // flips that cancel leave the slot whole
+        d = decode_hdr(f);
+        if (d.slot_ok[0]) f[crc_lo] ^= 1'b1;
+        return f;
+      end
+
+      // the data check is affine in the slot CRC bits
+      mask = data_mask_next();
+      f[crc_lo+:16] = '0;
+      base = crc7_of(f ^ mask);
+      for (int b = 0; b < 16; b++) begin
+        tb_flit_t e = f;
+        e[crc_lo+b] = 1'b1;
+        delta[b] = crc7_of(e ^ mask) ^ base;
+      end
+      for (int v = 1; v < 65536; v++) begin
+        bit [6:0] c = base;
+        bit [15:0] bits = 16'(v);
+        if (bits == good) continue;
+        for (int b = 0; b < 16; b++) if (bits[b]) c ^= delta[b];
+        if (c == line_check) begin
+          f[crc_lo+:16] = bits;
+          break;
+        end
+      end
+      return f;
     endfunction
 
     function void add_line(tb_hdr h, int slot, bit [2:0] op, bit [7:0] tag, bit [2:0] gen);
@@ -885,6 +952,13 @@ package tb_link_pkg;
         end
       end
 
+      // a damaged header flit ahead of the burst's first data flit
+      if (burst_bad_n > 0 && keep_lines.size() > 0) begin
+        tb_msg none[$];
+        burst_bad_n--;
+        emit(burst_bad_hdr(keep_lines[0].check, burst_bad_mode), 0, none);
+      end
+
       // duplicated header messages follow at once, between data flits if need be
       if (dups.size() > 0) begin
         tb_hdr dh = pack_hdr(dups, 7, 8'd0);
@@ -938,8 +1012,9 @@ package tb_link_pkg;
             cut_pend.chk_flit = 0;
             cut_check = int'(m.check);
             out_pending--;
-          end else if (m.fault == K_BEAT_CHECK) begin
+          end else if (m.fault == K_BEAT_CHECK || damage_dat_n > 0) begin
             tb_flit_t bad = plain;
+            if (damage_dat_n > 0) damage_dat_n--;
             bad[rnd_range(512)] ^= 1'b1;
             emit(bad, 1, one, 0, line_fault(K_BEAT_CHECK, C_BEAT_COUNT, m));
             out_pending--;
@@ -991,7 +1066,7 @@ package tb_link_pkg;
       while (raw_q.size() > 0 && (rcv_expect == 0 || raw_q[0].is_data)) begin
         tb_msg none[$];
         tb_raw r = raw_q.pop_front();
-        emit(r.flit, r.is_data, none, r.err, r.f);
+        emit(r.flit, r.is_data, none, r.err, r.f, r.lost);
       end
       while (inject_q.size() > 0) begin
         tb_hdr h;
