@@ -99,7 +99,9 @@ Link model
 
 The testbench link between the two bridges delays every flit by the link delay
 of the test, and it can drop, duplicate, flag or corrupt a message and insert
-messages and flits of its own. It checks that no CompData_E answers a
+messages and flits of its own. Like the specification's link controller, it can
+also lose a flit, and it can place a header flit with one damaged full slot
+between a header flit and its first data flit. It checks that no CompData_E answers a
 ReadShared, and it matches each answer to the request of its own tag and
 generation, because a late answer can pass after the tag of a timed-out
 request has been reused. It never lets a message of the far transmitter pass
