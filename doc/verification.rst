@@ -101,18 +101,20 @@ The testbench link between the two bridges delays every flit by the link delay
 of the test, and it can drop, duplicate, flag or corrupt a message and insert
 messages and flits of its own. Like the specification's link controller, it can
 also lose a flit, and it can place a header flit with one damaged full slot
-between a header flit and its first data flit. It checks that no CompData_E answers a
-ReadShared, and it matches each answer to the request of its own tag and
-generation, because a late answer can pass after the tag of a timed-out
-request has been reused. It never lets a message of the far transmitter pass
-an earlier one, because the specification's link controller never reorders
-flits. A message held back by a test (the ``hold`` command of a case file)
-holds every later message of every class behind it, and held messages leave in
-their order of arrival, the messages of one header flit in one header flit
-again. The link model checks this order on every header flit it sends. A test
-that needs one class of a socket to wait while others move holds that socket's
-fabric output instead (``fabhold``), so the far bridge itself answers late, or
-withholds credits.
+between a header flit and its first data flit. It encodes every flit it passes
+on again, and its own model of the receiver's flit classification and scrambler
+predicts the records that the receiving bridge must log. It checks that no
+CompData_E answers a ReadShared, and it matches each answer to the request of
+its own tag and generation, because a late answer can pass after the tag of a
+timed-out request has been reused. It never lets a message of the far
+transmitter pass an earlier one, because the specification's link controller
+never reorders flits. A message held back by a test (the ``hold`` command of a
+case file) holds every later message of every class behind it, and held
+messages leave in their order of arrival, the messages of one header flit in
+one header flit again. The link model checks this order on every header flit it
+sends. A test that needs one class of a socket to wait while others move holds
+that socket's fabric output instead (``fabhold``), so the far bridge itself
+answers late, or withholds credits.
 
 Contention tests
 ----------------

@@ -138,9 +138,10 @@ package tb_link_pkg;
     int delay;
     bit was_up;
 
-    // scrambler state of the sender and of the receiver's stream
+    // scrambler state of the sender, of the output stream and of the receiver
     bit [63:0] in_scr;
     bit [63:0] out_scr;
+    bit [63:0] rcv_scr;
 
     // monitor of the sender's stream
     tb_msg in_expect[$];
@@ -204,6 +205,7 @@ package tb_link_pkg;
 
     // receiver's view of the output stream
     int rcv_expect;
+    bit rcv_unannounced;
     int emit_cnt;
 
     // records the receiving bridge must log, credits to take back
@@ -276,6 +278,7 @@ package tb_link_pkg;
     function void clear();
       in_scr = TB_SCRAMBLE_SEED;
       out_scr = TB_SCRAMBLE_SEED;
+      rcv_scr = TB_SCRAMBLE_SEED;
       in_expect.delete();
       out_flit.delete();
       out_time.delete();
@@ -296,6 +299,7 @@ package tb_link_pkg;
       dlv_burst = 0;
       dlv_last_data = 0;
       rcv_expect = 0;
+      rcv_unannounced = 0;
       emit_cnt = 0;
       cut_pend = null;
       owed.delete();
@@ -333,36 +337,49 @@ package tb_link_pkg;
     endfunction
 
     // the receiver's flit classification, as far as the records need it
-    function void rcv_model(tb_flit_t flit, bit is_data, tb_flit_t mask, int num,
-                            ref tb_fault exps[$]);
+    function void rcv_model(tb_flit_t flit, bit is_data, bit err, int num, ref tb_fault exps[$]);
       tb_hdr h;
-      bit ctrl_ok;
-      if (is_data) begin
-        if (rcv_expect > 0) rcv_expect--;
-        return;
-      end
-      if (flit[15:0] != TB_SYNC) begin
-        if (rcv_expect > 0) rcv_consume(flit, mask, num, exps);
-        return;
-      end
-      ctrl_ok = (flit[87:64] == crc_bits(flit, 63, 64, 24, TB_CRC24_POLY, TB_CRC24_INIT));
-      if (rcv_expect == 0) begin
-        if (ctrl_ok) rcv_expect = int'(flit[28:24]);
-        return;
-      end
-      h = decode_hdr(flit);
-      if (is_header(h, 1)) begin
-        if (h.dcount != 0) begin
-          if (cut_pend != null) begin
-            cut_pend.flit = num;
-            exps.push_back(cut_pend);
-            cut_pend = null;
+      tb_flit_t mask;
+      bit hdr;
+      hdr = !is_data && hdr_flit(flit);
+      mask = scr_flit(rcv_scr, flit, hdr);
+      if (!hdr) begin
+        if (rcv_expect > 0) begin
+          if (is_data) rcv_expect--;
+          else rcv_consume(flit, mask, num, exps);
+        end else if (is_data || flit[15:0] != TB_SYNC) begin
+          // only a data flit of a cut burst has no record of its own
+          if (is_data && !rcv_unannounced) begin
+            tb_fault f = new(K_BEAT_UNANNOUNCED, C_BEAT_COUNT);
+            f.cls = 3;
+            f.flit = num;
+            exps.push_back(f);
           end
-          rcv_expect = int'(h.dcount);
+          rcv_unannounced = 1;
+        end else begin
+          rcv_unannounced = 0;
         end
-      end else begin
-        rcv_consume(flit, mask, num, exps);
+        return;
       end
+      rcv_unannounced = 0;
+      h = decode_hdr(flit);
+
+      // only a clean interleaved header flit keeps the burst going
+      if (rcv_expect > 0 && (err || h.dcount != 0 || !is_header(h, 1))) begin
+        if (cut_pend == null) begin
+          cut_pend = new(K_BEAT_CUT, C_BEAT_COUNT);
+          cut_pend.cls = 3;
+          cut_pend.chk_op = 0;
+          cut_pend.chk_tag = 0;
+          cut_pend.chk_gen = 0;
+          cut_pend.chk_flit = 0;
+        end
+        cut_pend.flit = num;
+        exps.push_back(cut_pend);
+        cut_pend = null;
+        rcv_expect = 0;
+      end
+      if (rcv_expect == 0 && !err) rcv_expect = int'(h.dcount);
     endfunction
 
     // a flit taken as the missing line of a cut burst
@@ -384,7 +401,12 @@ package tb_link_pkg;
       int num;
       int pass_max;
       pass_max = 0;
-      mask = scr_next(out_scr);
+      if (is_data) begin
+        mask = scr_next(out_scr);
+        flit = flit ^ mask;
+      end else begin
+        void'(scr_flit(out_scr, flit, hdr_flit(flit)));
+      end
 
       // the sender sent it, the link controller never presents it
       if (lost) return;
@@ -401,7 +423,7 @@ package tb_link_pkg;
             exps.push_back(msg_fault(msgs[k], num));
             msgs[k].fault = 0;
           end
-      rcv_model(flit, is_data, mask, num, exps);
+      rcv_model(flit, is_data, err, num, exps);
 
       // the sender's messages leave in the order they came
       if (!is_data)
@@ -414,7 +436,7 @@ package tb_link_pkg;
           end
       if (pass_max > out_seq) out_seq = pass_max;
 
-      out_flit.push_back(is_data ? (flit ^ mask) : flit);
+      out_flit.push_back(flit);
       out_time.push_back(now + longint'(delay) - 1);
       out_data.push_back(is_data);
       out_msg.push_back(msgs);
@@ -787,6 +809,9 @@ package tb_link_pkg;
               "tx%0d data count %0d vs compact %0d", src, h.dcount, h.sum_counts));
         check(h.dcount <= 20, $sformatf("tx%0d data count above 20", src));
         if (strict) check(h.dcount == 0, $sformatf("tx%0d announced data while data pending", src));
+        if (strict)
+          check(h.used > 0, $sformatf(
+                "tx_empty_in_burst: tx%0d empty header flit while data is pending", src));
         check(h.rc_type <= 4, $sformatf("tx%0d rc_type %0d", src, h.rc_type));
       end
 
@@ -955,8 +980,12 @@ package tb_link_pkg;
       // a damaged header flit ahead of the burst's first data flit
       if (burst_bad_n > 0 && keep_lines.size() > 0) begin
         tb_msg none[$];
+        tb_flit_t bad = burst_bad_hdr(keep_lines[0].check, burst_bad_mode);
+        tb_hdr bh = decode_hdr(bad);
+        tb_fault bf = new(K_BAD_SLOT, C_BAD_HEADER);
+        bf.from_msg(bh.full[0]);
         burst_bad_n--;
-        emit(burst_bad_hdr(keep_lines[0].check, burst_bad_mode), 0, none);
+        emit(bad, 0, none, 0, bf);
       end
 
       // duplicated header messages follow at once, between data flits if need be
@@ -1042,10 +1071,12 @@ package tb_link_pkg;
       tb_hdr h;
       tb_flit_t mask;
       bit strict;
-      mask = scr_next(in_scr);
+      bit hdr;
+      hdr = hdr_flit(flit);
+      mask = scr_flit(in_scr, flit, hdr);
       strict = in_expect.size() > 0;
-      h = decode_hdr(flit);
-      if (is_header(h, strict)) begin
+      if (hdr) begin
+        h = decode_hdr(flit);
         unannounced_run = 0;
         header_in(flit, h, strict);
       end else if (strict) begin

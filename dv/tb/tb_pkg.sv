@@ -161,6 +161,25 @@ package tb_pkg;
     return m;
   endfunction
 
+  // a header flit by sync and control CRC, in every state
+  function automatic bit hdr_flit(tb_flit_t f);
+    return f[15:0] == TB_SYNC && f[87:64] == crc_bits(f, 63, 64, 24, TB_CRC24_POLY, TB_CRC24_INIT);
+  endfunction
+
+  // state after a header flit
+  function automatic bit [63:0] scr_seed(tb_flit_t f);
+    return f[63:0] ^ TB_SCRAMBLE_SEED;
+  endfunction
+
+  // a header flit reseeds the state, any other flit takes the next mask
+  function automatic tb_flit_t scr_flit(ref bit [63:0] s, input tb_flit_t f, input bit hdr);
+    if (hdr) begin
+      s = scr_seed(f);
+      return '0;
+    end
+    return scr_next(s);
+  endfunction
+
   // one link message
   class tb_msg;
     bit is_dat;
@@ -399,7 +418,8 @@ package tb_pkg;
     return h;
   endfunction
 
-  // header test where data is expected (strict) or not
+  // Header test by sync and control CRC, and with strict set the test that a header flit must
+  // also pass to keep a burst going
   function automatic bit is_header(tb_hdr h, bit strict);
     if (!h.sync_ok || !h.ctrl_ok) return 0;
     if (!strict) return 1;

@@ -42,6 +42,16 @@ task automatic test_codec();
   want = 512'h8e05319fe5e6116b4e417b2596a942842b3977acd4c01a7a8315a8935850a2746cffc72319568ca7c0fbb6ec64d0e40504f961248ccfdbb86caf9459e0279802;
   check((data ^ m) == want, "scrambled data vector");
 
+  // the header vector reseeds the state
+  check(hdr_flit(f), "codec_reseed_header: header vector fails the sync and control CRC test");
+  m = scr_flit(s, f, 1);
+  check(s == 64'h8e145c50cbb2750c, $sformatf(
+        "codec_reseed_state: state %h after the header vector", s));
+  m = scr_flit(s, data, 0);
+  want = 512'hb2ea339a191631d7b578d83eea17817f6b11f282851403b2e7809b36d065c3bf752e61e3933047baed8bf62405950112907dcf6d96aa09cbf1caec9b6ed7d3e6;
+  check((data ^ m) == want && s == 64'h8dd40ea6222c08ef,
+        "codec_reseed_data: data vector after the header vector");
+
   // every single-bit error of a used field is caught
   for (int b = 0; b < 512; b++) begin
     tb_flit_t e = f;
@@ -93,6 +103,67 @@ task automatic test_codec();
 
   // link model edits keep the stream well formed
   test_link_edits();
+  test_rcv_rules();
+endtask
+
+// records due at the last flit of a stream, or -1 when one has another cause
+function automatic int last_recs(tb_link_sock_dir a, int cause);
+  tb_fault fs[$] = a.out_exp[a.out_exp.size()-1];
+  foreach (fs[k]) if (fs[k].cause != cause) return -1;
+  return fs.size();
+endfunction
+
+// the receiver classification model on short streams
+task automatic test_rcv_rules();
+  tb_link_sock_dir a;
+  tb_hdr h;
+  tb_hdr e;
+  tb_msg q[$];
+  tb_msg none[$];
+  tb_flit_t hf;
+  a = new(0, 1);
+  a.check_credits = 0;
+
+  // a clean interleaved header flit keeps the burst, an empty one cuts it
+  q.push_back(new_dat(D_COMPDATA_S, 8'd1, 3'd0, 2'd0, {16{rnd()}}));
+  h = pack_hdr(q, 7, 8'd0);
+  hf = encode_hdr(h);
+  a.emit(hf, 0, h.lines);
+  check(a.rcv_expect == 1 && a.out_scr == scr_seed(hf) && a.rcv_scr == a.out_scr,
+        "codec_rules_announce: header flit with one line");
+  q.push_back(new_full(L_COMP, 8'd2, 3'd0, '0, 0));
+  h = pack_hdr(q, 7, 8'd0);
+  a.emit(encode_hdr(h), 0, none);
+  check(a.rcv_expect == 1 && last_recs(a, 0) == 0, "codec_rules_keep: interleaved header flit");
+  e = new();
+  e.rc_type = 3'd7;
+  hf = encode_hdr(e);
+  a.emit(hf, 0, none);
+  check(a.rcv_expect == 0 && last_recs(a, C_BEAT_COUNT) == 1,
+        "codec_rules_cut: empty header flit inside a burst");
+  check(a.rcv_scr == scr_seed(hf), "codec_rules_cut_seed: empty header flit reseeds");
+  a.emit({16{rnd()}}, 1, none);
+  check(last_recs(a, C_BEAT_COUNT) == 1 && a.rcv_scr == a.out_scr,
+        "codec_rules_unannounced: data flit of the cut burst");
+  a.emit({16{rnd()}}, 1, none);
+  check(last_recs(a, 0) == 0, "codec_rules_run: second unannounced flit of a run");
+
+  // a flagged header flit inside a burst cuts it, and a lost flit moves the sender alone
+  q.push_back(new_dat(D_COMPDATA_S, 8'd3, 3'd0, 2'd0, {16{rnd()}}));
+  h = pack_hdr(q, 7, 8'd0);
+  a.emit(encode_hdr(h), 0, h.lines);
+  q.push_back(new_full(L_COMP, 8'd4, 3'd0, '0, 0));
+  h = pack_hdr(q, 7, 8'd0);
+  a.emit(encode_hdr(h), 0, none, 1);
+  check(a.rcv_expect == 0 && last_recs(a, C_BEAT_COUNT) == 1,
+        "codec_rules_flagged: flagged header flit inside a burst");
+  hf = encode_hdr(e);
+  hf[39:32] = 8'h5a;
+  hf[87:64] = crc_bits(hf, 63, 64, 24, TB_CRC24_POLY, TB_CRC24_INIT);
+  a.emit(hf, 0, none, 0, null, 1);
+  check(a.out_scr == scr_seed(hf) && a.rcv_scr != a.out_scr, "codec_rules_lost: lost header flit");
+  a.emit(encode_hdr(e), 0, none);
+  check(a.rcv_scr == a.out_scr, "codec_rules_resync: next header flit resyncs");
 endtask
 
 // stream from the packer, through one direction with drops and duplicates, into a monitor
@@ -100,6 +171,7 @@ task automatic test_link_edits();
   tb_link_sock_dir a;
   tb_link_sock_dir mon;
   bit [63:0] scr;
+  tb_flit_t hf;
   int sent_n;
   int got_n;
   int dropped;
@@ -127,8 +199,9 @@ task automatic test_link_edits();
     // running count of the packed messages
     r.rc_count = 8'(a.in_cnt[T_DAT] + r.lines.size());
     now++;
-    m = scr_next(scr);
-    a.step(1, 1, encode_hdr(r), 0);
+    hf = encode_hdr(r);
+    scr = scr_seed(hf);
+    a.step(1, 1, hf, 0);
     if (a.rx_valid) mon.step(1, 1, a.rx_flit, 0);
     sent_n += 4 - 0;
     foreach (r.lines[j]) begin
