@@ -171,6 +171,7 @@ package tb_link_pkg;
     int flag_dat_at;
     int corrupt_n;
     int damage_dat_n;
+    int lose_dat_n;
     int burst_bad_n;
     int burst_bad_mode;
     int rate_drop;
@@ -248,6 +249,7 @@ package tb_link_pkg;
       flag_dat_at = 0;
       corrupt_n = 0;
       damage_dat_n = 0;
+      lose_dat_n = 0;
       burst_bad_n = 0;
       burst_bad_mode = 0;
       rate_drop = 0;
@@ -1052,7 +1054,8 @@ package tb_link_pkg;
             emit(plain, 1, one, 1, ff);
             out_pending--;
           end else begin
-            emit(plain, 1, one);
+            emit(plain, 1, one, 0, null, lose_dat_n > 0);
+            if (lose_dat_n > 0) lose_dat_n--;
             out_pending--;
           end
           m.fault = 0;

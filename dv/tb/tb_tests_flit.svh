@@ -95,6 +95,40 @@ task automatic test_flit_lost_flit();
   final_checks();
 endtask
 
+// The link controller loses the data flit of a far CompData, and socket 0 reads 7 more far
+// lines while that read still waits. The lost line may end poisoned or with an error, every
+// later line must arrive with good data.
+task automatic test_flit_lost_data();
+  tb_op first;
+  tb_op op;
+  int n_poison;
+  wait_link(200);
+  flit_zero_check = 0;
+  fork
+    flit_watch_data();
+  join_none
+  link.dir[1].lose_dat_n = 1;
+  first = new_op(OP_RS, home_line(1, tb_line_t'('h7e0)), 0);
+  sock[0].cores[0].queue_op(first);
+  cycles(375);
+  check(link.dir[1].lose_dat_n == 0, "flit_lost_data_sent: no data flit was lost");
+  n_poison = 0;
+  for (int k = 1; k < 8; k++) begin
+    longint t0 = cycle;
+    flit_read(home_line(1, tb_line_t'('h7e0 + k)), op);
+    if (op.outcome != OUT_OK) n_poison++;
+    check(op.outcome == OUT_OK, $sformatf(
+          "flit_lost_data_recovery: read %0d of 8 (line %0h) after the lost data flit ended with outcome %0d",
+          k, op.line, op.outcome));
+    while (cycle - t0 < 375) @(negedge clk);
+  end
+  check(first.done && (first.outcome == OUT_POISON || first.outcome == OUT_ERR), $sformatf(
+        "flit_lost_data_first: read of the lost line ended with outcome %0d (done %0d)",
+        first.outcome, first.done));
+  note($sformatf("flit_lost_data: %0d of 7 later reads poisoned or failed", n_poison));
+  final_checks();
+endtask
+
 // A far CompData whose data flit is flagged, or fails its data check, is delivered with both
 // poison bits and zero data.
 task automatic test_flit_poison_zero();
@@ -133,6 +167,10 @@ task automatic run_flit_test(output bit found);
     "flit_lost_flit":
     fork
       test_flit_lost_flit();
+    join
+    "flit_lost_data":
+    fork
+      test_flit_lost_data();
     join
     "flit_poison_zero":
     fork
