@@ -121,6 +121,7 @@ package tb_link_pkg;
     tb_flit_t flit;
     bit is_data;
     bit err;
+    bit lost;
     tb_fault f;
   endclass
 
@@ -137,9 +138,10 @@ package tb_link_pkg;
     int delay;
     bit was_up;
 
-    // scrambler state of the sender and of the receiver's stream
+    // scrambler state of the sender, of the output stream and of the receiver
     bit [63:0] in_scr;
     bit [63:0] out_scr;
+    bit [63:0] rcv_scr;
 
     // monitor of the sender's stream
     tb_msg in_expect[$];
@@ -176,6 +178,10 @@ package tb_link_pkg;
     int flag_n;
     int flag_dat_at;
     int corrupt_n;
+    int damage_dat_n;
+    int lose_dat_n;
+    int burst_bad_n;
+    int burst_bad_mode;
     int rate_drop;
     int rate_dup;
     int rate_flag;
@@ -211,6 +217,7 @@ package tb_link_pkg;
 
     // receiver's view of the output stream
     int rcv_expect;
+    bit rcv_unannounced;
     int emit_cnt;
 
     // records the receiving bridge must log, credits to take back
@@ -252,6 +259,10 @@ package tb_link_pkg;
       flag_n = 0;
       flag_dat_at = 0;
       corrupt_n = 0;
+      damage_dat_n = 0;
+      lose_dat_n = 0;
+      burst_bad_n = 0;
+      burst_bad_mode = 0;
       rate_drop = 0;
       rate_dup = 0;
       rate_flag = 0;
@@ -288,6 +299,7 @@ package tb_link_pkg;
     function void clear();
       in_scr = TB_SCRAMBLE_SEED;
       out_scr = TB_SCRAMBLE_SEED;
+      rcv_scr = TB_SCRAMBLE_SEED;
       in_expect.delete();
       out_flit.delete();
       out_time.delete();
@@ -312,6 +324,7 @@ package tb_link_pkg;
       dlv_burst = 0;
       dlv_last_data = 0;
       rcv_expect = 0;
+      rcv_unannounced = 0;
       emit_cnt = 0;
       cut_pend = null;
       owed.delete();
@@ -349,36 +362,49 @@ package tb_link_pkg;
     endfunction
 
     // the receiver's flit classification, as far as the records need it
-    function void rcv_model(tb_flit_t flit, bit is_data, tb_flit_t mask, int num,
-                            ref tb_fault exps[$]);
+    function void rcv_model(tb_flit_t flit, bit is_data, bit err, int num, ref tb_fault exps[$]);
       tb_hdr h;
-      bit ctrl_ok;
-      if (is_data) begin
-        if (rcv_expect > 0) rcv_expect--;
-        return;
-      end
-      if (flit[15:0] != TB_SYNC) begin
-        if (rcv_expect > 0) rcv_consume(flit, mask, num, exps);
-        return;
-      end
-      ctrl_ok = (flit[87:64] == crc_bits(flit, 63, 64, 24, TB_CRC24_POLY, TB_CRC24_INIT));
-      if (rcv_expect == 0) begin
-        if (ctrl_ok) rcv_expect = int'(flit[28:24]);
-        return;
-      end
-      h = decode_hdr(flit);
-      if (is_header(h, 1)) begin
-        if (h.dcount != 0) begin
-          if (cut_pend != null) begin
-            cut_pend.flit = num;
-            exps.push_back(cut_pend);
-            cut_pend = null;
+      tb_flit_t mask;
+      bit hdr;
+      hdr = !is_data && hdr_flit(flit);
+      mask = scr_flit(rcv_scr, flit, hdr);
+      if (!hdr) begin
+        if (rcv_expect > 0) begin
+          if (is_data) rcv_expect--;
+          else rcv_consume(flit, mask, num, exps);
+        end else if (is_data || flit[15:0] != TB_SYNC) begin
+          // only a data flit of a cut burst has no record of its own
+          if (is_data && !rcv_unannounced) begin
+            tb_fault f = new(K_BEAT_UNANNOUNCED, C_BEAT_COUNT);
+            f.cls = 3;
+            f.flit = num;
+            exps.push_back(f);
           end
-          rcv_expect = int'(h.dcount);
+          rcv_unannounced = 1;
+        end else begin
+          rcv_unannounced = 0;
         end
-      end else begin
-        rcv_consume(flit, mask, num, exps);
+        return;
       end
+      rcv_unannounced = 0;
+      h = decode_hdr(flit);
+
+      // only a clean interleaved header flit keeps the burst going
+      if (rcv_expect > 0 && (err || h.dcount != 0 || !is_header(h, 1))) begin
+        if (cut_pend == null) begin
+          cut_pend = new(K_BEAT_CUT, C_BEAT_COUNT);
+          cut_pend.cls = 3;
+          cut_pend.chk_op = 0;
+          cut_pend.chk_tag = 0;
+          cut_pend.chk_gen = 0;
+          cut_pend.chk_flit = 0;
+        end
+        cut_pend.flit = num;
+        exps.push_back(cut_pend);
+        cut_pend = null;
+        rcv_expect = 0;
+      end
+      if (rcv_expect == 0 && !err) rcv_expect = int'(h.dcount);
     endfunction
 
     // a flit taken as the missing line of a cut burst
@@ -394,15 +420,24 @@ package tb_link_pkg;
     endfunction
 
     function void emit(tb_flit_t flit, bit is_data, tb_msg msgs[$], bit err = 0,
-                       tb_fault f = null);
+                       tb_fault f = null, bit lost = 0);
       tb_flit_t mask;
       tb_fault exps[$];
       int num;
       int pass_max;
       pass_max = 0;
+      if (is_data) begin
+        mask = scr_next(out_scr);
+        flit = flit ^ mask;
+      end else begin
+        void'(scr_flit(out_scr, flit, hdr_flit(flit)));
+      end
+
+      // the sender sent it, the link controller never presents it
+      if (lost) return;
+
       num = emit_cnt % 65536;
       emit_cnt++;
-      mask = scr_next(out_scr);
       if (f != null) begin
         f.flit = num;
         exps.push_back(f);
@@ -413,7 +448,7 @@ package tb_link_pkg;
             exps.push_back(msg_fault(msgs[k], num));
             msgs[k].fault = 0;
           end
-      rcv_model(flit, is_data, mask, num, exps);
+      rcv_model(flit, is_data, err, num, exps);
 
       // the sender's messages leave in the order they came
       if (!is_data)
@@ -426,7 +461,7 @@ package tb_link_pkg;
           end
       if (pass_max > out_seq) out_seq = pass_max;
 
-      out_flit.push_back(is_data ? (flit ^ mask) : flit);
+      out_flit.push_back(flit);
       out_time.push_back(now + longint'(delay) - 1);
       out_data.push_back(is_data);
       out_msg.push_back(msgs);
@@ -499,6 +534,7 @@ package tb_link_pkg;
       r.flit = encode_hdr(h);
       r.is_data = 0;
       r.err = err;
+      r.lost = 0;
       r.f = f;
       return r;
     endfunction
@@ -508,8 +544,63 @@ package tb_link_pkg;
       r.flit = {16{rnd()}};
       r.is_data = 1;
       r.err = 0;
+      r.lost = 0;
       r.f = null;
       return r;
+    endfunction
+
+    // mask that a data flit sent next would carry
+    function tb_flit_t data_mask_next();
+      bit [63:0] s = out_scr;
+      return scr_next(s);
+    endfunction
+
+    // A header flit with data count 0 and one full slot whose CRC fails, for the inside of a
+    // burst. Mode 0 chooses the slot CRC so that the flit, taken as the next data flit, passes
+    // the check of that line; the other modes flip one to three slot bits at random.
+    function tb_flit_t burst_bad_hdr(bit [6:0] line_check, int mode);
+      tb_hdr h = new();
+      tb_flit_t f;
+      tb_flit_t mask;
+      bit [15:0] good;
+      bit [6:0] base;
+      bit [6:0] delta[16];
+      tb_hdr d;
+      int crc_lo = TB_SLOT_BASE + 90;
+      h.fmt[0] = 2'd1;
+      h.full[0] = new_full(L_COMP, 8'(rnd()), 3'(rnd()), '0, 0);
+      h.rc_type = 3'd7;
+      f = encode_hdr(h);
+      good = f[crc_lo+:16];
+      if (mode != 0) begin
+        int n = 1 + rnd_range(3);
+        for (int k = 0; k < n; k++) f[TB_SLOT_BASE+rnd_range(106)] ^= 1'b1;
+        // flips that cancel leave the slot whole
+        d = decode_hdr(f);
+        if (d.slot_ok[0]) f[crc_lo] ^= 1'b1;
+        return f;
+      end
+
+      // the data check is affine in the slot CRC bits
+      mask = data_mask_next();
+      f[crc_lo+:16] = '0;
+      base = crc7_of(f ^ mask);
+      for (int b = 0; b < 16; b++) begin
+        tb_flit_t e = f;
+        e[crc_lo+b] = 1'b1;
+        delta[b] = crc7_of(e ^ mask) ^ base;
+      end
+      for (int v = 1; v < 65536; v++) begin
+        bit [6:0] c = base;
+        bit [15:0] bits = 16'(v);
+        if (bits == good) continue;
+        for (int b = 0; b < 16; b++) if (bits[b]) c ^= delta[b];
+        if (c == line_check) begin
+          f[crc_lo+:16] = bits;
+          break;
+        end
+      end
+      return f;
     endfunction
 
     function void add_line(tb_hdr h, int slot, bit [2:0] op, bit [7:0] tag, bit [2:0] gen);
@@ -743,6 +834,9 @@ package tb_link_pkg;
               "tx%0d data count %0d vs compact %0d", src, h.dcount, h.sum_counts));
         check(h.dcount <= 20, $sformatf("tx%0d data count above 20", src));
         if (strict) check(h.dcount == 0, $sformatf("tx%0d announced data while data pending", src));
+        if (strict)
+          check(h.used > 0, $sformatf(
+                "tx_empty_in_burst: tx%0d empty header flit while data is pending", src));
         check(h.rc_type <= 4, $sformatf("tx%0d rc_type %0d", src, h.rc_type));
       end
 
@@ -913,6 +1007,17 @@ package tb_link_pkg;
         end
       end
 
+      // a damaged header flit ahead of the burst's first data flit
+      if (burst_bad_n > 0 && keep_lines.size() > 0) begin
+        tb_msg none[$];
+        tb_flit_t bad = burst_bad_hdr(keep_lines[0].check, burst_bad_mode);
+        tb_hdr bh = decode_hdr(bad);
+        tb_fault bf = new(K_BAD_SLOT, C_BAD_HEADER);
+        bf.from_msg(bh.full[0]);
+        burst_bad_n--;
+        emit(bad, 0, none, 0, bf);
+      end
+
       // duplicated header messages follow at once, between data flits if need be
       if (dups.size() > 0) begin
         tb_hdr dh = pack_hdr(dups, 7, 8'd0);
@@ -966,8 +1071,9 @@ package tb_link_pkg;
             cut_pend.chk_flit = 0;
             cut_check = int'(m.check);
             out_pending--;
-          end else if (m.fault == K_BEAT_CHECK) begin
+          end else if (m.fault == K_BEAT_CHECK || damage_dat_n > 0) begin
             tb_flit_t bad = plain;
+            if (damage_dat_n > 0) damage_dat_n--;
             bad[rnd_range(512)] ^= 1'b1;
             emit(bad, 1, one, 0, line_fault(K_BEAT_CHECK, C_BEAT_COUNT, m));
             out_pending--;
@@ -976,7 +1082,8 @@ package tb_link_pkg;
             emit(plain, 1, one, 1, ff);
             out_pending--;
           end else begin
-            emit(plain, 1, one);
+            emit(plain, 1, one, 0, null, lose_dat_n > 0);
+            if (lose_dat_n > 0) lose_dat_n--;
             out_pending--;
           end
           m.fault = 0;
@@ -995,10 +1102,12 @@ package tb_link_pkg;
       tb_hdr h;
       tb_flit_t mask;
       bit strict;
-      mask = scr_next(in_scr);
+      bit hdr;
+      hdr = hdr_flit(flit);
+      mask = scr_flit(in_scr, flit, hdr);
       strict = in_expect.size() > 0;
-      h = decode_hdr(flit);
-      if (is_header(h, strict)) begin
+      if (hdr) begin
+        h = decode_hdr(flit);
         unannounced_run = 0;
         header_in(flit, h, strict);
       end else if (strict) begin
@@ -1019,7 +1128,7 @@ package tb_link_pkg;
       while (raw_q.size() > 0 && (rcv_expect == 0 || raw_q[0].is_data)) begin
         tb_msg none[$];
         tb_raw r = raw_q.pop_front();
-        emit(r.flit, r.is_data, none, r.err, r.f);
+        emit(r.flit, r.is_data, none, r.err, r.f, r.lost);
       end
       while (inject_q.size() > 0) begin
         tb_hdr h;
