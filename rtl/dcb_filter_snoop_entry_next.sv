@@ -303,6 +303,12 @@ module dcb_filter_snoop_entry_next
     end
     if (i_lrsp_ack && lrsp_here) o_stale[i_lrsp_gen] = 1'b0;
 
+    // first snoop acknowledged with neither its data nor a kept answer: its answer was lost
+    if (i_lrsp_ack && lrsp_here && (i_lrsp_gen == i_ent.first_gen) && i_ent.expired && i_ent.held_e
+        && !i_ent.late && !i_ent.answered) begin
+      o_ent.first_lost = 1'b1;
+    end
+
     // far snoop data
     if (i_ldat_take && ldat_here) begin
       o_ent.res_shared = i_ldat_shared;

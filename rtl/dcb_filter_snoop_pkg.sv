@@ -61,6 +61,7 @@ package dcb_filter_snoop_pkg;
     snoop_idx_t ahead;
     logic late;
     logic answered;
+    logic first_lost;
     gen_t first_gen;
     logic update_after;
   } snoop_entry_t;
