@@ -1633,7 +1633,9 @@ generation is then used, and the line is written to the home once. When the
 SnpCancelAck for the old generation arrives and no data of that generation has
 arrived, the dataless answer does not stand, because the first snoop's data
 may have been lost on the link. The line is then answered poisoned as under
-`Unanswered snoops`_ for a line held E, and the link stays up. Note that this
+`Unanswered snoops`_ for a line held E, and the link stays up. The same holds
+when that SnpCancelAck arrives first and the resent snoop's dataless answer
+follows it. Note that this
 poisons the line needlessly when the far socket wrote the line back while the
 first snoop was outstanding. The entry timer keeps running while the entry
 waits, and a second expiry is handled as under `Unanswered snoops`_.
