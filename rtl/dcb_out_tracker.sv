@@ -379,6 +379,7 @@ module dcb_out_tracker
   logic link_rsp_valid;
   logic link_rsp_taken;
   fab_rsp_t link_rsp;
+  idx_t link_rsp_idx;
   logic dat_taken;
   idx_t dat_idx;
   logic [COMPACK_DEPTH-1:0] ack_live;
@@ -423,6 +424,7 @@ module dcb_out_tracker
       .o_link_rsp_valid  (link_rsp_valid),
       .i_link_rsp_taken  (link_rsp_taken),
       .o_link_rsp        (link_rsp),
+      .o_link_rsp_idx    (link_rsp_idx),
       .o_dat_valid       (o_dat_valid),
       .i_dat_ready       (i_dat_ready),
       .o_dat             (o_dat),
@@ -551,7 +553,7 @@ module dcb_out_tracker
       .i_ldat_idx(ldat_idx),
       .i_ldat_gen(ldat_gen),
       .i_link_rsp_taken(link_rsp_taken),
-      .i_link_rsp(link_rsp),
+      .i_link_rsp_idx(link_rsp_idx),
       .i_mark_valid(i_mark_valid),
       .i_mark(i_mark),
       .i_dat_taken(dat_taken),

@@ -80,7 +80,7 @@ module dcb_out_tracker_answer
     if (load) begin
       answer_r.opcode <= comp_r[offer_idx] ? FRSP_COMP : FRSP_ERR_RESP;
       answer_r.id     <= i_requester[offer_idx];
-      answer_r.idx    <= bridge_id(BID_OUT, BID_ENTRY_W'(offer_idx));
+      answer_r.idx    <= '0;
       answer_idx_r    <= offer_idx;
     end
   end

@@ -48,7 +48,8 @@ module dcb_out_tracker_recv
     // link responses for the local requester
     output logic     o_link_rsp_valid,
     input  logic     i_link_rsp_taken,
-    output fab_rsp_t o_link_rsp,
+    output fab_rsp_t             o_link_rsp,
+    output logic     [IDX_W-1:0] o_link_rsp_idx,
 
     // read data to the local requester, and the entry it frees
     output logic                 o_dat_valid,
@@ -87,6 +88,7 @@ module dcb_out_tracker_recv
   logic [IDX_W-1:0] lrsp_idx;
   logic link_rsp_valid_r;
   fab_rsp_t link_rsp_r;
+  logic [IDX_W-1:0] link_rsp_idx_r;
 
   // link data input
   logic ldat_valid;
@@ -214,12 +216,15 @@ module dcb_out_tracker_recv
         default:       link_rsp_r.opcode <= FRSP_COMP;
       endcase
       link_rsp_r.id  <= i_requester[lrsp_idx];
-      link_rsp_r.idx <= bridge_id(BID_OUT, BID_ENTRY_W'(lrsp_idx));
+      link_rsp_r.idx <= (lrsp.hdr.opcode == LOP_COMP_DBID)
+                        ? bridge_id(BID_OUT, BID_ENTRY_W'(lrsp_idx)) : '0;
+      link_rsp_idx_r <= lrsp_idx;
     end
   end
 
   assign o_link_rsp_valid = link_rsp_valid_r;
   assign o_link_rsp       = link_rsp_r;
+  assign o_link_rsp_idx   = link_rsp_idx_r;
 
   // link read data
   assign dat_taken        = dat_valid_r && i_dat_ready;

@@ -42,10 +42,7 @@ module dcb_out_tracker_table
     input logic     [    IDX_W-1:0] i_ldat_idx,
     input gen_t                     i_ldat_gen,
     input logic                     i_link_rsp_taken,
-    // the answer-bound check reads only the entry a link response answers
-    /* verilator lint_off UNUSEDSIGNAL */
-    input fab_rsp_t                 i_link_rsp,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input logic     [    IDX_W-1:0] i_link_rsp_idx,
     input logic     [NUM_MARKS-1:0] i_mark_valid,
     input mark_t    [NUM_MARKS-1:0] i_mark,
 
@@ -546,7 +543,7 @@ module dcb_out_tracker_table
 
   always_comb begin
     for (int e = 0; e < TRACKER_DEPTH; e++) begin
-      answered[e] = (i_link_rsp_taken && (32'(i_link_rsp.idx[BID_ENTRY_W-1:0]) == 32'(e)))
+      answered[e] = (i_link_rsp_taken && (i_link_rsp_idx == IDX_W'(e)))
                     || dat_hit[e] || (i_answer_taken && (i_answer_idx == IDX_W'(e)));
     end
   end
