@@ -488,6 +488,11 @@ held while any entry is parked, and a register offers the lowest parked entry
 to the REQ send register with its line read from the RAM. A parked entry that
 expires, or meets the drain, moves to ANSWER without a stale mark.
 
+The fabric response output takes an owed answer (after a timeout, a drain or
+a taken WriteBack) whenever one is ready, and otherwise alternates between
+link responses and at-once answers. A drain owes an answer to every entry in
+one cycle, and the timeout bound holds only when these leave one per cycle.
+
 The outbound tracker puts a register on its own side of every handshake.
 The request input, the link response and data inputs, the REQ and WriteData
 outputs and the at-once answers pass through skid buffers, so each ready seen

@@ -111,13 +111,17 @@ module dcb_out_tracker_answer
       .o_data (at_once)
   );
 
-  // at-once answers, link responses and owed answers take turns
+  // Owed answers go first, and at-once answers and link responses take turns.
+  // A drain owes an answer to every entry at once, and they must leave one per
+  // cycle to meet the timeout bound, while a turn for each of the other two
+  // sources would cut that to one in three.
   localparam int unsigned RSP_SOURCES = 3;
   localparam int unsigned SRC_AT_ONCE = 0;
   localparam int unsigned SRC_LINK = 1;
   localparam int unsigned SRC_ANSWER = 2;
 
   logic [RSP_SOURCES-1:0] rsp_req;
+  logic [RSP_SOURCES-1:0] rsp_arb_req;
   logic [RSP_SOURCES-1:0] rsp_grant;
   logic [RSP_SOURCES-1:0] rsp_arb_grant;
   logic [RSP_SOURCES-1:0] hold_grant_r;
@@ -127,13 +131,14 @@ module dcb_out_tracker_answer
   assign rsp_req[SRC_AT_ONCE] = at_once_valid;
   assign rsp_req[SRC_LINK]    = i_link_valid;
   assign rsp_req[SRC_ANSWER]  = answer_valid_r;
+  assign rsp_arb_req = answer_valid_r ? RSP_SOURCES'(1 << SRC_ANSWER) : rsp_req;
 
   dcb_rr_arb #(
       .N(RSP_SOURCES)
   ) u_rsp_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_req      (rsp_req),
+      .i_req      (rsp_arb_req),
       .i_advance  (o_rsp_valid && i_rsp_ready),
       .o_grant    (rsp_arb_grant),
       .o_grant_idx(rsp_arb_idx)
