@@ -429,7 +429,10 @@ took is marked by one update, whether the mark comes with its allocation from
 the request registers or later from the conflict unit. The CompAck table has
 32 entries with their own free list. A read entry moves to it when its data is
 taken from the link, and the outbound entry can be allocated again in the
-cycle after its data is accepted by the fabric output stage.
+cycle after its data is accepted by the fabric output stage. A read entry
+whose CompData has set its response-arrived mark ignores every expiry, so
+read data that waits in the receive pool for a free CompAck-table entry is
+delivered once one frees.
 
 .. list-table::
    :header-rows: 1

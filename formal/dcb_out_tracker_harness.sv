@@ -76,6 +76,7 @@ module dcb_out_tracker_harness
     output logic [        IDX_W-1:0] o_alloc_idx,
     output logic                     o_take,
     output logic [     FAB_ID_W-1:0] o_take_id,
+    output logic [        DEPTH-1:0] o_data_held,
     output logic [        DEPTH-1:0] o_free,
     output logic [        DEPTH-1:0] o_live,
     output logic                     o_ack_alloc,
@@ -227,6 +228,7 @@ module dcb_out_tracker_harness
     o_alloc_idx     = u_dut.next_idx;
     o_take          = u_dut.req_take;
     o_take_id       = u_dut.req.id;
+    o_data_held     = u_dut.u_table.data_held;
     o_live          = u_dut.look_live;
     o_ack_live      = u_dut.ack_live;
     o_ack_alloc     = u_dut.ack_alloc_valid;

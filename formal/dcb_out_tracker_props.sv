@@ -86,6 +86,7 @@ module dcb_out_tracker_props
   logic    [        IDX_W-1:0] alloc_idx;
   logic                        take;
   fab_id_t                     take_id;
+  logic    [        DEPTH-1:0] data_held;
   logic    [        DEPTH-1:0] free;
   logic    [        DEPTH-1:0] live;
   logic                        ack_alloc;
@@ -154,6 +155,7 @@ module dcb_out_tracker_props
       .o_alloc_idx       (alloc_idx),
       .o_take            (take),
       .o_take_id         (take_id),
+      .o_data_held       (data_held),
       .o_free            (free),
       .o_live            (live),
       .o_ack_alloc       (ack_alloc),
@@ -225,7 +227,8 @@ module dcb_out_tracker_props
   assign ldat = rx_dat_t'(i_ldat);
   assign watch_start = i_rst_n && take && i_watch && !watching_r;
 
-  // the answer to the requester, or the far response of its entry arriving first
+  // the answer to the requester, or the far response of its entry arriving
+  // first; CompData counts from its response-arrived mark
   assign answer = (rsp_valid && i_rsp_ready && (rsp_id == id_r)
                    && ((rsp_opcode == FRSP_COMP) || (rsp_opcode == FRSP_COMP_DBID)
                        || (rsp_opcode == FRSP_ERR_RESP)))
@@ -235,7 +238,8 @@ module dcb_out_tracker_props
            && (IDX_W'(lrsp.hdr.tag) == idx_r) && ((32'(lrsp.hdr.tag) >> IDX_W) == 0)
            && (lrsp.hdr.gen == gen_r))
           || (i_ldat_valid && ldat_ready && (IDX_W'(ldat.hdr.tag) == idx_r)
-              && ((32'(ldat.hdr.tag) >> IDX_W) == 0) && (ldat.hdr.gen == gen_r)));
+              && ((32'(ldat.hdr.tag) >> IDX_W) == 0) && (ldat.hdr.gen == gen_r))
+          || data_held[idx_r]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -417,6 +417,8 @@ module dcb_answer_time_check
     input msg_hdr_t                i_lrsp,
     input logic                    i_ldat_take,
     input dat_hdr_t                i_ldat,
+    input logic                    i_mark_valid,
+    input mark_t                   i_mark,
     input logic     [PERIOD_W-1:0] i_tick_period,
     input logic     [   AGE_W-1:0] i_tick_count
 );
@@ -456,7 +458,8 @@ module dcb_answer_time_check
           end
           if ((i_lrsp_take && (i_lrsp.opcode != LOP_CANCEL_ACK) && (32'(i_lrsp.tag) == e)
                && (i_lrsp.gen == gen_r[e]))
-              || (i_ldat_take && (32'(i_ldat.tag) == e) && (i_ldat.gen == gen_r[e]))) begin
+              || (i_ldat_take && (32'(i_ldat.tag) == e) && (i_ldat.gen == gen_r[e]))
+              || (i_mark_valid && (32'(i_mark.tag) == e) && (i_mark.gen == gen_r[e]))) begin
             decoded_r[e] <= 1'b1;
           end
           if (!stalled) age_r[e] <= age_r[e] + 1;
@@ -609,6 +612,8 @@ bind dcb_top dcb_answer_time_check #(
     .i_ldat_take  (u_local.u_trackers.u_out_tracker.i_ldat_valid
                    && u_local.u_trackers.u_out_tracker.o_ldat_ready),
     .i_ldat       (u_local.u_trackers.u_out_tracker.i_ldat.hdr),
+    .i_mark_valid (u_local.u_trackers.u_out_tracker.i_mark_valid[NUM_MARKS-1]),
+    .i_mark       (u_local.u_trackers.u_out_tracker.i_mark[NUM_MARKS-1]),
     .i_tick_period(u_control.u_contain.i_cfg_tick_period),
     .i_tick_count (u_control.u_contain.i_cfg_tick_count)
 );

@@ -136,6 +136,7 @@ module dcb_out_tracker_table
   stale_mask_t  [TRACKER_DEPTH-1:0] stale_nxt;
   logic         [TRACKER_DEPTH-1:0] arrived_r;
   logic         [TRACKER_DEPTH-1:0] arrived_nxt;
+  logic         [TRACKER_DEPTH-1:0] data_arrived_r;
   fab_id_t      [TRACKER_DEPTH-1:0] requester_r;
   fab_req_op_e  [TRACKER_DEPTH-1:0] op_r;
   logic         [TRACKER_DEPTH-1:0] live;
@@ -184,6 +185,8 @@ module dcb_out_tracker_table
   logic [TRACKER_DEPTH-1:0] sent_hit;
   logic [TRACKER_DEPTH-1:0] answer_hit;
   logic [TRACKER_DEPTH-1:0] mark_hit;
+  logic [TRACKER_DEPTH-1:0] data_mark_hit;
+  logic [TRACKER_DEPTH-1:0] data_held;
   logic [TRACKER_DEPTH-1:0] expire_hit;
   logic [TRACKER_DEPTH-1:0] expire_sent;
   logic [TRACKER_DEPTH-1:0] wb_taken_hit;
@@ -219,6 +222,12 @@ module dcb_out_tracker_table
       mark_hit[e] = mark_hit[e] && live[e] && (state_r[e] != ENT_WAIT)
                     && (state_r[e] != ENT_WAIT_ANSWERED) && (state_r[e] != ENT_PARKED);
 
+      // CompData decoded for a waiting read, which may still wait in the pool
+      // for a free CompAck-table entry
+      data_mark_hit[e] = mark_valid_r[NUM_MARKS-1] && (32'(mark_r[NUM_MARKS-1].tag) == 32'(e))
+                         && (gen_r[e] == mark_r[NUM_MARKS-1].gen) && (state_r[e] == ENT_READ);
+      data_held[e] = data_mark_hit[e] || (data_arrived_r[e] && (state_r[e] == ENT_READ));
+
       // Timer expiry. A link response taken for the entry in the same cycle
       // wins. The expiry is registered in containment and cannot see the start
       // of the last cycle, so an entry allocated then ignores it even when its
@@ -227,7 +236,7 @@ module dcb_out_tracker_table
                       && (gen_r[e] == i_expire_gen)
                       && ((state_r[e] == ENT_WAIT) || (state_r[e] == ENT_READ)
                           || (state_r[e] == ENT_WRITE) || (state_r[e] == ENT_PARKED))
-                      && !(lrsp_hit[e] && !i_lrsp_cancel_ack) && !ldat_hit[e]
+                      && !(lrsp_hit[e] && !i_lrsp_cancel_ack) && !ldat_hit[e] && !data_held[e]
                       && !(start_valid_r && (start_idx_r == IDX_W'(e)));
       expire_sent[e] = ((state_r[e] != ENT_WAIT) && (state_r[e] != ENT_PARKED))
                        || look_send_hit[e] || park_send_hit[e];
@@ -303,7 +312,8 @@ module dcb_out_tracker_table
   assign o_stale_clear_idx = stale_clear_idx_r;
   assign o_stale_clear_gen = stale_clear_gen_r;
 
-  // timers start at allocation and stop when the far response is taken
+  // Timers start at allocation and stop when the far response is taken. A read
+  // whose CompData has been decoded ignores its expiry instead.
   assign o_start_valid = start_valid_r;
   assign o_start_idx = start_idx_r;
   assign o_start_gen = start_gen_r;
@@ -383,15 +393,17 @@ module dcb_out_tracker_table
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r   <= '0;
-      gen_r     <= '0;
-      stale_r   <= '0;
-      arrived_r <= '0;
+      state_r        <= '0;
+      gen_r          <= '0;
+      stale_r        <= '0;
+      arrived_r      <= '0;
+      data_arrived_r <= '0;
     end else begin
-      state_r   <= state_nxt;
-      gen_r     <= gen_nxt;
-      stale_r   <= stale_nxt;
-      arrived_r <= arrived_nxt;
+      state_r        <= state_nxt;
+      gen_r          <= gen_nxt;
+      stale_r        <= stale_nxt;
+      arrived_r      <= arrived_nxt;
+      data_arrived_r <= data_held & ~alloc_hit;
     end
   end
 
@@ -529,8 +541,9 @@ module dcb_out_tracker_table
   endproperty
 
   // Every accepted request is answered within TICK_COUNT ticks of the timer
-  // start plus ANSWER_LATENCY cycles. Cycles in which the response or data
-  // output is stalled by the fabric are not counted.
+  // start plus ANSWER_LATENCY cycles, unless its CompData has been decoded.
+  // Cycles in which the response or data output is stalled by the fabric are
+  // not counted.
   localparam int unsigned ANSWER_LATENCY = TRACKER_DEPTH + 16;
   localparam int unsigned LATE_W = 16;
 
@@ -566,7 +579,8 @@ module dcb_out_tracker_table
         if (timing_r[e] && i_tick && (ticks_r[e] < i_tick_count)) begin
           ticks_r[e] <= ticks_r[e] + 1'b1;
         end
-        if (timing_r[e] && (ticks_r[e] >= i_tick_count) && !output_stall && (late_r[e] != '1)) begin
+        if (timing_r[e] && (ticks_r[e] >= i_tick_count) && !output_stall && !data_arrived_r[e]
+            && (late_r[e] != '1)) begin
           late_r[e] <= late_r[e] + 1'b1;
         end
       end
