@@ -1489,13 +1489,15 @@ has been decoded by then. Cycles in which the fabric holds the bridge's
 response or data output (valid high, ready low) are not counted.
 
 The timer of an outbound entry starts when its request is accepted at the
-fabric port and runs in every state, while it waits on another entry, in a
-send queue, or for the far response. It stops when the far response has been
-decoded, for CompData when its data flit arrives. Read data that has been
-decoded is delivered once a CompAck-table entry is free, however long that
-takes. The timer of a snoop-tracker entry starts when its snoop is accepted
-or its back-invalidation created, runs in every state, and stops when the far
-snoop response has been decoded. Far-request entries time only their wait for
+fabric port and runs in every state: while the request waits for an entry
+(during a quiesce, while every entry is busy, or behind parked requests after
+a link up), while it waits on another entry, in a send queue, or for the far
+response. It stops when the far response has been decoded, for CompData when
+its data flit arrives. Read data that has been decoded is delivered once a
+CompAck-table entry is free, however long that takes. The timer of a
+snoop-tracker entry starts when its snoop is accepted or its
+back-invalidation created, runs in every state, and stops when the far snoop
+response has been decoded. Far-request entries time only their wait for
 far WriteData. CompAck-table entries and far-snoop entries wait only on the
 local fabric and are not timed.
 

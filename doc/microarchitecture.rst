@@ -444,8 +444,8 @@ delivered once one frees.
      - entry table and its updates, allocation and conflict lookup, timer
        expiry, drain, occupancy
    * - ``dcb_out_tracker_req``
-     - request registers, the mark of a waiting WriteBack whose data a far
-       snoop took
+     - request registers with their timer ages, the mark of a waiting
+       WriteBack whose data a far snoop took
    * - ``dcb_out_tracker_alloc``
      - free-entry offer register
    * - ``dcb_out_tracker_send``
@@ -528,6 +528,17 @@ cycle ignores every expiry, because a reallocation can reuse the generation
 of an entry whose timer was never stopped. The inbound tracker's expiry input
 is gated the same way in ``dcb_trackers`` with that tracker's registered timer
 start.
+
+Each request register counts the ticks seen since its request was accepted,
+from the cycle after acceptance, and marks the request expired at the
+``TICK_COUNT``-th tick. An expired request is answered at once without an
+entry and without a lookup, whatever the hold for quiesce: Comp for a
+WriteBack whose data a far snoop took, ErrResp otherwise. A request that gets
+an entry sends its count with the timer start. The outbound timers load it,
+count the tick of the start cycle as well, and are due at once when the count
+is already reached, so an entry expires as if its timer had started at
+acceptance. The other timers start from zero and ignore the tick of their
+start cycle.
 
 The error queue holds four records for each of the link response, link data
 and timeout sources. Records are registered before their queues. A record

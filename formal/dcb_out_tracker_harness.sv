@@ -72,11 +72,14 @@ module dcb_out_tracker_harness
     output logic                     o_start_valid,
     output logic [        IDX_W-1:0] o_start_idx,
     output logic [        GEN_W-1:0] o_start_gen,
+    output logic [        AGE_W-1:0] o_start_age,
     output logic                     o_alloc,
     output logic [        IDX_W-1:0] o_alloc_idx,
     output logic                     o_take,
     output logic [     FAB_ID_W-1:0] o_take_id,
+    output logic                     o_head_valid,
     output logic [        DEPTH-1:0] o_data_held,
+    output logic [        GEN_W-1:0] o_alloc_gen,
     output logic [        DEPTH-1:0] o_free,
     output logic [        DEPTH-1:0] o_live,
     output logic                     o_ack_alloc,
@@ -160,6 +163,7 @@ module dcb_out_tracker_harness
       .o_start_valid      (o_start_valid),
       .o_start_idx        (o_start_idx),
       .o_start_gen        (o_start_gen),
+      .o_start_age        (o_start_age),
       .o_stop_valid       (stop_valid),
       .o_stop_idx         (stop_idx),
       .i_expire_valid     (expire_valid),
@@ -193,6 +197,7 @@ module dcb_out_tracker_harness
   dcb_contain_timers #(
       .DEPTH(DEPTH),
       .STOPS(2),
+      .AGED (1'b1),
       .AGE_W(AGE_W)
   ) u_timers (
       .i_clk         (i_clk),
@@ -203,6 +208,7 @@ module dcb_out_tracker_harness
       .i_start_idx   (o_start_idx),
       .i_start_gen   (o_start_gen),
       .i_start_flag  (1'b0),
+      .i_start_age   (o_start_age),
       .i_stop_valid  (stop_valid),
       .i_stop_idx    (stop_idx),
       .i_stop_all    (1'b0),
@@ -228,7 +234,9 @@ module dcb_out_tracker_harness
     o_alloc_idx     = u_dut.next_idx;
     o_take          = u_dut.req_take;
     o_take_id       = u_dut.req.id;
+    o_head_valid    = u_dut.req_valid;
     o_data_held     = u_dut.u_table.data_held;
+    o_alloc_gen     = u_dut.alloc_gen;
     o_live          = u_dut.look_live;
     o_ack_live      = u_dut.ack_live;
     o_ack_alloc     = u_dut.ack_alloc_valid;

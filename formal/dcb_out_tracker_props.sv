@@ -10,7 +10,7 @@ module dcb_out_tracker_props
     localparam int unsigned MAX_REQS    = 3,
 `endif
     localparam int unsigned LIVE        = (MAX_REQS < DEPTH) ? MAX_REQS : DEPTH,
-    localparam int unsigned BOUND       = TICK_COUNT * TICK_PERIOD + LIVE + 15,
+    localparam int unsigned BOUND       = TICK_COUNT * TICK_PERIOD + LIVE + 17,
     localparam int unsigned LINE_W      = 8,
     localparam int unsigned IDX_W       = $clog2(DEPTH),
     localparam int unsigned ACK_IDX_W   = $clog2(COMPACK_DEPTH),
@@ -86,7 +86,9 @@ module dcb_out_tracker_props
   logic    [        IDX_W-1:0] alloc_idx;
   logic                        take;
   fab_id_t                     take_id;
+  logic                        head_valid;
   logic    [        DEPTH-1:0] data_held;
+  logic    [        GEN_W-1:0] alloc_gen;
   logic    [        DEPTH-1:0] free;
   logic    [        DEPTH-1:0] live;
   logic                        ack_alloc;
@@ -151,11 +153,14 @@ module dcb_out_tracker_props
       .o_start_valid     (start_valid),
       .o_start_idx       (start_idx),
       .o_start_gen       (start_gen),
+      .o_start_age       (),
       .o_alloc           (alloc),
       .o_alloc_idx       (alloc_idx),
       .o_take            (take),
       .o_take_id         (take_id),
+      .o_head_valid      (head_valid),
       .o_data_held       (data_held),
+      .o_alloc_gen       (alloc_gen),
       .o_free            (free),
       .o_live            (live),
       .o_ack_alloc       (ack_alloc),
@@ -204,15 +209,16 @@ module dcb_out_tracker_props
     else if (i_req_valid && req_ready && (accepted_r != '1)) accepted_r <= accepted_r + 1'b1;
   end
 
-  // One watched request at a time, picked by i_watch when it leaves the request
-  // register for an entry or an at-once answer. A request can wait in that
-  // register without bound while the tracker is full or quiesced, or while
-  // port A is not ready, so the bound starts there.
+  // One watched request at a time, picked by i_watch at its acceptance. It
+  // leaves the request registers at the take after the one request that can be
+  // ahead of it, for an entry or an at-once answer.
   fab_req_t             req;
   rx_msg_t              lrsp;
   rx_dat_t              ldat;
   logic                 watch_start;
   logic                 watching_r;
+  logic                 ahead_r;
+  logic                 held_r;
   logic                 entry_r;
   fab_id_t              id_r;
   logic     [IDX_W-1:0] idx_r;
@@ -221,11 +227,13 @@ module dcb_out_tracker_props
   logic     [      7:0] age_r;
   logic                 answer;
   logic                 decode;
+  logic                 watch_take;
 
   assign req = fab_req_t'(i_req);
   assign lrsp = rx_msg_t'(i_lrsp);
   assign ldat = rx_dat_t'(i_ldat);
-  assign watch_start = i_rst_n && take && i_watch && !watching_r;
+  assign watch_start = i_rst_n && i_req_valid && req_ready && i_watch && !watching_r;
+  assign watch_take = watching_r && held_r && take && !ahead_r;
 
   // the answer to the requester, or the far response of its entry arriving
   // first; CompData counts from its response-arrived mark
@@ -244,18 +252,27 @@ module dcb_out_tracker_props
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       watching_r <= 1'b0;
+      held_r     <= 1'b0;
       entry_r    <= 1'b0;
       decoded_r  <= 1'b0;
       age_r      <= '0;
     end else if (watch_start) begin
       watching_r <= 1'b1;
-      entry_r    <= start_valid;
-      id_r       <= take_id;
-      idx_r      <= start_idx;
-      gen_r      <= start_gen;
+      held_r     <= 1'b1;
+      ahead_r    <= head_valid && !take;
+      entry_r    <= 1'b0;
+      decoded_r  <= 1'b0;
+      id_r       <= req.id;
       age_r      <= 8'd1;
     end else if (watching_r) begin
       if (answer) watching_r <= 1'b0;
+      if (take && held_r) ahead_r <= 1'b0;
+      if (watch_take) begin
+        held_r  <= 1'b0;
+        entry_r <= alloc;
+        idx_r   <= alloc_idx;
+        gen_r   <= alloc_gen;
+      end
       if (decode) decoded_r <= 1'b1;
       if (age_r != '1) age_r <= age_r + 1'b1;
     end
@@ -271,6 +288,7 @@ module dcb_out_tracker_props
   assign env_ok = !i_rst_n
       || ((32'(gap_r) < TICK_PERIOD) && i_rsp_ready && i_dat_ready
           && !(watching_r && i_req_valid && (req.id == id_r))
+          && ((MAX_REQS > 255) || !i_req_valid || (32'(req.id) == 32'(accepted_r)))
           && ((MAX_REQS > 255) || !(i_req_valid && (32'(accepted_r) >= MAX_REQS)))
           && (!i_look_res_valid || look_pending_r[i_look_res_entry]));
 

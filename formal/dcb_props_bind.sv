@@ -398,11 +398,16 @@ module dcb_answer_time_check
     parameter  int unsigned DEPTH    = 32,
     localparam int unsigned IDX_W    = $clog2(DEPTH),
     localparam int unsigned PERIOD_W = 16,
-    localparam int unsigned AGE_W    = 8
+    localparam int unsigned AGE_W    = 8,
+    localparam int unsigned HELD     = 4
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
+    input logic                    i_accept,
+    input logic                    i_take,
+    input logic                    i_take_alloc,
+    input logic                    i_once_taken,
     input logic                    i_start,
     input logic     [   IDX_W-1:0] i_start_idx,
     input gen_t                    i_start_gen,
@@ -427,20 +432,67 @@ module dcb_answer_time_check
   logic [31:0] bound;
 
   assign bound = ((i_tick_count < AGE_W'(2)) ? 32'd2 : 32'(i_tick_count))
-      * ((i_tick_period == '0) ? 32'd1 : 32'(i_tick_period)) + DEPTH + 15;
+      * ((i_tick_period == '0) ? 32'd1 : 32'(i_tick_period)) + DEPTH + 17;
 
-  // every entry from the acceptance of its request to its answer; cycles in which the
-  // requester holds an answer back do not count
+  // Cycles in which the requester holds an answer back do not count, so ages
+  // are kept as stamps of a clock that stops in those cycles.
+  logic        stalled;
+  logic [31:0] clock_r;
+
+  assign stalled = (i_rsp_valid && !i_rsp_ready) || (i_dat_valid && !i_dat_ready);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) clock_r <= '0;
+    else if (!stalled) clock_r <= clock_r + 1;
+  end
+
+  // Requests in the request registers, and those answered at once from there,
+  // leave in order. A request that gets an entry hands its stamp on to the
+  // entry's start in the next cycle.
+  logic [31:0] reg_stamp_r [HELD];
+  logic [31:0] once_stamp_r[HELD];
+  int unsigned reg_count_r;
+  int unsigned once_count_r;
+  logic [31:0] start_stamp_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reg_count_r  <= 0;
+      once_count_r <= 0;
+    end else begin
+      automatic int unsigned reg_count = reg_count_r;
+      automatic int unsigned once_count = once_count_r;
+      if (i_once_taken && (once_count != 0)) begin
+        for (int i = 0; i < HELD - 1; i++) once_stamp_r[i] <= once_stamp_r[i+1];
+        once_count--;
+      end
+      if (i_take && (reg_count != 0)) begin
+        if (i_take_alloc) start_stamp_r <= reg_stamp_r[0];
+        else if (once_count < HELD) begin
+          once_stamp_r[once_count] <= reg_stamp_r[0];
+          once_count++;
+        end
+        for (int i = 0; i < HELD - 1; i++) reg_stamp_r[i] <= reg_stamp_r[i+1];
+        reg_count--;
+      end
+      if (i_accept && (reg_count < HELD)) begin
+        reg_stamp_r[reg_count] <= clock_r;
+        reg_count++;
+      end
+      reg_count_r  <= reg_count;
+      once_count_r <= once_count;
+    end
+  end
+
+  // every entry from the acceptance of its request to its answer
   logic    [DEPTH-1:0] waiting_r;
   logic    [DEPTH-1:0] decoded_r;
   fab_id_t             id_r       [DEPTH];
   gen_t                gen_r      [DEPTH];
-  logic    [     31:0] age_r      [DEPTH];
-  logic                stalled;
+  logic    [     31:0] stamp_r    [DEPTH];
   logic                rsp_answer;
   logic                dat_answer;
 
-  assign stalled = (i_rsp_valid && !i_rsp_ready) || (i_dat_valid && !i_dat_ready);
   assign rsp_answer = i_rsp_valid && i_rsp_ready
       && ((i_rsp.opcode == FRSP_COMP) || (i_rsp.opcode == FRSP_COMP_DBID)
           || (i_rsp.opcode == FRSP_ERR_RESP));
@@ -462,7 +514,6 @@ module dcb_answer_time_check
               || (i_mark_valid && (32'(i_mark.tag) == e) && (i_mark.gen == gen_r[e]))) begin
             decoded_r[e] <= 1'b1;
           end
-          if (!stalled) age_r[e] <= age_r[e] + 1;
         end
       end
       if (i_start) begin
@@ -470,15 +521,25 @@ module dcb_answer_time_check
         decoded_r[i_start_idx] <= 1'b0;
         id_r[i_start_idx]      <= i_req_id;
         gen_r[i_start_idx]     <= i_start_gen;
-        age_r[i_start_idx]     <= 1;
+        stamp_r[i_start_idx]   <= start_stamp_r;
       end
     end
   end
 
+  logic [31:0] reg_age;
+  logic [31:0] once_age;
+
+  assign reg_age  = (reg_count_r != 0) ? clock_r - reg_stamp_r[0] : '0;
+  assign once_age = (once_count_r != 0) ? clock_r - once_stamp_r[0] : '0;
+
+  a_answer_held_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (reg_age <= bound) && (once_age <= bound) && (reg_count_r <= 2) && (once_count_r < HELD));
+
   for (genvar e = 0; e < DEPTH; e++) begin : g_entry
     a_answer_in_time :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        waiting_r[e] && !decoded_r[e] |-> age_r[e] <= bound);
+        waiting_r[e] && !decoded_r[e] |-> clock_r - stamp_r[e] <= bound);
   end
 
 endmodule
@@ -595,6 +656,11 @@ bind dcb_top dcb_answer_time_check #(
 ) u_answer_time_check (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
+    .i_accept     (u_local.u_trackers.u_out_tracker.i_req_valid
+                   && u_local.u_trackers.u_out_tracker.o_req_ready),
+    .i_take       (u_local.u_trackers.u_out_tracker.req_take),
+    .i_take_alloc (u_local.u_trackers.u_out_tracker.alloc_fire),
+    .i_once_taken (u_local.u_trackers.u_out_tracker.u_answer.at_once_taken),
     .i_start      (u_local.u_trackers.u_out_tracker.o_start_valid),
     .i_start_idx  (u_local.u_trackers.u_out_tracker.o_start_idx),
     .i_start_gen  (u_local.u_trackers.u_out_tracker.o_start_gen),

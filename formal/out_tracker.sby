@@ -3,10 +3,9 @@
 # freed entry is offered again two cycles after its free, so twelve steps reach the same entry
 # allocated and freed twice, and the CompAck table entry it moved into.
 # Timed (OUT_TIMEOUT): with ticks at most 2 cycles apart, a count of 2 and at most 3 requests
-# accepted in all, the bound is 22 cycles from the request's take from the request register.
-# After reset in step 0 the three requests can be accepted in steps 1 to 3 and taken a cycle
-# later, the watched one last in step 4. Its answer is due by step 26, so 28 steps show a late
-# one.
+# accepted in all, the bound is 24 cycles from the request's acceptance at the fabric port.
+# After reset in step 0 the three requests can be accepted in steps 1 to 3, the watched one
+# last in step 3. Its answer is due by step 27, so 30 steps show a late one.
 [tasks]
 bmc free prove
 cover free reach
@@ -18,8 +17,8 @@ prove: mode bmc
 reach: mode cover
 bmc: depth 12
 cover: depth 14
-timeout_bmc: depth 28
-timeout_cover: depth 31
+timeout_bmc: depth 30
+timeout_cover: depth 32
 timeout 540
 
 [engines]

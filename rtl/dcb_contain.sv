@@ -54,6 +54,7 @@ module dcb_contain
     input  logic                        i_out_start_valid,
     input  logic [IDX_W-1:0]            i_out_start_idx,
     input  gen_t                        i_out_start_gen,
+    input  logic [AGE_W-1:0]            i_out_start_age,
     input  logic [STOPS-1:0]            i_out_stop_valid,
     input  logic [STOPS-1:0][IDX_W-1:0] i_out_stop_idx,
     output logic                        o_out_expire_valid,
@@ -201,6 +202,7 @@ module dcb_contain
   dcb_contain_timers #(
       .DEPTH(TRACKER_DEPTH),
       .STOPS(STOPS),
+      .AGED (1'b1),
       .AGE_W(AGE_W)
   ) u_out_timers (
       .i_clk         (i_clk),
@@ -211,6 +213,7 @@ module dcb_contain
       .i_start_idx   (i_out_start_idx),
       .i_start_gen   (i_out_start_gen),
       .i_start_flag  (1'b0),
+      .i_start_age   (i_out_start_age),
       .i_stop_valid  (i_out_stop_valid),
       .i_stop_idx    (i_out_stop_idx),
       .i_stop_all    (1'b0),
@@ -245,6 +248,7 @@ module dcb_contain
       .i_start_idx   (i_snp_start_idx),
       .i_start_gen   (i_snp_start_count),
       .i_start_flag  (i_snp_start_resend),
+      .i_start_age   ('0),
       .i_stop_valid  (i_snp_stop_valid),
       .i_stop_idx    (i_snp_stop_idx),
       .i_stop_all    (1'b0),
@@ -270,6 +274,7 @@ module dcb_contain
       .i_start_idx   (i_in_start_idx),
       .i_start_gen   ('0),
       .i_start_flag  (1'b0),
+      .i_start_age   ('0),
       .i_stop_valid  (i_in_stop_valid),
       .i_stop_idx    (i_in_stop_idx),
       .i_stop_all    (1'b0),

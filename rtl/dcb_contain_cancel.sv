@@ -110,6 +110,7 @@ module dcb_contain_cancel
       .i_start_idx   (i_stale_set_idx),
       .i_start_gen   (i_stale_set_gen),
       .i_start_flag  (1'b0),
+      .i_start_age   ('0),
       .i_stop_valid  (timer_stop),
       .i_stop_idx    (i_stale_clear_idx),
       .i_stop_all    (i_clear_all),

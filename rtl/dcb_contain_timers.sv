@@ -5,6 +5,7 @@ module dcb_contain_timers
     parameter  int unsigned STOPS   = 2,
     parameter  int unsigned GROUP   = 16,
     parameter  bit          RESTART = 1'b0,
+    parameter  bit          AGED    = 1'b0,
     parameter  int unsigned AGE_W   = 8,
     localparam int unsigned IDX_W   = $clog2(DEPTH)
 ) (
@@ -20,6 +21,7 @@ module dcb_contain_timers
     input logic [IDX_W-1:0] i_start_idx,
     input gen_t             i_start_gen,
     input logic             i_start_flag,
+    input logic [AGE_W-1:0] i_start_age,
 
     input logic [STOPS-1:0]            i_stop_valid,
     input logic [STOPS-1:0][IDX_W-1:0] i_stop_idx,
@@ -56,6 +58,24 @@ module dcb_contain_timers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) last_age_r <= AGE_W'(1);
     else last_age_r <= i_tick_count - 1'b1;
+  end
+
+  // An aged start brings the ticks seen before it and counts the tick of its
+  // own cycle, and may be due at once. Any other start ignores that tick.
+  logic [AGE_W-1:0] start_age;
+  logic start_due;
+
+  if (AGED) begin : g_aged
+    assign start_age = i_start_age + AGE_W'(i_tick);
+    assign start_due = (i_start_age > last_age_r) || (i_tick && (i_start_age >= last_age_r));
+  end else begin : g_fresh
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [AGE_W-1:0] age_unused;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign age_unused = i_start_age;
+    assign start_age = '0;
+    assign start_due = 1'b0;
   end
 
   // expiry stage
@@ -128,8 +148,8 @@ module dcb_contain_timers
       for (int e = 0; e < DEPTH; e++) begin
         if (start_hit[e]) begin
           running_r[e] <= 1'b1;
-          due_r[e] <= 1'b0;
-          age_r[e] <= '0;
+          due_r[e] <= start_due;
+          age_r[e] <= start_age;
         end else if (stop_hit[e]) begin
           running_r[e] <= 1'b0;
           due_r[e] <= 1'b0;

@@ -95,6 +95,7 @@ module dcb_out_tracker
     output logic                        o_start_valid,
     output logic [IDX_W-1:0]            o_start_idx,
     output gen_t                        o_start_gen,
+    output logic [AGE_W-1:0]            o_start_age,
     output logic [STOPS-1:0]            o_stop_valid,
     output logic [STOPS-1:0][IDX_W-1:0] o_stop_idx,
     input  logic                        i_expire_valid,
@@ -120,7 +121,7 @@ module dcb_out_tracker
     output logic [    OCC_W-1:0] o_occ,
     output logic [ACK_OCC_W-1:0] o_occ_ack,
 
-    // timebase, seen only by the answer-bound assertion
+    // timebase
     input logic             i_tick,
     input logic [AGE_W-1:0] i_tick_count,
 
@@ -170,12 +171,17 @@ module dcb_out_tracker
   logic req_take;
   fab_req_t req;
   logic req_taken;
+  logic [AGE_W-1:0] req_age;
+  logic req_expired;
 
   dcb_out_tracker_req #(
-      .LINE_W(LINE_W)
+      .LINE_W(LINE_W),
+      .AGE_W (AGE_W)
   ) u_req (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_tick        (i_tick),
+      .i_tick_count  (i_tick_count),
       .i_req_valid  (i_req_valid),
       .o_req_ready  (o_req_ready),
       .i_req        (i_req),
@@ -184,11 +190,14 @@ module dcb_out_tracker
       .o_head_valid (req_valid),
       .i_head_take  (req_take),
       .o_head       (req),
-      .o_head_taken (req_taken)
+      .o_head_taken (req_taken),
+      .o_head_age    (req_age),
+      .o_head_expired(req_expired)
   );
 
-  // allocation and conflict lookup stage 1; an Evict, and every request while
-  // the link is disabled, is answered at once without an entry
+  // allocation and conflict lookup stage 1; an Evict, every request while the
+  // link is disabled, and a request that expired before it got an entry are
+  // answered at once without an entry
   logic req_at_once;
   logic at_once_ready;
   logic at_once_fire;
@@ -216,7 +225,7 @@ module dcb_out_tracker
 
   // The lookup is offered without regard to the conflict unit's ready, and the
   // entry is taken in the cycle the ready accepts it.
-  assign req_at_once = (req.opcode == FREQ_EVICT) || !link_en_r;
+  assign req_at_once = (req.opcode == FREQ_EVICT) || !link_en_r || req_expired;
   assign o_look_valid = req_valid && !req_at_once && next_valid && !hold_new_r;
   assign alloc_fire = o_look_valid && i_look_ready;
   assign at_once_fire = req_valid && req_at_once && at_once_ready;
@@ -224,7 +233,7 @@ module dcb_out_tracker
   assign alloc_gen = gen_t'(gen_after(gen_r[next_idx], stale_r[next_idx]));
 
   assign at_once_rsp = '{
-          opcode: (req.opcode == FREQ_EVICT) ? FRSP_COMP : FRSP_ERR_RESP,
+          opcode: ((req.opcode == FREQ_EVICT) || (req_expired && req_taken)) ? FRSP_COMP : FRSP_ERR_RESP,
           id: req.id,
           idx: '0
       };
@@ -534,6 +543,7 @@ module dcb_out_tracker
       .i_req_taken(req_taken),
       .i_next_idx(next_idx),
       .i_alloc_gen(alloc_gen),
+      .i_alloc_age(req_age),
       .i_req(req),
       .i_look_proceed(look_proceed),
       .i_look_park(look_park),
@@ -600,6 +610,7 @@ module dcb_out_tracker
       .o_start_valid(o_start_valid),
       .o_start_idx(o_start_idx),
       .o_start_gen(o_start_gen),
+      .o_start_age(o_start_age),
       .o_stop_valid(o_stop_valid),
       .o_stop_idx(o_stop_idx),
       .i_expire_valid(i_expire_valid),
@@ -740,6 +751,21 @@ module dcb_out_tracker
     @(posedge i_clk) disable iff (!i_rst_n) !(look_send && park_send) && !(look_park && link_up_r);
   endproperty
 
+  // a request that expired in the request registers leaves them once the owed
+  // answers ahead of it have gone
+  logic [IDX_W+1:0] expired_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !(req_valid && req_expired) || req_take) expired_wait_r <= '0;
+    else if (!(o_rsp_valid && !i_rsp_ready) && (expired_wait_r != '1)) begin
+      expired_wait_r <= expired_wait_r + 1'b1;
+    end
+  end
+
+  property p_expired_answered;
+    @(posedge i_clk) disable iff (!i_rst_n) 32'(expired_wait_r) <= TRACKER_DEPTH + 8;
+  endproperty
+
   property p_drained_idle;
     @(posedge i_clk) disable iff (!i_rst_n) o_drained |-> o_idle;
   endproperty
@@ -766,6 +792,8 @@ module dcb_out_tracker
   assert property (p_drained_idle);
   a_park_apart :
   assert property (p_park_apart);
+  a_expired_answered :
+  assert property (p_expired_answered);
   a_look_free_gone :
   assert property (p_look_free_gone);
 

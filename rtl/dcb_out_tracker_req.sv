@@ -1,10 +1,15 @@
 module dcb_out_tracker_req
   import dcb_pkg::*;
 #(
-    parameter int unsigned LINE_W = LINE_MAX_W
+    parameter int unsigned LINE_W = LINE_MAX_W,
+    parameter int unsigned AGE_W  = 8
 ) (
     input logic i_clk,
     input logic i_rst_n,
+
+    // timebase
+    input logic             i_tick,
+    input logic [AGE_W-1:0] i_tick_count,
 
     // fabric requests
     input  logic     i_req_valid,
@@ -18,8 +23,10 @@ module dcb_out_tracker_req
     // request at the head
     output logic     o_head_valid,
     input  logic     i_head_take,
-    output fab_req_t o_head,
-    output logic     o_head_taken
+    output fab_req_t         o_head,
+    output logic             o_head_taken,
+    output logic [AGE_W-1:0] o_head_age,
+    output logic             o_head_expired
 );
 
   // request registers
@@ -69,6 +76,57 @@ module dcb_out_tracker_req
 
   assign o_head_taken = head_taken_r || head_hit;
 
+  // Ticks seen since acceptance, counted from the cycle after it as the entry
+  // timers count from their start. A register whose count reaches the timeout
+  // is expired, so its request is answered without an entry.
+  logic [AGE_W-1:0] last_age_r;
+  logic [AGE_W-1:0] head_age_r;
+  logic [AGE_W-1:0] spare_age_r;
+  logic head_due_r;
+  logic spare_due_r;
+  logic [AGE_W-1:0] head_age_step;
+  logic [AGE_W-1:0] spare_age_step;
+  logic head_due_step;
+  logic spare_due_step;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) last_age_r <= AGE_W'(1);
+    else last_age_r <= i_tick_count - 1'b1;
+  end
+
+  assign head_age_step  = head_age_r + AGE_W'(i_tick && !head_due_r);
+  assign head_due_step  = head_due_r || (i_tick && (head_age_r >= last_age_r));
+  assign spare_age_step = spare_age_r + AGE_W'(i_tick && !spare_due_r);
+  assign spare_due_step = spare_due_r || (i_tick && (spare_age_r >= last_age_r));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_age_r  <= '0;
+      head_due_r  <= 1'b0;
+      spare_age_r <= '0;
+      spare_due_r <= 1'b0;
+    end else begin
+      if (head_free) begin
+        head_age_r <= spare_valid ? spare_age_step : '0;
+        head_due_r <= spare_valid && spare_due_step;
+      end else begin
+        head_age_r <= head_age_step;
+        head_due_r <= head_due_step;
+      end
+      if (!head_free && !spare_valid) begin
+        spare_age_r <= '0;
+        spare_due_r <= 1'b0;
+      end else begin
+        spare_age_r <= spare_age_step;
+        spare_due_r <= spare_due_step;
+      end
+    end
+  end
+
+  // an entry timer started from this age also counts the tick of this cycle
+  assign o_head_age = head_age_step;
+  assign o_head_expired = head_due_r;
+
   // assertions
   property p_taken_only_writeback;
     @(posedge i_clk) disable iff (!i_rst_n)
@@ -83,9 +141,16 @@ module dcb_out_tracker_req
     ));
   endproperty
 
+  // the spare is younger than the head, so it never expires first
+  property p_spare_younger;
+    @(posedge i_clk) disable iff (!i_rst_n) spare_valid && spare_due_r |-> head_due_r;
+  endproperty
+
   a_taken_only_writeback :
   assert property (p_taken_only_writeback);
   a_spare_moves_whole :
   assert property (p_spare_moves_whole);
+  a_spare_younger :
+  assert property (p_spare_younger);
 
 endmodule

@@ -18,6 +18,7 @@ module dcb_out_tracker_table
     input logic                 i_req_taken,
     input logic     [IDX_W-1:0] i_next_idx,
     input gen_t                 i_alloc_gen,
+    input logic     [AGE_W-1:0] i_alloc_age,
     // the table keeps only the id and opcode of a request
     /* verilator lint_off UNUSEDSIGNAL */
     input fab_req_t             i_req,
@@ -97,6 +98,7 @@ module dcb_out_tracker_table
     output logic                        o_start_valid,
     output logic [IDX_W-1:0]            o_start_idx,
     output gen_t                        o_start_gen,
+    output logic [AGE_W-1:0]            o_start_age,
     output logic [STOPS-1:0]            o_stop_valid,
     output logic [STOPS-1:0][IDX_W-1:0] o_stop_idx,
     input  logic                        i_expire_valid,
@@ -194,6 +196,7 @@ module dcb_out_tracker_table
   logic start_valid_r;
   idx_t start_idx_r;
   gen_t start_gen_r;
+  logic [AGE_W-1:0] start_age_r;
 
   always_comb begin
     for (int e = 0; e < TRACKER_DEPTH; e++) begin
@@ -301,6 +304,7 @@ module dcb_out_tracker_table
     stale_clear_gen_r <= i_lrsp_gen;
     start_idx_r       <= i_next_idx;
     start_gen_r       <= i_alloc_gen;
+    start_age_r       <= i_alloc_age;
     stop_idx_r        <= {i_ldat_idx, i_lrsp_idx};
   end
 
@@ -312,11 +316,13 @@ module dcb_out_tracker_table
   assign o_stale_clear_idx = stale_clear_idx_r;
   assign o_stale_clear_gen = stale_clear_gen_r;
 
-  // Timers start at allocation and stop when the far response is taken. A read
-  // whose CompData has been decoded ignores its expiry instead.
+  // A timer starts at allocation with the ticks its request saw in the request
+  // registers, and stops when the far response is taken. A read whose CompData
+  // has been decoded ignores its expiry instead.
   assign o_start_valid = start_valid_r;
   assign o_start_idx = start_idx_r;
   assign o_start_gen = start_gen_r;
+  assign o_start_age = start_age_r;
   assign o_stop_valid = stop_valid_r;
   assign o_stop_idx = stop_idx_r;
 
@@ -540,8 +546,8 @@ module dcb_out_tracker_table
         && (ack_owed_r == i_ack_live);
   endproperty
 
-  // Every accepted request is answered within TICK_COUNT ticks of the timer
-  // start plus ANSWER_LATENCY cycles, unless its CompData has been decoded.
+  // Every request that got an entry is answered within TICK_COUNT ticks of its
+  // acceptance plus ANSWER_LATENCY cycles, unless its CompData has been decoded.
   // Cycles in which the response or data output is stalled by the fabric are
   // not counted.
   localparam int unsigned ANSWER_LATENCY = TRACKER_DEPTH + 16;
@@ -563,7 +569,7 @@ module dcb_out_tracker_table
 
   assign output_stall = (i_rsp_valid && !i_rsp_ready) || (i_dat_valid && !i_dat_ready);
 
-  // the timer starts a cycle after acceptance, so ticks count from the cycle after that
+  // the ticks up to the allocation cycle come with it
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       accepted_r <= '0;
@@ -586,8 +592,8 @@ module dcb_out_tracker_table
       end
       if (i_alloc_fire) begin
         accepted_r[i_next_idx] <= 1'b1;
-        timing_r[i_next_idx]   <= 1'b0;
-        ticks_r[i_next_idx]    <= '0;
+        timing_r[i_next_idx]   <= 1'b1;
+        ticks_r[i_next_idx]    <= i_alloc_age;
         late_r[i_next_idx]     <= '0;
       end
     end

@@ -258,6 +258,7 @@ module dcb_top
   logic out_start_valid;
   logic [ENTRY_W-1:0] out_start_idx;
   gen_t out_start_gen;
+  logic [7:0] out_start_age;
   logic [1:0] out_stop_valid;
   logic [1:0][ENTRY_W-1:0] out_stop_idx;
   logic out_stale_set_valid;
@@ -397,6 +398,7 @@ module dcb_top
       .o_out_start_valid      (out_start_valid),
       .o_out_start_idx        (out_start_idx),
       .o_out_start_gen        (out_start_gen),
+      .o_out_start_age        (out_start_age),
       .o_out_stop_valid       (out_stop_valid),
       .o_out_stop_idx         (out_stop_idx),
       .o_out_stale_set_valid  (out_stale_set_valid),
@@ -481,6 +483,7 @@ module dcb_top
       .i_out_start_valid      (out_start_valid),
       .i_out_start_idx        (out_start_idx),
       .i_out_start_gen        (out_start_gen),
+      .i_out_start_age        (out_start_age),
       .i_out_stop_valid       (out_stop_valid),
       .i_out_stop_idx         (out_stop_idx),
       .i_out_stale_set_valid  (out_stale_set_valid),
