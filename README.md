@@ -198,9 +198,11 @@ signed off in layout, and the gate-level test has not run.
   at 33557 and 33560). The specification's drain clears the filter, so such a
   snoop must get SnpResp_I at once. This is a hang while the link stays down.
   It is not fixed, and no test that fails only for it exists yet.
-- `race_heavy_s62_far_faults` fails with a link down at cycle 1492 that has
-  no injected cause and an answer-bound assertion at cycle 16535; it has not
-  been analysed. `race_d20_s51_far_linkdown` fails only because its
+- `race_heavy_s62_far_faults` fails because bridge 1 takes the link down at
+  cycle 1556 with no injected cause, and local-home requests of both sockets
+  then never complete while the link stays down (first at cycle 20800), as
+  under the open hang of local-home snoops after a drain above.
+  `race_d20_s51_far_linkdown` fails only because its
   fault-free check counts the link-down records (cause 15) that the option
   causes on purpose. `race_d100_s65_far_faults_stall` fails because its
   WriteBack guard does not cover the fabric stalls, so a WriteBack times out
