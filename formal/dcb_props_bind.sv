@@ -449,7 +449,7 @@ module dcb_answer_time_check
   // Requests in the request registers, and those answered at once from there,
   // leave in order. A request that gets an entry hands its stamp on to the
   // entry's start in the next cycle.
-  logic [31:0] reg_stamp_r [HELD];
+  logic [31:0] reg_stamp_r[HELD];
   logic [31:0] once_stamp_r[HELD];
   int unsigned reg_count_r;
   int unsigned once_count_r;

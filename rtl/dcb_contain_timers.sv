@@ -74,8 +74,8 @@ module dcb_contain_timers
     /* verilator lint_on UNUSEDSIGNAL */
 
     assign age_unused = i_start_age;
-    assign start_age = '0;
-    assign start_due = 1'b0;
+    assign start_age  = '0;
+    assign start_due  = 1'b0;
   end
 
   // expiry stage

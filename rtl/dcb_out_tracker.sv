@@ -182,15 +182,15 @@ module dcb_out_tracker
       .i_rst_n       (i_rst_n),
       .i_tick        (i_tick),
       .i_tick_count  (i_tick_count),
-      .i_req_valid  (i_req_valid),
-      .o_req_ready  (o_req_ready),
-      .i_req        (i_req),
-      .i_taken_valid(i_taken_valid),
-      .i_taken_addr (i_taken_addr),
-      .o_head_valid (req_valid),
-      .i_head_take  (req_take),
-      .o_head       (req),
-      .o_head_taken (req_taken),
+      .i_req_valid   (i_req_valid),
+      .o_req_ready   (o_req_ready),
+      .i_req         (i_req),
+      .i_taken_valid (i_taken_valid),
+      .i_taken_addr  (i_taken_addr),
+      .o_head_valid  (req_valid),
+      .i_head_take   (req_take),
+      .o_head        (req),
+      .o_head_taken  (req_taken),
       .o_head_age    (req_age),
       .o_head_expired(req_expired)
   );
@@ -201,6 +201,7 @@ module dcb_out_tracker
   logic req_at_once;
   logic at_once_ready;
   logic at_once_fire;
+  logic at_once_comp;
   fab_rsp_t at_once_rsp;
   gen_t alloc_gen;
 
@@ -232,8 +233,9 @@ module dcb_out_tracker
   assign req_take = alloc_fire || at_once_fire;
   assign alloc_gen = gen_t'(gen_after(gen_r[next_idx], stale_r[next_idx]));
 
+  assign at_once_comp = (req.opcode == FREQ_EVICT) || (req_expired && req_taken);
   assign at_once_rsp = '{
-          opcode: ((req.opcode == FREQ_EVICT) || (req_expired && req_taken)) ? FRSP_COMP : FRSP_ERR_RESP,
+          opcode: at_once_comp ? FRSP_COMP : FRSP_ERR_RESP,
           id: req.id,
           idx: '0
       };

@@ -46,8 +46,8 @@ module dcb_out_tracker_recv
     output err_rec_t             o_ldat_err,
 
     // link responses for the local requester
-    output logic     o_link_rsp_valid,
-    input  logic     i_link_rsp_taken,
+    output logic                 o_link_rsp_valid,
+    input  logic                 i_link_rsp_taken,
     output fab_rsp_t             o_link_rsp,
     output logic     [IDX_W-1:0] o_link_rsp_idx,
 
@@ -199,7 +199,11 @@ module dcb_out_tracker_recv
           flit_num: lrsp.flit_num
       };
 
-  // link response to the local requester
+  // link response to the local requester; only CompDBID names its entry
+  logic lrsp_dbid;
+
+  assign lrsp_dbid = lrsp.hdr.opcode == LOP_COMP_DBID;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       link_rsp_valid_r <= 1'b0;
@@ -216,8 +220,7 @@ module dcb_out_tracker_recv
         default:       link_rsp_r.opcode <= FRSP_COMP;
       endcase
       link_rsp_r.id  <= i_requester[lrsp_idx];
-      link_rsp_r.idx <= (lrsp.hdr.opcode == LOP_COMP_DBID)
-                        ? bridge_id(BID_OUT, BID_ENTRY_W'(lrsp_idx)) : '0;
+      link_rsp_r.idx <= lrsp_dbid ? bridge_id(BID_OUT, BID_ENTRY_W'(lrsp_idx)) : '0;
       link_rsp_idx_r <= lrsp_idx;
     end
   end

@@ -21,12 +21,12 @@ module dcb_out_tracker_req
     input logic [LINE_W-1:0] i_taken_addr,
 
     // request at the head
-    output logic     o_head_valid,
-    input  logic     i_head_take,
-    output fab_req_t         o_head,
-    output logic             o_head_taken,
-    output logic [AGE_W-1:0] o_head_age,
-    output logic             o_head_expired
+    output logic                 o_head_valid,
+    input  logic                 i_head_take,
+    output fab_req_t             o_head,
+    output logic                 o_head_taken,
+    output logic     [AGE_W-1:0] o_head_age,
+    output logic                 o_head_expired
 );
 
   // request registers
