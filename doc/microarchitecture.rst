@@ -450,7 +450,10 @@ took is marked by one update, whether the mark comes with its allocation from
 the request registers or later from the conflict unit. The CompAck table has
 32 entries with their own free list. A read entry moves to it when its data is
 taken from the link, and the outbound entry can be allocated again in the
-cycle after its data is accepted by the fabric output stage.
+cycle after its data is accepted by the fabric output stage. A read entry
+whose CompData has set its response-arrived mark ignores every expiry, so
+read data that waits in the receive pool for a free CompAck-table entry is
+delivered once one frees.
 
 .. list-table::
    :header-rows: 1
@@ -462,8 +465,8 @@ cycle after its data is accepted by the fabric output stage.
      - entry table and its updates, allocation and conflict lookup, timer
        expiry, drain, occupancy
    * - ``dcb_out_tracker_req``
-     - request registers, the mark of a waiting WriteBack whose data a far
-       snoop took
+     - request registers with their timer ages, the mark of a waiting
+       WriteBack whose data a far snoop took
    * - ``dcb_out_tracker_alloc``
      - free-entry offer register
    * - ``dcb_out_tracker_send``
@@ -509,6 +512,11 @@ held while any entry is parked, and a register offers the lowest parked entry
 to the REQ send register with its line read from the RAM. A parked entry that
 expires, or meets the drain, moves to ANSWER without a stale mark.
 
+The fabric response output takes an owed answer (after a timeout, a drain or
+a taken WriteBack) whenever one is ready, and otherwise alternates between
+link responses and at-once answers. A drain owes an answer to every entry in
+one cycle, and the timeout bound holds only when these leave one per cycle.
+
 The outbound tracker puts a register on its own side of every handshake.
 The request input, the link response and data inputs, the REQ and WriteData
 outputs and the at-once answers pass through skid buffers, so each ready seen
@@ -541,6 +549,17 @@ cycle ignores every expiry, because a reallocation can reuse the generation
 of an entry whose timer was never stopped. The inbound tracker's expiry input
 is gated the same way in ``dcb_trackers`` with that tracker's registered timer
 start.
+
+Each request register counts the ticks seen since its request was accepted,
+from the cycle after acceptance, and marks the request expired at the
+``TICK_COUNT``-th tick. An expired request is answered at once without an
+entry and without a lookup, whatever the hold for quiesce: Comp for a
+WriteBack whose data a far snoop took, ErrResp otherwise. A request that gets
+an entry sends its count with the timer start. The outbound timers load it,
+count the tick of the start cycle as well, and are due at once when the count
+is already reached, so an entry expires as if its timer had started at
+acceptance. The other timers start from zero and ignore the tick of their
+start cycle.
 
 The error queue holds four records for each of the link response, link data
 and timeout sources. Records are registered before their queues. A record

@@ -18,6 +18,7 @@ module dcb_out_tracker_table
     input logic                 i_req_taken,
     input logic     [IDX_W-1:0] i_next_idx,
     input gen_t                 i_alloc_gen,
+    input logic     [AGE_W-1:0] i_alloc_age,
     // the table keeps only the id and opcode of a request
     /* verilator lint_off UNUSEDSIGNAL */
     input fab_req_t             i_req,
@@ -42,10 +43,7 @@ module dcb_out_tracker_table
     input logic     [    IDX_W-1:0] i_ldat_idx,
     input gen_t                     i_ldat_gen,
     input logic                     i_link_rsp_taken,
-    // the answer-bound check reads only the entry a link response answers
-    /* verilator lint_off UNUSEDSIGNAL */
-    input fab_rsp_t                 i_link_rsp,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input logic     [    IDX_W-1:0] i_link_rsp_idx,
     input logic     [NUM_MARKS-1:0] i_mark_valid,
     input mark_t    [NUM_MARKS-1:0] i_mark,
 
@@ -100,6 +98,7 @@ module dcb_out_tracker_table
     output logic                        o_start_valid,
     output logic [IDX_W-1:0]            o_start_idx,
     output gen_t                        o_start_gen,
+    output logic [AGE_W-1:0]            o_start_age,
     output logic [STOPS-1:0]            o_stop_valid,
     output logic [STOPS-1:0][IDX_W-1:0] o_stop_idx,
     input  logic                        i_expire_valid,
@@ -139,6 +138,7 @@ module dcb_out_tracker_table
   stale_mask_t  [TRACKER_DEPTH-1:0] stale_nxt;
   logic         [TRACKER_DEPTH-1:0] arrived_r;
   logic         [TRACKER_DEPTH-1:0] arrived_nxt;
+  logic         [TRACKER_DEPTH-1:0] data_arrived_r;
   fab_id_t      [TRACKER_DEPTH-1:0] requester_r;
   fab_req_op_e  [TRACKER_DEPTH-1:0] op_r;
   logic         [TRACKER_DEPTH-1:0] live;
@@ -187,6 +187,8 @@ module dcb_out_tracker_table
   logic [TRACKER_DEPTH-1:0] sent_hit;
   logic [TRACKER_DEPTH-1:0] answer_hit;
   logic [TRACKER_DEPTH-1:0] mark_hit;
+  logic [TRACKER_DEPTH-1:0] data_mark_hit;
+  logic [TRACKER_DEPTH-1:0] data_held;
   logic [TRACKER_DEPTH-1:0] expire_hit;
   logic [TRACKER_DEPTH-1:0] expire_sent;
   logic [TRACKER_DEPTH-1:0] wb_taken_hit;
@@ -194,6 +196,7 @@ module dcb_out_tracker_table
   logic start_valid_r;
   idx_t start_idx_r;
   gen_t start_gen_r;
+  logic [AGE_W-1:0] start_age_r;
 
   always_comb begin
     for (int e = 0; e < TRACKER_DEPTH; e++) begin
@@ -222,6 +225,12 @@ module dcb_out_tracker_table
       mark_hit[e] = mark_hit[e] && live[e] && (state_r[e] != ENT_WAIT)
                     && (state_r[e] != ENT_WAIT_ANSWERED) && (state_r[e] != ENT_PARKED);
 
+      // CompData decoded for a waiting read, which may still wait in the pool
+      // for a free CompAck-table entry
+      data_mark_hit[e] = mark_valid_r[NUM_MARKS-1] && (32'(mark_r[NUM_MARKS-1].tag) == 32'(e))
+                         && (gen_r[e] == mark_r[NUM_MARKS-1].gen) && (state_r[e] == ENT_READ);
+      data_held[e] = data_mark_hit[e] || (data_arrived_r[e] && (state_r[e] == ENT_READ));
+
       // Timer expiry. A link response taken for the entry in the same cycle
       // wins. The expiry is registered in containment and cannot see the start
       // of the last cycle, so an entry allocated then ignores it even when its
@@ -230,7 +239,7 @@ module dcb_out_tracker_table
                       && (gen_r[e] == i_expire_gen)
                       && ((state_r[e] == ENT_WAIT) || (state_r[e] == ENT_READ)
                           || (state_r[e] == ENT_WRITE) || (state_r[e] == ENT_PARKED))
-                      && !(lrsp_hit[e] && !i_lrsp_cancel_ack) && !ldat_hit[e]
+                      && !(lrsp_hit[e] && !i_lrsp_cancel_ack) && !ldat_hit[e] && !data_held[e]
                       && !(start_valid_r && (start_idx_r == IDX_W'(e)));
       expire_sent[e] = ((state_r[e] != ENT_WAIT) && (state_r[e] != ENT_PARKED))
                        || look_send_hit[e] || park_send_hit[e];
@@ -295,6 +304,7 @@ module dcb_out_tracker_table
     stale_clear_gen_r <= i_lrsp_gen;
     start_idx_r       <= i_next_idx;
     start_gen_r       <= i_alloc_gen;
+    start_age_r       <= i_alloc_age;
     stop_idx_r        <= {i_ldat_idx, i_lrsp_idx};
   end
 
@@ -306,10 +316,13 @@ module dcb_out_tracker_table
   assign o_stale_clear_idx = stale_clear_idx_r;
   assign o_stale_clear_gen = stale_clear_gen_r;
 
-  // timers start at allocation and stop when the far response is taken
+  // A timer starts at allocation with the ticks its request saw in the request
+  // registers, and stops when the far response is taken. A read whose CompData
+  // has been decoded ignores its expiry instead.
   assign o_start_valid = start_valid_r;
   assign o_start_idx = start_idx_r;
   assign o_start_gen = start_gen_r;
+  assign o_start_age = start_age_r;
   assign o_stop_valid = stop_valid_r;
   assign o_stop_idx = stop_idx_r;
 
@@ -386,15 +399,17 @@ module dcb_out_tracker_table
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r   <= '0;
-      gen_r     <= '0;
-      stale_r   <= '0;
-      arrived_r <= '0;
+      state_r        <= '0;
+      gen_r          <= '0;
+      stale_r        <= '0;
+      arrived_r      <= '0;
+      data_arrived_r <= '0;
     end else begin
-      state_r   <= state_nxt;
-      gen_r     <= gen_nxt;
-      stale_r   <= stale_nxt;
-      arrived_r <= arrived_nxt;
+      state_r        <= state_nxt;
+      gen_r          <= gen_nxt;
+      stale_r        <= stale_nxt;
+      arrived_r      <= arrived_nxt;
+      data_arrived_r <= data_held & ~alloc_hit;
     end
   end
 
@@ -531,9 +546,10 @@ module dcb_out_tracker_table
         && (ack_owed_r == i_ack_live);
   endproperty
 
-  // Every accepted request is answered within TICK_COUNT ticks of the timer
-  // start plus ANSWER_LATENCY cycles. Cycles in which the response or data
-  // output is stalled by the fabric are not counted.
+  // Every request that got an entry is answered within TICK_COUNT ticks of its
+  // acceptance plus ANSWER_LATENCY cycles, unless its CompData has been decoded.
+  // Cycles in which the response or data output is stalled by the fabric are
+  // not counted.
   localparam int unsigned ANSWER_LATENCY = TRACKER_DEPTH + 16;
   localparam int unsigned LATE_W = 16;
 
@@ -546,14 +562,14 @@ module dcb_out_tracker_table
 
   always_comb begin
     for (int e = 0; e < TRACKER_DEPTH; e++) begin
-      answered[e] = (i_link_rsp_taken && (32'(i_link_rsp.idx[BID_ENTRY_W-1:0]) == 32'(e)))
+      answered[e] = (i_link_rsp_taken && (i_link_rsp_idx == IDX_W'(e)))
                     || dat_hit[e] || (i_answer_taken && (i_answer_idx == IDX_W'(e)));
     end
   end
 
   assign output_stall = (i_rsp_valid && !i_rsp_ready) || (i_dat_valid && !i_dat_ready);
 
-  // the timer starts a cycle after acceptance, so ticks count from the cycle after that
+  // the ticks up to the allocation cycle come with it
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       accepted_r <= '0;
@@ -569,14 +585,15 @@ module dcb_out_tracker_table
         if (timing_r[e] && i_tick && (ticks_r[e] < i_tick_count)) begin
           ticks_r[e] <= ticks_r[e] + 1'b1;
         end
-        if (timing_r[e] && (ticks_r[e] >= i_tick_count) && !output_stall && (late_r[e] != '1)) begin
+        if (timing_r[e] && (ticks_r[e] >= i_tick_count) && !output_stall && !data_arrived_r[e]
+            && (late_r[e] != '1)) begin
           late_r[e] <= late_r[e] + 1'b1;
         end
       end
       if (i_alloc_fire) begin
         accepted_r[i_next_idx] <= 1'b1;
-        timing_r[i_next_idx]   <= 1'b0;
-        ticks_r[i_next_idx]    <= '0;
+        timing_r[i_next_idx]   <= 1'b1;
+        ticks_r[i_next_idx]    <= i_alloc_age;
         late_r[i_next_idx]     <= '0;
       end
     end

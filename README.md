@@ -138,7 +138,7 @@ tracker's allocation count), which were not synthesized.
 | unit testbenches | link receive (two pool sizes, 128 and 32 entries, every consumer stalled in turn, header and data flits lost or damaged inside a burst), remote filter (four sizes, one with 16 snoop entries, with the eviction races), conflict unit (waiter order) |
 | register header | `sw/dcb_regs.h` against the register block |
 | two-socket testbench | directed cases in `dv/tests/cases/`, random traffic with backpressure, random contention on hot lines of both homes at link delays of 1, 20 and 100 cycles (with one-set, paired-WriteBack, held-snoop and imprecise-home variants, two heavy-load seeds that make caches cancel WriteBack data, and a link-down seed), directed cover-point tests (pool overrun, credits at zero, exhausted generations, repeated far tags, link down swept across chosen tracker states, each bridge reset alone), contention with a faulty far side (repeated tags, late answers, resent snoops, a far bridge that keeps its link enable low), directed meeting tests that sweep two events on one entry, line or set across each other cycle by cycle, late snoop data after a resent snoop, local-home snoops swept across the end of a back-invalidation, the bad-input stream with the fault matcher, registers over APB, latency and throughput, with the formal properties bound as concurrent assertions |
-| formal | SymbiYosys at small sizes: entries freed once (outbound tracker and CompAck table to depth 12, inbound tracker to depth 9), one transaction per line per direction (conflict unit, depth 9), transmit credits (k-induction), receive credit room and both pools (link receive depth 8, header pool depth 5), answer within the timeout bound (outbound tracker with its timers, depth 28), snoop tracker freed once and a joined snoop keeps its entry (12 entries, depth 10), and mutant M34 equivalent to conflict port B under the outbound tracker's arrived rule (abc pdr, unbounded). |
+| formal | SymbiYosys at small sizes: entries freed once (outbound tracker and CompAck table to depth 12, inbound tracker to depth 9), one transaction per line per direction (conflict unit, depth 9), transmit credits (k-induction), receive credit room and both pools (link receive depth 8, header pool depth 5), answer within the timeout bound from acceptance at the fabric port (outbound tracker with its request registers and timers, depth 30), snoop tracker freed once and a joined snoop keeps its entry (12 entries, depth 10), and mutant M34 equivalent to conflict port B under the outbound tracker's arrived rule (abc pdr, unbounded). |
 | coverage | line and branch coverage of `rtl/` and the cover points of `doc/verification.rst` |
 | mutants | `make mutants`: the 30 rows of `dv/mutants/mutants.tsv` against the test or equivalence proof named in each row |
 | protocol models | `make model`: message-level and pipeline-level rumur models |
@@ -199,9 +199,11 @@ signed off in layout, and the gate-level test has not run.
   at 33557 and 33560). The specification's drain clears the filter, so such a
   snoop must get SnpResp_I at once. This is a hang while the link stays down.
   It is not fixed, and no test that fails only for it exists yet.
-- `race_heavy_s62_far_faults` fails with a link down at cycle 1492 that has
-  no injected cause and an answer-bound assertion at cycle 16535; it has not
-  been analysed. `race_d20_s51_far_linkdown` fails only because its
+- `race_heavy_s62_far_faults` fails because bridge 1 takes the link down at
+  cycle 1556 with no injected cause, and local-home requests of both sockets
+  then never complete while the link stays down (first at cycle 20800), as
+  under the open hang of local-home snoops after a drain above.
+  `race_d20_s51_far_linkdown` fails only because its
   fault-free check counts the link-down records (cause 15) that the option
   causes on purpose. `race_d100_s65_far_faults_stall` fails because its
   WriteBack guard does not cover the fabric stalls, so a WriteBack times out
@@ -216,12 +218,6 @@ signed off in layout, and the gate-level test has not run.
   only when its count matches the entry's. The count could wrap if one entry
   were allocated eight times before any of its new timer starts reached
   containment, which is argued, not proved.
-- After a link up, new lookups wait until every parked request has been
-  sent, and requests behind them wait untimed in the request registers while
-  the far side returns REQ credits slowly. The outbound tracker's timeout
-  proof counts the bound from the take out of the request register, not from
-  acceptance at the fabric port, and a request can wait in that register
-  while the tracker is full or quiesced.
 - The conflict unit registers the home's answered mark before the local-home
   snoop compare, so a snoop that reaches the compare in the cycle after the
   answer is treated as unanswered. The design review argues this safe
