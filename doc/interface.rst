@@ -1022,7 +1022,9 @@ When no data flit is expected:
   The whole flit is dropped.
 - A flit whose sync does not match is an unannounced data flit. It is dropped
   and logged as a wrong beat count, once for a run of consecutive unannounced
-  flits.
+  flits. A run is counted over the flits received with valid, so idle cycles
+  do not end it. A flagged flit neither starts nor ends it, and any other flit
+  ends it.
 
 When data flits are expected, a header flit keeps the burst going only if it
 passes the strict test. It is not flagged, its data count is 0, at least one
@@ -1770,7 +1772,7 @@ number, which counts the flits received with valid since link up, modulo
 65,536, starting at 0. A record about a message, data messages included,
 carries the number of the header flit that carried it. A fault found in a data
 flit (check mismatch, flagged or unannounced data flit) carries that data
-flit's own number. Fields that do not apply are zero. A field taken from a
+flit's own number, and a bad control word the number of its own flit. Fields that do not apply are zero. A field taken from a
 slot that failed its CRC is recorded as received.
 
 Every record that reaches the log increments the counter of its cause, also
@@ -1817,7 +1819,7 @@ record never reaches the log.
    * - 7
      - wrong beat count
      - a header flit that cuts a burst short, a data count that differs from the compact counts, an unannounced data flit, a data check mismatch
-     - DAT, and the opcode, tag and generation of the affected line where there is one
+     - DAT, and the opcode, tag and generation of the affected line for a data check mismatch. DAT with opcode, tag and generation zero for a cut burst or a count that differs, with the number of the new header flit.
    * - 8
      - illegal snoop result
      - SnpUnique answered SnpResp_S or SnpRespData_S, or a snoop of a line the filter holds S answered with data
