@@ -135,7 +135,9 @@ module tb_filter;
   logic err_valid;
   err_rec_t err;
 
-  assign tx_ready = 1'b1;
+  logic tx_hold = 1'b0;
+
+  assign tx_ready = !tx_hold;
   assign cfl_req_ready = 1'b1;
 
   // Pins of the inbound tracker come from the model, registered as the tracker does. An entry
@@ -274,12 +276,197 @@ module tb_filter;
     end
   end
 
+  // One-shot timers for the cases that let them run. A start arms the timer, and its expiry or
+  // the fall of timed disarms it, as in the containment unit.
+  bit timer_armed[SNOOP_DEPTH];
+  longint timer_armed_at[SNOOP_DEPTH];
+  logic [SNOOP_DEPTH-1:0] timed_q = '0;
+
+  always @(posedge clk) begin
+    for (int e = 0; e < SNOOP_DEPTH; e++) begin
+      if ((expire_valid && (int'(expire_idx) == e)) || (timed_q[e] && !timed[e])) begin
+        timer_armed[e] = 0;
+      end
+      if (timer_start[e]) begin
+        timer_armed[e] = 1;
+        timer_armed_at[e] = cycle;
+      end
+    end
+    timed_q <= timed;
+  end
+
   task automatic expire(input int entry, input gen_t count);
     expire_valid = 1'b1;
     expire_idx = snoop_idx_t'(entry);
     expire_count = count;
     tick();
     expire_valid = 1'b0;
+  endtask
+
+  // one cycle of a running timer: the entry expires once its timer has run for the period
+  int expiries = 0;
+
+  task automatic timer_step(input int entry, input int period);
+    if (timer_armed[entry] && (cycle - timer_armed_at[entry] >= longint'(period))) begin
+      expiries++;
+      expire(entry, started_count[entry]);
+    end else begin
+      tick();
+    end
+  endtask
+
+  // A snoop held before it leaves until past its first expiry, and then never answered. The
+  // kinds are a local-home snoop (0), a back-invalidation (1) and a snoop before read (2).
+  task automatic unsent_expiry(input int kind, input bit hold_conflict, input longint unsigned line,
+                               input int id, input string what);
+    localparam int PERIOD = 64;
+    far_res_t r;
+    longint unsigned snooped;
+    longint start;
+    int entry;
+    int guard;
+    bit answered;
+    bit sent_early;
+    int n_snoop;
+    msg_hdr_t sent;
+    msg_hdr_t cancel;
+    msg_hdr_t m;
+    longint unsigned filler[2];
+    int answered_fillers;
+
+    // the line held E, then the snoop held at the conflict unit or the send queue
+    snooped = line;
+    if (kind == 1) begin
+      for (int i = 0; i < WAYS; i++) begin
+        far_read(1, 60, line + longint'(i + 1) * FILTER_SETS, {what, ": fill E"});
+      end
+      snooped = model_ways[set_of(line)][model_rr[set_of(line)]].tag * FILTER_SETS
+                + longint'(set_of(line));
+    end else begin
+      far_read(1, 61, line, {what, ": read unique"});
+    end
+    // Two snoops fill the send buffer while the link takes none, so the snoop under test
+    // stays in the tracker. Both are answered SnpResp_I once the buffer drains.
+    if (!hold_conflict) begin
+      for (int i = 0; i < 2; i++) begin
+        filler[i] = longint'(FILTER_SETS) * longint'(20 + i) + 254;
+        far_read(1, 64, filler[i], {what, ": read unique of a filler"});
+      end
+    end
+    tick(5);
+    cfl_q.delete();
+    snp_q.delete();
+    fdat_q.delete();
+    frsp_q.delete();
+    go_q.delete();
+    freq_seen.delete();
+    if (hold_conflict) auto_proceed = 0;
+    else begin
+      tx_hold = 1'b1;
+      for (int i = 0; i < 2; i++) local_snoop(FSNP_UNIQUE, 142 + i, filler[i]);
+      tick(12);
+    end
+    case (kind)
+      0: local_snoop(FSNP_UNIQUE, id, line);
+      1: far_read(0, 62, line + longint'(WAYS + 1) * FILTER_SETS, {what, ": evict the line"});
+      default: far_read(0, 63, line, {what, ": read shared of the line"});
+    endcase
+    start = cycle;
+    entry = -1;
+    guard = 0;
+    while (guard < 40 && entry < 0) begin
+      tick();
+      guard++;
+      for (int e = 0; e < SNOOP_DEPTH; e++) begin
+        if (!u_dut.u_snoop.free_vec[e] && longint'(u_dut.u_snoop.line_r[e]) == snooped) entry = e;
+      end
+    end
+    check(entry >= 0, {"unsent_expiry_held: ", what});
+    if (entry < 0) entry = 0;
+
+    // first expiry while held, then release
+    expiries = 0;
+    guard = 0;
+    while (expiries == 0 && guard < 2 * PERIOD) begin
+      timer_step(entry, PERIOD);
+      guard++;
+    end
+    repeat (PERIOD / 2) timer_step(entry, PERIOD);
+    sent_early = (snp_q.size() != 0)
+        || (u_dut.u_snoop.ent_r[entry].state == dcb_filter_snoop_pkg::ST_SENT);
+    check(expiries == 1 && !sent_early, {"unsent_expiry_first: ", what});
+    auto_proceed = 1;
+    tx_hold = 1'b0;
+
+    // the far socket never answers, and the home must be answered within two timeouts
+    answered = 0;
+    answered_fillers = 0;
+    while (!answered && cycle - start < longint'(3 * PERIOD)) begin
+      timer_step(entry, PERIOD);
+      if (!hold_conflict && answered_fillers < 2) begin
+        foreach (snp_q[i]) begin
+          if (longint'(snp_q[i].addr) == filler[answered_fillers]) begin
+            m = snp_q[i];
+            snp_q.delete(i);
+            answered_fillers++;
+            send_rsp(LOP_SNP_RESP_I, m);
+            break;
+          end
+        end
+      end
+      foreach (fdat_q[i]) begin
+        if (kind == 0 && fdat_q[i].opcode == DAT_SNP_DATA_I && fdat_q[i].id == fab_id_t'(id)) begin
+          answered = 1;
+        end
+        if (kind != 0 && fdat_q[i].opcode == DAT_WRITE_DATA) answered = 1;
+      end
+      foreach (frsp_q[i]) if (kind == 0 && frsp_q[i].id == fab_id_t'(id)) answered = 1;
+    end
+    tick(20);
+    check(answered && cycle - start <= longint'(2 * PERIOD + 48) + 20, $sformatf(
+          "unsent_expiry_answer: %s answered %0d after %0d cycles, expiries %0d", what, answered,
+          cycle - start - 20, expiries));
+    if (kind == 0) begin
+      check(fdat_q.size() == 1 && fdat_q[0].opcode == DAT_SNP_DATA_I && fdat_q[0].poison == 2'b11
+            && fdat_q[0].data == '0, {"unsent_expiry_poison: ", what});
+      foreach (frsp_q[i]) check(frsp_q[i].id != fab_id_t'(id), {"unsent_expiry_twice: ", what});
+    end else begin
+      check(freq_seen.exists(longint'(snooped)) && fdat_q.size() == 1
+            && fdat_q[0].opcode == DAT_WRITE_DATA && fdat_q[0].poison == 2'b11,
+            {"unsent_expiry_poison: ", what});
+    end
+    if (kind == 2) check(go_q.size() == 1 && go_q[0] == 63, {"unsent_expiry_read: ", what});
+
+    // one snoop left, and the SnpCancel of it follows
+    n_snoop = 0;
+    cancel = '0;
+    foreach (snp_q[i]) begin
+      if (snp_q[i].opcode == LOP_SNP_CANCEL) cancel = snp_q[i];
+      else if (longint'(snp_q[i].addr) == snooped) begin
+        n_snoop++;
+        sent = snp_q[i];
+      end
+    end
+    check(n_snoop == 1 && cancel.opcode == LOP_SNP_CANCEL && cancel.tag == sent.tag
+          && cancel.gen == sent.gen && lost_count == 1, $sformatf(
+          "unsent_expiry_cancel: %s snoops %0d, lost %0d", what, n_snoop, lost_count));
+    n_snoop = 0;
+    foreach (err_q[i]) if (err_q[i].cause == ERR_TIMEOUT && int'(err_q[i].tag) == entry) n_snoop++;
+    check(n_snoop == 2, $sformatf("unsent_expiry_log: %s timeouts logged %0d", what, n_snoop));
+    if (cancel.opcode == LOP_SNP_CANCEL) send_rsp(LOP_SNP_CANCEL_ACK, cancel);
+    tick(5);
+    snp_q.delete();
+    fdat_q.delete();
+    frsp_q.delete();
+    go_q.delete();
+    err_q.delete();
+    cfl_q.delete();
+    lost_count = 0;
+    if (kind == 0) model_ways[set_of(line)][model_find(line)].valid = 0;
+    if (!hold_conflict) begin
+      check(answered_fillers == 2, {"unsent_expiry_fillers: ", what});
+      for (int i = 0; i < 2; i++) model_ways[set_of(filler[i])][model_find(filler[i])].valid = 0;
+    end
   endtask
 
   // cycle each operation entered the lookup, for cases whose order the filter picks
@@ -1380,6 +1567,15 @@ module tb_filter;
     if (ok) send_rsp(LOP_SNP_RESP_I, m);
     tick(15);
     freq_seen.delete();
+
+    // a snoop that expires before it leaves is still answered at its second expiry
+    lost_count = 0;
+    unsent_expiry(0, 0, longint'(FILTER_SETS) * 13 + 250, 141, "local-home snoop held for a credit");
+    unsent_expiry(0, 1, longint'(FILTER_SETS) * 12 + 250, 140, "local-home snoop held at the conflict unit");
+    unsent_expiry(1, 1, 251, 0, "back-invalidation held at the conflict unit");
+    unsent_expiry(1, 0, 252, 0, "back-invalidation held for a credit");
+    unsent_expiry(2, 1, longint'(FILTER_SETS) * 14 + 253, 0, "snoop before read held at the conflict unit");
+    unsent_expiry(2, 0, longint'(FILTER_SETS) * 15 + 253, 0, "snoop before read held for a credit");
 
     // sweep: every line held E is written poisoned
     tick(20);
