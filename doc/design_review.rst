@@ -106,8 +106,9 @@ that was stopped unfinished covers nothing yet.
        sixteenth request is answered after sixteen timeouts.
      - high
      - Outbound and snoop-tracker timers start at acceptance and run in every
-       state. An entry that expires before its message leaves is answered
-       without sending it.
+       state. An outbound entry that expires before its message leaves is
+       answered without sending it. A snoop-tracker entry restarts its timer
+       and counts the expiry as its first.
      - ``silent_home`` (passes)
    * - DR-8
      - With strict class priority and a full data stream, every header flit

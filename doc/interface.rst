@@ -1526,8 +1526,12 @@ local fabric and are not timed.
    * - a far snoop response (second expiry)
      - described under `Unanswered snoops`_
 
-An entry that expires before its message has left is answered without
-sending it, and needs no Cancel.
+An outbound entry that expires before its message has left is answered
+without sending it, and needs no Cancel. A snoop-tracker entry whose snoop has
+not left sends no SnpCancel on expiry. Its timer restarts and the expiry
+counts as the first, so a later expiry in the send queue or after the snoop
+has left is a second expiry, and one while the entry still waits on a lookup
+or on another entry restarts the timer again.
 
 Generations
 ~~~~~~~~~~~
@@ -1644,8 +1648,8 @@ Unanswered snoops
 ~~~~~~~~~~~~~~~~~
 
 An unanswered snoop is never answered I on the far socket's behalf. When a
-resent snoop also expires, or a snoop expires while every other generation of
-its entry is marked stale, the snoop tracker answers for the line as follows
+snoop expires a second time, or a snoop expires while every other generation
+of its entry is marked stale, the snoop tracker answers for the line as follows
 and the link is taken down. The far socket's drain then flushes its copies
 before the link can come up again.
 

@@ -702,7 +702,7 @@ module dcb_filter_snoop
                   && !o_tx_snp_valid && home_idle;
 
   // timeout and exhausted generation records
-  assign exp_err_valid = i_expire_valid && (exp_resend || exp_final);
+  assign exp_err_valid = exp_resend || exp_final || (exp_valid && far_due[i_expire_idx]);
   assign exp_err = '{
           cause: ERR_TIMEOUT,
           cls: CLS_SNP,

@@ -159,6 +159,16 @@ module dcb_filter_snoop_entry_next
   assign has_joiner = i_ent.has_joiner || joined_now;
   assign marked = i_res_inval && i_line_match && i_inval_waiting;
 
+  // timed states before the snoop leaves
+  logic unsent;
+
+  always_comb begin
+    case (i_ent.state)
+      ST_CFL_Q, ST_CFL_WAIT, ST_FLT_Q, ST_FLT_WAIT, ST_SEND, ST_BEHIND, ST_JOINED: unsent = 1'b1;
+      default: unsent = 1'b0;
+    endcase
+  end
+
   always_comb begin
     o_ent     = i_ent;
     o_gen     = i_gen;
@@ -407,6 +417,12 @@ module dcb_filter_snoop_entry_next
       o_ent = lost_self(o_ent, SELF);
     end else if (i_exp_valid && exp_here) begin
       o_ent.expired = 1'b1;
+      // A snoop that has not left needs no SnpCancel. The timer restarts and this counts as
+      // the first expiry, so the snoop is never sent with its timer stopped.
+      if (unsent) begin
+        o_ent.first_gen = i_gen;
+        o_restart       = 1'b1;
+      end
     end
     if (i_exp_pass && (i_exp_pass_idx == SELF)) o_ent = lost_joiner(i_exp_pass_held_e, o_ent, SELF);
 
