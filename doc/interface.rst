@@ -1667,10 +1667,11 @@ before the link can come up again.
      - poisoned WriteBack to the local home
      - nothing written
 
-A SnpCancel is queued in every case. The filter entry is removed, except after
-a snoop before read, whose filter entry already holds the grant of the live
-far request and is kept. Note that the far socket can read a stale shared copy
-of the line between the local answer and the end of its own drain flush.
+A SnpCancel is queued for every snoop of the entry that has left. The filter
+entry is removed, except after a snoop before read, whose filter entry already
+holds the grant of the live far request and is kept. Note that the far socket
+can read a stale shared copy of the line between the local answer and the end
+of its own drain flush.
 
 Link down and drain
 ~~~~~~~~~~~~~~~~~~~

@@ -960,6 +960,11 @@ answers for the line as at a final expiry (poisoned SnpRespData_I or a
 poisoned WriteBack, and a joiner gets poisoned data), without taking the link
 down.
 
+An entry that expires before its snoop has left sets its expired bit and asks
+for a timer start. It also sets its first generation to the current one,
+which is never stale, so neither the kept answer nor late data can match a
+stale generation of an earlier allocation.
+
 A local-home snoop answered with far SnpRespData answers the home from the
 data first and then updates the filter. The entry keeps its way pinned and
 stays in the conflict table until the update has been made, so no far
