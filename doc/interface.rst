@@ -1548,8 +1548,12 @@ local fabric and are not timed.
    * - a far snoop response (second expiry)
      - described under `Unanswered snoops`_
 
-An entry that expires before its message has left is answered without
-sending it, and needs no Cancel.
+An outbound entry that expires before its message has left is answered
+without sending it, and needs no Cancel. A snoop-tracker entry whose snoop has
+not left sends no SnpCancel on expiry. Its timer restarts and the expiry
+counts as the first, so a later expiry in the send queue or after the snoop
+has left is a second expiry, and one while the entry still waits on a lookup
+or on another entry restarts the timer again.
 
 Generations
 ~~~~~~~~~~~
@@ -1668,8 +1672,8 @@ Unanswered snoops
 ~~~~~~~~~~~~~~~~~
 
 An unanswered snoop is never answered I on the far socket's behalf. When a
-resent snoop also expires, or a snoop expires while every other generation of
-its entry is marked stale, the snoop tracker answers for the line as follows
+snoop expires a second time, or a snoop expires while every other generation
+of its entry is marked stale, the snoop tracker answers for the line as follows
 and the link is taken down. The far socket's drain then flushes its copies
 before the link can come up again.
 
@@ -1687,10 +1691,11 @@ before the link can come up again.
      - poisoned WriteBack to the local home
      - nothing written
 
-A SnpCancel is queued in every case. The filter entry is removed, except after
-a snoop before read, whose filter entry already holds the grant of the live
-far request and is kept. Note that the far socket can read a stale shared copy
-of the line between the local answer and the end of its own drain flush.
+A SnpCancel is queued for every snoop of the entry that has left. The filter
+entry is removed, except after a snoop before read, whose filter entry already
+holds the grant of the live far request and is kept. Note that the far socket
+can read a stale shared copy of the line between the local answer and the end
+of its own drain flush.
 
 Link down and drain
 ~~~~~~~~~~~~~~~~~~~
