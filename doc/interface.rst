@@ -1640,12 +1640,16 @@ old generation always follows it. When the filter held the line E and the
 resent snoop is answered without data while the old generation is still marked
 stale, the entry keeps that answer and waits. Late SnpRespData of the old
 generation is then used, and the line is written to the home once. When the
-SnpCancelAck for the old generation arrives and no data of that generation has
-arrived, the dataless answer does not stand, because the first snoop's data
-may have been lost on the link. The line is then answered poisoned as under
-`Unanswered snoops`_ for a line held E, and the link stays up. The same holds
-when that SnpCancelAck arrives first and the resent snoop's dataless answer
-follows it. Note that this
+SnpCancelAck for the old generation arrives and no answer of that generation
+has arrived, the dataless answer does not stand, because the first snoop's
+data may have been lost on the link. The line is then answered poisoned, and
+the link stays up. A local-home snoop gets poisoned SnpRespData_S when the
+resent snoop was answered SnpResp_S, because the far socket keeps its copy,
+and poisoned SnpRespData_I otherwise. A back-invalidation or snoop before read
+writes a poisoned WriteBack. The same holds when that SnpCancelAck arrives
+first and the resent snoop's dataless answer follows it. A late dataless
+answer of the old generation, which a clean copy gives, lets the resent
+snoop's answer stand. Note that this
 poisons the line needlessly when the far socket wrote the line back while the
 first snoop was outstanding. The entry timer keeps running while the entry
 waits, and a second expiry is handled as under `Unanswered snoops`_.

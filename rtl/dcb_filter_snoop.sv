@@ -318,6 +318,7 @@ module dcb_filter_snoop
   rx_msg_t                lrsp_msg;
   logic                   lrsp_take;
   logic                   lrsp_ack;
+  logic                   lrsp_late;
   snoop_idx_t             lrsp_idx;
   logic                   lrsp_shared;
   logic                   ldat_take;
@@ -366,6 +367,7 @@ module dcb_filter_snoop
       .o_rsp          (lrsp_msg),
       .o_rsp_take     (lrsp_take),
       .o_rsp_ack      (lrsp_ack),
+      .o_rsp_late     (lrsp_late),
       .o_rsp_idx      (lrsp_idx),
       .o_rsp_shared   (lrsp_shared),
       .o_dat_take     (ldat_take),
@@ -541,6 +543,7 @@ module dcb_filter_snoop
       .i_inval_waiting(inval_waiting),
       .i_lrsp_take    (lrsp_take),
       .i_lrsp_ack     (lrsp_ack),
+      .i_lrsp_late    (lrsp_late),
       .i_lrsp_idx     (lrsp_idx),
       .i_lrsp_shared  (lrsp_shared),
       .i_lrsp         (lrsp_msg),

@@ -64,6 +64,7 @@ module dcb_filter_snoop_entry
     // far answers
     input logic       i_lrsp_take,
     input logic       i_lrsp_ack,
+    input logic       i_lrsp_late,
     input snoop_idx_t i_lrsp_idx,
     input logic       i_lrsp_shared,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -208,10 +209,12 @@ module dcb_filter_snoop_entry
   // The far bridge can hold the first snoop's SnpRespData behind the resent snoop's dataless
   // answer. That answer is kept until the first SnpCancel is acknowledged or the data arrives.
   // An acknowledgement without that data leaves the line unknown, so it is answered poisoned,
-  // also when it comes before the resent snoop's dataless answer.
+  // also when it comes before the resent snoop's dataless answer. A late dataless answer of the
+  // first snoop makes it known, and the resent snoop's answer then stands.
   logic lrsp_wait;
   logic kept_release;
   logic lrsp_lost;
+  logic kept_lost;
   logic lrsp_go;
   logic lrsp_result_shared;
 
@@ -219,6 +222,7 @@ module dcb_filter_snoop_entry
       && (lrsp_ent.first_gen != i_gen[i_lrsp_idx]) && i_stale[i_lrsp_idx][lrsp_ent.first_gen];
   assign kept_release = i_lrsp_ack && lrsp_ent.answered && (i_lrsp.hdr.gen == lrsp_ent.first_gen);
   assign lrsp_lost = i_lrsp_take && lrsp_ent.first_lost;
+  assign kept_lost = kept_release && !lrsp_ent.first_answered;
   assign lrsp_go = (i_lrsp_take && !lrsp_wait) || kept_release;
   assign lrsp_result_shared = kept_release ? lrsp_ent.res_shared : i_lrsp_shared;
 
@@ -373,9 +377,10 @@ module dcb_filter_snoop_entry
         .i_cfl_join_zero       (cfl_join_ent.zero),
         .i_cfl_join_poison     (cfl_join_ent.res_poison),
         .i_lrsp_go             (lrsp_go),
-        .i_lrsp_poison         (kept_release || lrsp_lost),
+        .i_lrsp_poison         (kept_lost || lrsp_lost),
         .i_lrsp_wait           (lrsp_wait),
         .i_lrsp_ack            (i_lrsp_ack),
+        .i_lrsp_late           (i_lrsp_late),
         .i_lrsp_done           (i_lrsp_done),
         .i_lrsp_idx            (i_lrsp_idx),
         .i_lrsp_gen            (i_lrsp.hdr.gen),

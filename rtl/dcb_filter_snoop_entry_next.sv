@@ -81,6 +81,7 @@ module dcb_filter_snoop_entry_next
     input logic       i_lrsp_poison,
     input logic       i_lrsp_wait,
     input logic       i_lrsp_ack,
+    input logic       i_lrsp_late,
     input logic       i_lrsp_done,
     input snoop_idx_t i_lrsp_idx,
     input gen_t       i_lrsp_gen,
@@ -295,6 +296,8 @@ module dcb_filter_snoop_entry_next
     if (i_lrsp_go && lrsp_here && i_lrsp_poison) begin
       o_ent.answered = 1'b0;
       o_ent = lost_self(o_ent, SELF);
+      // the far socket answered, so it keeps the copy that its answer reports
+      if (i_ent.kind == KIND_HOME) o_ent.res_shared = i_lrsp_result_shared;
       if (has_joiner) o_ent.hold = 1'b1;
     end else if (i_lrsp_go && lrsp_here) begin
       o_ent.answered = 1'b0;
@@ -314,8 +317,9 @@ module dcb_filter_snoop_entry_next
     if (i_lrsp_ack && lrsp_here) o_stale[i_lrsp_gen] = 1'b0;
 
     // first snoop acknowledged with neither its data nor a kept answer: its answer was lost
+    if (i_lrsp_late && lrsp_here && (i_lrsp_gen == i_ent.first_gen)) o_ent.first_answered = 1'b1;
     if (i_lrsp_ack && lrsp_here && (i_lrsp_gen == i_ent.first_gen) && i_ent.expired && i_ent.held_e
-        && !i_ent.late && !i_ent.answered) begin
+        && !i_ent.late && !i_ent.answered && !i_ent.first_answered) begin
       o_ent.first_lost = 1'b1;
     end
 

@@ -39,6 +39,7 @@ module dcb_filter_snoop_link
     output rx_msg_t                o_rsp,
     output logic                   o_rsp_take,
     output logic                   o_rsp_ack,
+    output logic                   o_rsp_late,
     output logic                   o_rsp_done,
     output snoop_idx_t             o_rsp_idx,
     output logic                   o_rsp_shared,
@@ -336,6 +337,7 @@ module dcb_filter_snoop_link
     if (!i_rst_n) begin
       o_rsp_take <= 1'b0;
       o_rsp_ack  <= 1'b0;
+      o_rsp_late <= 1'b0;
       o_rsp_done <= 1'b0;
       o_dat_take <= 1'b0;
       o_dat_late <= 1'b0;
@@ -343,6 +345,7 @@ module dcb_filter_snoop_link
     end else begin
       o_rsp_take <= lrsp_fire && lrsp_take;
       o_rsp_ack  <= lrsp_fire && lrsp_ack;
+      o_rsp_late <= lrsp_fire && lrsp_stale && !lrsp_cancel_ack;
       o_rsp_done <= lrsp_fire && lrsp_done;
       o_dat_take <= ldat_fire && (ldat_take || ldat_late);
       o_dat_late <= ldat_fire && ldat_late;

@@ -62,6 +62,7 @@ package dcb_filter_snoop_pkg;
     logic late;
     logic answered;
     logic first_lost;
+    logic first_answered;
     gen_t first_gen;
     logic update_after;
   } snoop_entry_t;
