@@ -1681,17 +1681,25 @@ The drain runs these steps:
 5. The filter is swept one set per cycle. A poisoned WriteBack is issued for
    every line held E, and every entry is cleared. The sweep skips a line held
    E that has a live far-request or snoop-tracker entry, because that entry
-   writes the poisoned line itself. A local-home snoop during the drain is
-   answered without a far snoop. It gets poisoned SnpRespData_I when its line
-   is held E and the local home has not yet taken the line from a WriteBack of
-   the sweep, and SnpResp_I otherwise. A line that the sweep has read but whose
-   WriteBack has not yet been issued counts as held E, and that WriteBack is
-   then dropped. A WriteBack already issued goes on, and the home answers it
-   Comp when it has ordered its own snoop first. A snoop that misses the filter
-   while the sweep still holds lines read from it without a snoop-tracker
-   entry looks the filter up again once they have one. The local home
-   therefore never grants a line held E with its old value as good, in
-   whatever order it takes the snoop and the WriteBack.
+   writes the poisoned line itself. The snoop tracker's filter
+   operations go ahead of the sweep, and the sweep still takes at least every
+   other cycle in which both wait.
+
+   A local-home snoop during the drain is answered without a far snoop. It
+   gets poisoned SnpRespData_I when its line is held E and the local home has
+   not yet taken the line from a WriteBack of the sweep, and SnpResp_I
+   otherwise. A line that the sweep has read but whose WriteBack has not yet
+   been issued counts as held E, and that WriteBack is then dropped. A
+   WriteBack already issued goes on, and the home answers it Comp when it has
+   ordered its own snoop first. A snoop that misses the filter while the sweep
+   still holds lines of its set without a snoop-tracker entry looks the filter
+   up again once they have one. The local home therefore never grants a line
+   held E with its old value as good, in whatever order it takes the snoop and
+   the WriteBack. When its conflict lookup proceeds at once and the fabric
+   output is ready, a local-home snoop during the drain is answered within
+   32 cycles of its acceptance. A snoop of a set whose lines still wait for
+   snoop-tracker entries of the sweep is answered within 32 cycles of the
+   last of them getting one.
 6. ``o_flush_req`` is raised, and the drain waits for ``i_flush_done``.
 7. Stale marks clear, transmit credit counters clear, and the scrambler
    returns to its seed.

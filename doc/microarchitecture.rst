@@ -801,7 +801,10 @@ A lookup takes three stages.
        2, is applied to its snoop-tracker entry, and a new entry is written
        to the table. The chosen index is not offered again in this cycle.
 
-A lookup is not started in the cycle after a lookup of the same set, and the
+Stage 0 takes a snoop-tracker operation first, then a sweep set, then a far
+request. A sweep set passed over for a snoop-tracker operation goes first in
+the next cycle it can, so the sweep advances at least every other cycle. A
+lookup is not started in the cycle after a lookup of the same set, and the
 source it comes from holds the others behind it for that cycle. The earlier
 lookup has then left stage 2 when the later one reaches stage 1. Its update is
 in the write queue, and a snoop-tracker entry it created is in the table that
@@ -882,8 +885,12 @@ back-invalidation and sweep write that has not finished, and joins the one it
 finds. When that entry has already issued its WriteBack, the snoop is answered
 at once with the entry's data, poisoned for a sweep write, and an entry whose
 WriteBack is not yet issued skips it. When the snoop finds none while the
-sweep queue still holds lines without an entry, it returns to the filter queue
-and looks up again. A local-home snoop that finds a snoop before read of its
+sweep still holds lines of its set without an entry, it returns to the filter
+queue and looks up again. Such lines are in the sweep queue, whose sets rise
+from its head to the last set pushed, or, for one cycle after their
+allocation, in the snoop tracker's allocation register. A sweep read of the
+snoop's set that enters behind the snoop finds the line already removed by
+the snoop's own hit, so the sweep stages need no compare. A local-home snoop that finds a snoop before read of its
 line joins it in the same way, and the snoop-tracker entry is linked to the
 joiner and answers it from its result.
 

@@ -152,7 +152,7 @@ module dcb_filter
   logic                         sweep_empty;
   logic                         sweep_wait;
 
-  // stage 0: sweep, then snoop tracker operations, then far requests
+  // stage 0: snoop tracker operations, then the sweep, then far requests
   logic                         rd_room;
   logic                         sweep_active_r;
   set_t                         sweep_set_r;
@@ -164,6 +164,8 @@ module dcb_filter
   stage_t                       s2_r;
   logic                         sweep_room;
   logic                         sweep_pick;
+  logic                         sweep_can;
+  logic                         sweep_turn_r;
   logic                         sweep_issue;
   logic                         snp_issue;
   logic                         far_issue;
@@ -173,26 +175,6 @@ module dcb_filter
   assign sweep_room = (32'(sweep_count) + 32'(s1_valid_r && (s1_r.op == OP_SWEEP))
                         + 32'(s2_valid_r && (s2_r.op == OP_SWEEP))) < SWEEP_DEPTH;
   assign sweep_pick = sweep_active_r && sweep_room;
-
-  always_comb begin
-    if (sweep_pick) begin
-      s0 = '{op: OP_SWEEP, entry: '0, downgrade: 1'b0, addr: line_addr_t'(sweep_set_r)};
-    end else if (snp_op_valid) begin
-      s0 = '{
-          op: snp_op.update ? OP_SNOOP_UPDATE : OP_SNOOP_LOOKUP,
-          entry: in_idx_t'(snp_op.entry),
-          downgrade: snp_op.downgrade,
-          addr: snp_op.addr
-      };
-    end else begin
-      s0 = '{
-          op: flt_op_e'({1'b0, i_far.op}),
-          entry: i_far.entry,
-          downgrade: 1'b0,
-          addr: i_far.addr
-      };
-    end
-  end
 
   // A lookup waits one cycle behind a lookup of its own set, so that the first one's write
   // and pins are visible at stage 1 of the second. Each source compares its own set, which
@@ -205,12 +187,42 @@ module dcb_filter
   assign snp_same_set = s1_valid_r && (snp_op.addr[SET_W-1:0] == s1_r.addr[SET_W-1:0]);
   assign far_same_set = s1_valid_r && (i_far.addr[SET_W-1:0] == s1_r.addr[SET_W-1:0]);
 
-  assign sweep_issue = sweep_pick && rd_room && !sweep_same_set;
-  assign snp_op_ready = !sweep_pick && rd_room && !snp_same_set;
+  // Snoop tracker operations go ahead of the sweep, so that drain snoops and answers at a
+  // second expiry never wait for the whole sweep. A sweep set passed over once goes first
+  // in the next cycle it can, so the sweep still advances at least every other cycle.
+  assign sweep_can = sweep_pick && !sweep_same_set;
+  assign snp_op_ready = rd_room && !snp_same_set && !(sweep_can && sweep_turn_r);
   assign snp_issue = snp_op_valid && snp_op_ready;
+  assign sweep_issue = sweep_can && rd_room && !snp_issue;
   assign o_far_ready = i_rst_n && !sweep_pick && !snp_op_valid && rd_room && !far_same_set;
   assign far_issue = i_far_valid && o_far_ready;
   assign s0_valid = sweep_issue || snp_issue || far_issue;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) sweep_turn_r <= 1'b0;
+    else if (sweep_issue) sweep_turn_r <= 1'b0;
+    else if (sweep_can && rd_room && snp_issue) sweep_turn_r <= 1'b1;
+  end
+
+  always_comb begin
+    if (snp_issue) begin
+      s0 = '{
+          op: snp_op.update ? OP_SNOOP_UPDATE : OP_SNOOP_LOOKUP,
+          entry: in_idx_t'(snp_op.entry),
+          downgrade: snp_op.downgrade,
+          addr: snp_op.addr
+      };
+    end else if (sweep_pick) begin
+      s0 = '{op: OP_SWEEP, entry: '0, downgrade: 1'b0, addr: line_addr_t'(sweep_set_r)};
+    end else begin
+      s0 = '{
+          op: flt_op_e'({1'b0, i_far.op}),
+          entry: i_far.entry,
+          downgrade: 1'b0,
+          addr: i_far.addr
+      };
+    end
+  end
 
   // sweep of every set, one a cycle
   always_ff @(posedge i_clk) begin
@@ -354,9 +366,14 @@ module dcb_filter
           way: way
       };
 
-  // A drain snoop that misses while the sweep still holds lines without an entry looks
-  // again later, because its line may be among them and must be answered with poison.
-  assign sweep_wait = drain_r && !hit && !snp_join_valid && !sweep_empty;
+  // A drain snoop that misses while the sweep still holds lines of its set without an entry
+  // looks again later, because its line may be among them and must be answered with poison.
+  // The sweep queue holds sets in rising order, so its sets lie between the head and the
+  // last one pushed. A line popped from the queue is still in the allocation register for
+  // one cycle before the snoop tracker's compare sees its entry.
+  logic sweep_holds_set;
+
+  assign sweep_wait = drain_r && !hit && !snp_join_valid && sweep_holds_set;
 
   // A missing snoop never joins a back-invalidation still at its lookup, because that one
   // may wait on a WriteBack the home holds behind this snoop. A victim held E is snooped at
@@ -432,6 +449,26 @@ module dcb_filter
       .o_empty    (sweep_empty),
       .o_count    (sweep_count)
   );
+
+  // sets still held by the sweep without a snoop-tracker entry
+  set_t snp_set;
+  set_t sweep_last_r;
+  logic sweep_alloc_r;
+  set_t sweep_alloc_set_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) sweep_alloc_r <= 1'b0;
+    else sweep_alloc_r <= sweep_alloc;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (sweep_push) sweep_last_r <= sweep_in.set;
+    if (sweep_alloc) sweep_alloc_set_r <= sweep_head.set;
+  end
+
+  assign snp_set = s2_r.addr[SET_W-1:0];
+  assign sweep_holds_set = (!sweep_empty && (snp_set >= sweep_head.set) && (snp_set <= sweep_last_r))
+                           || (sweep_alloc_r && (snp_set == sweep_alloc_set_r));
 
   assign sweep_left = sweep_loaded_r ? sweep_left_r : sweep_head.mask;
 
@@ -592,11 +629,26 @@ module dcb_filter
     );
   endproperty
 
+  // A sweep read behind a snoop lookup of the same set enters at least one cycle later, so
+  // the snoop has hit the line itself and no sweep stage needs the set compare above.
+  property p_sweep_behind_snoop;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      s2_valid_r && snoop_op && s1_valid_r && (s1_r.op == OP_SWEEP) |-> (s1_r.addr[SET_W-1:0] != snp_set);
+  endproperty
+
+  property p_sweep_sets_rise;
+    @(posedge i_clk) disable iff (!i_rst_n) sweep_push && !sweep_empty |-> (sweep_in.set > sweep_last_r);
+  endproperty
+
   assume_far_stable :
   assume property (p_far_stable);
   a_sweep_room :
   assert property (p_sweep_room);
   a_one_source :
   assert property (p_one_source);
+  a_sweep_behind_snoop :
+  assert property (p_sweep_behind_snoop);
+  a_sweep_sets_rise :
+  assert property (p_sweep_sets_rise);
 
 endmodule

@@ -1341,6 +1341,78 @@ module tb_filter;
     tick(5);
     check(idle, "filter idle at the end");
 
+    // drain: a local-home snoop of a line held E, started at every delay across the sweep of
+    // its set, gets poisoned SnpRespData_I while the sweep's WriteBack of the line is held
+    begin : drain_snoop_sweep
+      longint x;
+      longint accepted;
+      longint answered;
+      int worst;
+      int poisoned;
+      int dataless;
+      worst = 0;
+      for (int d = 0; d < 48; d++) begin
+        do_reset();
+        res_q.delete();
+        snp_q.delete();
+        freq_q.delete();
+        frsp_q.delete();
+        fdat_q.delete();
+        cfl_q.delete();
+        err_q.delete();
+        for (int s = 2; s >= 1; s--) begin
+          for (int k = 0; k < 4; k++) begin
+            far_read(1, 40 + k + 4 * s, longint'(FILTER_SETS) * (k + 1) + longint'(FILTER_SETS - s),
+                     "drain snoop fill");
+          end
+        end
+        x = longint'(FILTER_SETS) * 4 + longint'(FILTER_SETS - 1);
+        hold_addr = x;
+        hold_seen = 0;
+        drain = 1'b1;
+        sweep_start = 1'b1;
+        tick();
+        sweep_start = 1'b0;
+        tick(FILTER_SETS - 32 + d);
+        local_snoop((d % 2) ? FSNP_SHARED : FSNP_UNIQUE, 100, x);
+        accepted = cycle;
+        answered = 0;
+        for (int t = 0; t < 4 * FILTER_SETS && answered == 0; t++) begin
+          foreach (fdat_q[i]) if (fdat_q[i].id == 100) answered = cycle;
+          foreach (frsp_q[i]) if (frsp_q[i].id == 100) answered = cycle;
+          if (answered == 0) tick();
+        end
+        poisoned = 0;
+        dataless = 0;
+        foreach (fdat_q[i]) begin
+          if (fdat_q[i].opcode == DAT_SNP_DATA_I && fdat_q[i].id == 100 && fdat_q[i].poison == 2'b11)
+            poisoned++;
+        end
+        foreach (frsp_q[i]) if (frsp_q[i].id == 100) dataless++;
+        check(poisoned == 1 && dataless == 0, $sformatf(
+              "drain snoop %0d cycles into the sweep: poisoned SnpRespData_I %0d, dataless %0d",
+              FILTER_SETS - 31 + d, poisoned, dataless));
+        if (int'(answered - accepted) > worst) worst = int'(answered - accepted);
+        foreach (freq_q[i]) begin
+          if (longint'(freq_q[i].addr) == x) begin
+            hrsp <= '{opcode: FRSP_COMP, id: freq_q[i].id, idx: '0};
+            hrsp_valid <= 1'b1;
+            freq_q.delete(i);
+            break;
+          end
+        end
+        hold_addr = -1;
+        tick();
+        while (!sweep_done) tick();
+        tick(20);
+        drain = 1'b0;
+        tick(5);
+        check(idle, "filter idle after the drain snoop");
+      end
+      $display("tb_filter: drain snoops across the sweep answered within %0d cycles", worst);
+      check(worst <= 24, $sformatf("drain snoop answered within 24 cycles, took %0d", worst));
+    end
+
     $display("tb_filter: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_filter failed");
     $finish;
