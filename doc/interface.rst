@@ -1680,8 +1680,14 @@ The drain runs these steps:
    data was due.
 5. The filter is swept one set per cycle. A poisoned WriteBack is issued for
    every line held E, and every entry is cleared. The sweep skips a line held
-   E that has a live far-request or snoop-tracker entry, because that entry
-   writes the poisoned line itself. The snoop tracker's filter
+   E that has a live snoop-tracker entry or far WriteBack entry, because that
+   entry writes the poisoned line itself. It also skips the line of a live far
+   ReadShared or ReadUnique entry, because the drain discards that entry's
+   data, unless the entry sent its data flit on the link before the drain and
+   has not been cancelled. The far socket can hold such a line, so the sweep
+   writes it poisoned. A far ReadShared or ReadUnique that misses the filter
+   during the drain proceeds without recording its line, so no line is
+   recorded when the drain has finished. The snoop tracker's filter
    operations go ahead of the sweep, and the sweep still takes at least every
    other cycle in which both wait.
 

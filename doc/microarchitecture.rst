@@ -595,7 +595,11 @@ entries (``o_line_rd_entry``) are formed from the pick and the issue queue,
 and the conflict unit registers the lines they select. Those lines are written
 into registers here without further logic. The pinned ways (``o_pin_ways``)
 are compared with the filter's stage 1 set and registered, so they reach the
-filter with stage 2.
+filter with stage 2. During the drain a read whose data flit was reported
+sent before the drain drops its pin once it waits for its CompAck, so the
+sweep writes its line poisoned. A sent report counts as before the drain
+unless the drain has been on for four cycles, which covers the transmitter's
+own drain register and the report's path.
 
 The readies of home answers and far write data are judged a cycle ahead.
 Far write data is registered on entry, and its reverse-map lookup and entry

@@ -362,7 +362,7 @@ module dcb_filter
   assign o_far_res = '{
           outcome: outcome,
           entry: s2_r.entry,
-          set: ((s2_r.op == OP_WRITE_CHECK) && !hit) ? SET_NONE : set_idx_t'(s2_r.addr[SET_W-1:0]),
+          set: (((s2_r.op == OP_WRITE_CHECK) || drain_r) && !hit) ? SET_NONE : set_idx_t'(s2_r.addr[SET_W-1:0]),
           way: way
       };
 

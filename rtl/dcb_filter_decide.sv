@@ -138,6 +138,9 @@ module dcb_filter_decide
           end else begin
             o_outcome = FRES_RETRY;
           end
+        end else if (i_drain) begin
+          // its data never reaches the far socket, so the line is not recorded
+          o_outcome = FRES_GO;
         end else if (inv_any) begin
           o_way      = inv_way;
           o_write    = 1'b1;

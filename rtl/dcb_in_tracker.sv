@@ -278,6 +278,25 @@ module dcb_in_tracker
     for (int e = 0; e < TRACKER_DEPTH; e++) freeing_vec[e] = state_nxt[e] == ST_FREE;
   end
 
+  // Read data reported sent before the drain reached the transmitter has left on the link.
+  // The drain is taken as old only after four cycles, to cover the transmitter's own
+  // register and the sent report's path.
+  logic [              3:0] drain_age_r;
+  logic                     drain_old;
+  logic [TRACKER_DEPTH-1:0] data_left_r;
+  logic [TRACKER_DEPTH-1:0] unpin_vec;
+
+  assign drain_old = &drain_age_r;
+
+  // The drain sweep writes the line of a read whose data has left poisoned, so that read
+  // no longer pins its way during the drain.
+  always_comb begin
+    for (int e = 0; e < TRACKER_DEPTH; e++) begin
+      unpin_vec[e] = i_drain && kind_read(kind_r[e]) && (state_r[e] == ST_COMPACK)
+                     && !cancel_r[e] && data_left_r[e];
+    end
+  end
+
   dcb_in_tracker_filter #(
       .TRACKER_DEPTH(TRACKER_DEPTH),
       .LINE_W       (LINE_W)
@@ -289,6 +308,7 @@ module dcb_in_tracker
       .i_waiting       (flt_wait_vec),
       .i_snooping      (snoop_wait_vec),
       .i_freeing       (freeing_vec),
+      .i_unpin         (unpin_vec),
       .i_freed_any     (freed_any),
       .o_line_rd_entry (o_line_rd_entry[0]),
       .i_line_rd_addr  (i_line_rd_addr[0]),
@@ -410,6 +430,20 @@ module dcb_in_tracker
       .o_err           (home_err),
       .o_idle          (home_idle)
   );
+
+  // data of a read sent before the drain
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drain_age_r <= '0;
+      data_left_r <= '0;
+    end else begin
+      drain_age_r <= {drain_age_r[2:0], i_drain};
+      for (int e = 0; e < TRACKER_DEPTH; e++) begin
+        if (alloc_valid && (free_idx == ENTRY_W'(e))) data_left_r[e] <= 1'b0;
+        else if (sent_upd && (sent_idx == ENTRY_W'(e)) && !drain_old) data_left_r[e] <= 1'b1;
+      end
+    end
+  end
 
   assign hrsp_end = hrsp_upd && ((hrsp_next == ST_FREE) || (hrsp_next == ST_REMOVE));
 

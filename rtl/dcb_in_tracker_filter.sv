@@ -16,6 +16,7 @@ module dcb_in_tracker_filter
     input logic    [TRACKER_DEPTH-1:0] i_waiting,
     input logic    [TRACKER_DEPTH-1:0] i_snooping,
     input logic    [TRACKER_DEPTH-1:0] i_freeing,
+    input logic    [TRACKER_DEPTH-1:0] i_unpin,
     input logic                        i_freed_any,
 
     // lines of the picked and the issued entry, read from the entry of the next cycle
@@ -192,7 +193,7 @@ module dcb_in_tracker_filter
   always_comb begin
     pin_ways = '0;
     for (int e = 0; e < TRACKER_DEPTH; e++) begin
-      if (pinned_r[e] && (set_r[e] == i_pin_set)) pin_ways[way_r[e]] = 1'b1;
+      if (pinned_r[e] && !i_unpin[e] && (set_r[e] == i_pin_set)) pin_ways[way_r[e]] = 1'b1;
     end
   end
 

@@ -1411,6 +1411,26 @@ module tb_filter;
       end
       $display("tb_filter: drain snoops across the sweep answered within %0d cycles", worst);
       check(worst <= 24, $sformatf("drain snoop answered within 24 cycles, took %0d", worst));
+
+      // a far read looked up in the drain leaves no filter entry
+      do_reset();
+      res_q.delete();
+      drain = 1'b1;
+      tick(2);
+      x = longint'(FILTER_SETS) * 9 + 17;
+      far_op(FOP_READ_UNIQUE, 70, x);
+      wait_res(r);
+      check(r.outcome == FRES_GO && r.set == SET_NONE, "far read in the drain proceeds unpinned");
+      tick(10);
+      drain = 1'b0;
+      tick(2);
+      far_op(FOP_WRITE_CHECK, 71, x);
+      wait_res(r);
+      check(r.outcome == FRES_NOT_E, "far read in the drain left no filter entry");
+      far_op(FOP_READ_SHARED, 72, x);
+      wait_res(r);
+      check(r.outcome == FRES_GO && r.set != SET_NONE, "far read after the drain records its line");
+      tick(10);
     end
 
     $display("tb_filter: %0d passed, %0d failed", passed, failed);

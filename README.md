@@ -146,9 +146,8 @@ tracker's allocation count), which were not synthesized.
 
 Tests that fail stay in the suite. Each is listed with its reason in
 `dv/tests/known_failures.list`; they run in CI and do not fail it. This
-revision is not releasable: timing at 575 MHz is not met, a hang of
-local-home snoops after a drain is open (below), only the registers have
-signed off in layout, and the gate-level test has not run.
+revision is not releasable: timing at 575 MHz is not met, only the
+registers have signed off in layout, and the gate-level test has not run.
 
 - A reset of a bridge alone, without a drain first, loses the lines of its
   socket that the far socket holds E. They read back later with the home's
@@ -192,12 +191,6 @@ signed off in layout, and the gate-level test has not run.
   `race_d100_s35_hold` failed the same way on this revision until its check
   learned to expect the second answer of a Cancel resent before the first
   answer arrived, as the specification allows.
-- Local-home snoops after a drain are answered only at the next link up
-  (`race_d20_s51_far_linkdown` trace, bridge 0: far reads finish their local
-  side in the drain, and home snoops at cycles 29526 and 29542 are answered
-  at 33557 and 33560). The specification's drain clears the filter, so such a
-  snoop must get SnpResp_I at once. This is a hang while the link stays down.
-  It is not fixed, and no test that fails only for it exists yet.
 - `race_heavy_s62_far_faults` fails with a link down at cycle 1492 that has
   no injected cause and an answer-bound assertion at cycle 16535; it has not
   been analysed. `race_d20_s51_far_linkdown` fails only because its
