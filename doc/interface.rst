@@ -1593,8 +1593,12 @@ and a SnpCancel the snoop-tracker tag and generation of a snoop. The receiver
 retires the named transaction. When it is live, only its local side is
 finished and its link response is never sent. A far read completes at the
 local home and its data is discarded. A far WriteBack that was given CompDBID
-writes a poisoned line. A far snoop completes at the local caches and its
-result is discarded. The CancelAck or SnpCancelAck echoes the tag and
+writes a poisoned line. A far snoop that has not yet been issued to the local
+caches is never issued. A far snoop already issued completes at the local
+caches. When they answer with data, SnpRespData_I or SnpRespData_S (as the
+caches answered) is still sent under the cancelled tag and generation,
+because it can carry the only copy of a dirty line, and a dataless result is
+discarded. The CancelAck or SnpCancelAck echoes the tag and
 generation and is sent after every message already queued for that
 transaction has left. A Cancel that names no live transaction is answered at
 once, after any such queued message. A Cancel without an answer is sent again

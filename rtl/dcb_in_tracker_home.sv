@@ -195,9 +195,11 @@ module dcb_in_tracker_home
       if (kind_snoop(
               hdat_kind
           ) && ((i_hdat.opcode == DAT_SNP_DATA_I) || (i_hdat.opcode == DAT_SNP_DATA_S))) begin
+        // A cancelled snoop still sends its data, because it can be the only copy of a
+        // dirty line. The SnpCancelAck follows once the data flit has left.
         hdat_take = 1'b1;
-        hdat_send = !hdat_cancel;
-        hdat_next = hdat_cancel ? ST_CANCEL_ACK : ST_SENDING;
+        hdat_send = 1'b1;
+        hdat_next = ST_SENDING;
       end
     end
   end
@@ -206,9 +208,8 @@ module dcb_in_tracker_home
   assign o_hdat_next = hdat_next;
   assign o_hdat_home = hdat_home;
 
-  // Snoop data ends a WriteBack of the line that still waits unsent. A
-  // cancelled snoop discards its data, so the WriteBack keeps it instead.
-  assign o_snp_data_valid = o_hdat_upd && kind_snoop(hdat_kind) && !hdat_cancel;
+  // snoop data ends a WriteBack of the line that still waits unsent
+  assign o_snp_data_valid = o_hdat_upd && kind_snoop(hdat_kind);
 
   assign hdat_tx = '{
           hdr: '{
