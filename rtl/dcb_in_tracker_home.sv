@@ -304,7 +304,7 @@ module dcb_in_tracker_home
       frsp_r <= '{
           opcode: FRSP_COMP_ACK,
           id: i_home[o_cack_idx],
-          idx: bridge_id(BID_IN, BID_ENTRY_W'(o_cack_idx))
+          idx: '0
       };
     end
   end

@@ -87,7 +87,7 @@ module dcb_in_tracker_write
         dat: '{
             opcode: cancel ? DAT_WRITE_DATA_CANCEL : DAT_WRITE_DATA,
             id: home,
-            idx: bridge_id(BID_IN, BID_ENTRY_W'(entry)),
+            idx: '0,
             poison: poison,
             data: data
         }
