@@ -1683,17 +1683,19 @@ The drain runs these steps:
 4. Inbound entries finish their local side, writing poisoned lines where far
    data was due.
 5. The filter is swept one set per cycle. A poisoned WriteBack is issued for
-   every line held E, and every entry is cleared. The sweep skips a line held
-   E that has a live snoop-tracker entry or far WriteBack entry, because that
+   every line held E, and every entry is cleared. The sweep skips a line held E
+   that has a live snoop-tracker entry or far WriteBack entry, because that
    entry writes the poisoned line itself. It also skips the line of a live far
-   ReadShared or ReadUnique entry, because the drain discards that entry's
-   data, unless the entry sent its data flit on the link before the drain and
-   has not been cancelled. The far socket can hold such a line, so the sweep
-   writes it poisoned. A far ReadShared or ReadUnique that misses the filter
-   during the drain proceeds without recording its line, so no line is
-   recorded when the drain has finished. The snoop tracker's filter
-   operations go ahead of the sweep, and the sweep still takes at least every
-   other cycle in which both wait.
+   ReadShared or ReadUnique entry, unless the entry sent its data flit on the
+   link before the drain and has not been cancelled. The far socket can hold
+   such a line, so the sweep writes it poisoned. A data flit still on its way
+   out in the first four cycles of the drain counts as sent. Any other far read
+   entry that ends in the drain removes its line from the filter before it
+   frees, because the drain discards its data. A far ReadShared or ReadUnique
+   that misses the filter during the drain proceeds without recording its line,
+   so no line is recorded when the drain has finished. The snoop tracker's
+   filter operations go ahead of the sweep, and far requests take turns with
+   it. The sweep still takes at least every other cycle in which others wait.
 
    A local-home snoop during the drain is answered without a far snoop. It
    gets poisoned SnpRespData_I when its line is held E and the local home has

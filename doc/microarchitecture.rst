@@ -599,7 +599,10 @@ filter with stage 2. During the drain a read whose data flit was reported
 sent before the drain drops its pin once it waits for its CompAck, so the
 sweep writes its line poisoned. A sent report counts as before the drain
 unless the drain has been on for four cycles, which covers the transmitter's
-own drain register and the report's path.
+own drain register and the report's path, and in those cycles a read still
+sending its data drops its pin as well. A read that ends in the drain
+without such a report, or after a Cancel, moves to the removal of its line
+instead of freeing.
 
 The readies of home answers and far write data are judged a cycle ahead.
 Far write data is registered on entry, and its reverse-map lookup and entry
@@ -805,9 +808,10 @@ A lookup takes three stages.
        2, is applied to its snoop-tracker entry, and a new entry is written
        to the table. The chosen index is not offered again in this cycle.
 
-Stage 0 takes a snoop-tracker operation first, then a sweep set, then a far
-request. A sweep set passed over for a snoop-tracker operation goes first in
-the next cycle it can, so the sweep advances at least every other cycle. A
+Stage 0 takes a snoop-tracker operation first, then a sweep set or a far
+request. A far request that waited while a sweep set went goes ahead of the
+next set, and a sweep set passed over for another source goes first in the
+next cycle it can, so the sweep advances at least every other cycle. A
 lookup is not started in the cycle after a lookup of the same set, and the
 source it comes from holds the others behind it for that cycle. The earlier
 lookup has then left stage 2 when the later one reaches stage 1. Its update is

@@ -152,7 +152,7 @@ module dcb_filter
   logic                         sweep_empty;
   logic                         sweep_wait;
 
-  // stage 0: snoop tracker operations, then the sweep, then far requests
+  // stage 0: snoop tracker operations, then the sweep and far requests in turn
   logic                         rd_room;
   logic                         sweep_active_r;
   set_t                         sweep_set_r;
@@ -166,6 +166,8 @@ module dcb_filter
   logic                         sweep_pick;
   logic                         sweep_can;
   logic                         sweep_turn_r;
+  logic                         sweep_first;
+  logic                         far_turn_r;
   logic                         sweep_issue;
   logic                         snp_issue;
   logic                         far_issue;
@@ -188,20 +190,30 @@ module dcb_filter
   assign far_same_set = s1_valid_r && (i_far.addr[SET_W-1:0] == s1_r.addr[SET_W-1:0]);
 
   // Snoop tracker operations go ahead of the sweep, so that drain snoops and answers at a
-  // second expiry never wait for the whole sweep. A sweep set passed over once goes first
-  // in the next cycle it can, so the sweep still advances at least every other cycle.
+  // second expiry never wait for the whole sweep. A far request that waited while a sweep
+  // set went goes ahead of the next one, so that entries finishing in the drain do not wait
+  // for the whole sweep either. A sweep set passed over goes first in the next cycle it can,
+  // so the sweep advances at least every other cycle.
   assign sweep_can = sweep_pick && !sweep_same_set;
-  assign snp_op_ready = rd_room && !snp_same_set && !(sweep_can && sweep_turn_r);
+  assign sweep_first = sweep_can && sweep_turn_r;
+  assign snp_op_ready = rd_room && !snp_same_set && !sweep_first;
   assign snp_issue = snp_op_valid && snp_op_ready;
-  assign sweep_issue = sweep_can && rd_room && !snp_issue;
-  assign o_far_ready = i_rst_n && !sweep_pick && !snp_op_valid && rd_room && !far_same_set;
+  assign o_far_ready = i_rst_n && rd_room && !far_same_set && !snp_op_valid && !sweep_first
+                       && (!sweep_pick || far_turn_r);
   assign far_issue = i_far_valid && o_far_ready;
+  assign sweep_issue = sweep_can && rd_room && !snp_issue && !far_issue;
   assign s0_valid = sweep_issue || snp_issue || far_issue;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) sweep_turn_r <= 1'b0;
-    else if (sweep_issue) sweep_turn_r <= 1'b0;
-    else if (sweep_can && rd_room && snp_issue) sweep_turn_r <= 1'b1;
+    if (!i_rst_n) begin
+      sweep_turn_r <= 1'b0;
+      far_turn_r   <= 1'b0;
+    end else begin
+      if (sweep_issue) sweep_turn_r <= 1'b0;
+      else if (sweep_can && rd_room && (snp_issue || far_issue)) sweep_turn_r <= 1'b1;
+      if (far_issue) far_turn_r <= 1'b0;
+      else if (sweep_issue && i_far_valid) far_turn_r <= 1'b1;
+    end
   end
 
   always_comb begin
@@ -212,7 +224,7 @@ module dcb_filter
           downgrade: snp_op.downgrade,
           addr: snp_op.addr
       };
-    end else if (sweep_pick) begin
+    end else if (sweep_issue) begin
       s0 = '{op: OP_SWEEP, entry: '0, downgrade: 1'b0, addr: line_addr_t'(sweep_set_r)};
     end else begin
       s0 = '{

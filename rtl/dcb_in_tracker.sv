@@ -289,11 +289,13 @@ module dcb_in_tracker
   assign drain_old = &drain_age_r;
 
   // The drain sweep writes the line of a read whose data has left poisoned, so that read
-  // no longer pins its way during the drain.
+  // no longer pins its way during the drain. While the drain is young, a read whose data
+  // flit may be on its way out counts as sent too.
   always_comb begin
     for (int e = 0; e < TRACKER_DEPTH; e++) begin
-      unpin_vec[e] = i_drain && kind_read(kind_r[e]) && (state_r[e] == ST_COMPACK)
-                     && !cancel_r[e] && data_left_r[e];
+      unpin_vec[e] = i_drain && kind_read(kind_r[e]) && !cancel_r[e]
+                     && (((state_r[e] == ST_COMPACK) && data_left_r[e])
+                         || ((state_r[e] == ST_SENDING) && !drain_old));
     end
   end
 
@@ -432,6 +434,9 @@ module dcb_in_tracker
   );
 
   // data of a read sent before the drain
+  entry_state_e cack_end_next;
+  entry_state_e svc_end_next;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       drain_age_r <= '0;
@@ -512,6 +517,18 @@ module dcb_in_tracker
       .o_idle        (write_idle)
   );
 
+  // A read that ends in the drain without its data having left removes its line, because
+  // the far socket never received it and the sweep would otherwise write it poisoned.
+  logic cack_remove;
+  logic svc_remove;
+
+  assign cack_remove = i_drain && kind_read(kind_r[cack_idx])
+                       && (!data_left_r[cack_idx] || cancel_r[cack_idx]);
+  assign svc_remove = i_drain && kind_read(kind_r[svc_idx])
+                      && (!data_left_r[svc_idx] || cancel_r[svc_idx]);
+  assign cack_end_next = ((cack_next == ST_FREE) && cack_remove) ? ST_REMOVE : cack_next;
+  assign svc_end_next = ((svc_next == ST_FREE) && svc_remove) ? ST_REMOVE : svc_next;
+
   // entry table, its updates and the containment events
   dcb_in_tracker_table #(
       .TRACKER_DEPTH(TRACKER_DEPTH),
@@ -561,7 +578,7 @@ module dcb_in_tracker
       .i_sent_clear         (sent_clear),
       .i_cack_upd           (cack_upd),
       .i_cack_idx           (cack_idx),
-      .i_cack_next          (cack_next),
+      .i_cack_next          (cack_end_next),
       .i_home_idle          (home_idle),
       .i_ldat_upd           (ldat_upd),
       .i_wdat_entry         (wdat_entry),
@@ -572,7 +589,7 @@ module dcb_in_tracker
       .i_svc_ack            (svc_ack),
       .i_svc_poison         (svc_poison),
       .i_svc_idx            (svc_idx),
-      .i_svc_next           (svc_next),
+      .i_svc_next           (svc_end_next),
       .i_svc_clear          (svc_clear),
       .i_expire_upd         (expire_upd),
       .i_expire_idx         (i_expire_idx),

@@ -1431,6 +1431,36 @@ module tb_filter;
       wait_res(r);
       check(r.outcome == FRES_GO && r.set != SET_NONE, "far read after the drain records its line");
       tick(10);
+
+      // far requests take turns with the sweep, which still advances every other cycle
+      res_q.delete();
+      drain = 1'b1;
+      sweep_start = 1'b1;
+      tick();
+      sweep_start = 1'b0;
+      tick(8);
+      accepted = cycle;
+      far_valid = 1'b1;
+      for (int k = 0; k < 16; k++) begin
+        far = '{op: FOP_REMOVE, entry: in_idx_t'(80 + k),
+                addr: line_addr_t'(longint'(FILTER_SETS) * 11 + longint'(k * 7 % FILTER_SETS))};
+        do @(posedge clk); while (!far_ready);
+        #1;
+      end
+      far_valid = 1'b0;
+      check(int'(cycle - accepted) <= 40, $sformatf(
+            "16 far removals beside the sweep took %0d cycles", int'(cycle - accepted)));
+      accepted = cycle;
+      while (!sweep_done && int'(cycle - accepted) < 2 * FILTER_SETS) tick();
+      check(sweep_done, "sweep finished beside far removals");
+      n = 0;
+      for (int k = 0; k < 16; k++) begin
+        wait_res(r);
+        if (r.outcome == FRES_REMOVED && r.entry == in_idx_t'(80 + k)) n++;
+      end
+      check(n == 16, $sformatf("far removals beside the sweep answered in order, %0d of 16", n));
+      drain = 1'b0;
+      tick(10);
     end
 
     $display("tb_filter: %0d passed, %0d failed", passed, failed);
