@@ -1461,6 +1461,46 @@ module tb_filter;
       check(n == 16, $sformatf("far removals beside the sweep answered in order, %0d of 16", n));
       drain = 1'b0;
       tick(10);
+
+      // the answer at a second expiry does not wait for the sweep of the drain it starts
+      do_reset();
+      snp_q.delete();
+      frsp_q.delete();
+      fdat_q.delete();
+      err_q.delete();
+      x = longint'(FILTER_SETS) * 12 + 33;
+      far_read(1, 90, x, "second expiry fill");
+      local_snoop(FSNP_UNIQUE, 110, x);
+      wait_q_snp(m, ok);
+      entry = int'(m.tag);
+      tick(5);
+      expire(entry, started_count[entry]);
+      wait_q_snp(resent, ok);
+      check(ok && resent.opcode == LOP_SNP_UNIQUE && int'(resent.tag) == entry, "snoop sent again");
+      tick(5);
+      expire(entry, started_count[entry]);
+      accepted = cycle;
+      drain = 1'b1;
+      sweep_start = 1'b1;
+      tick();
+      sweep_start = 1'b0;
+      answered = 0;
+      for (int t = 0; t < 4 * FILTER_SETS && answered == 0; t++) begin
+        foreach (fdat_q[i]) if (fdat_q[i].id == 110) answered = cycle;
+        foreach (frsp_q[i]) if (frsp_q[i].id == 110) answered = cycle;
+        if (answered == 0) tick();
+      end
+      poisoned = 0;
+      foreach (fdat_q[i]) begin
+        if (fdat_q[i].opcode == DAT_SNP_DATA_I && fdat_q[i].id == 110 && fdat_q[i].poison == 2'b11)
+          poisoned++;
+      end
+      check(poisoned == 1 && answered != 0 && int'(answered - accepted) <= 16, $sformatf(
+            "second expiry answered with poison %0d cycles after the expiry", int'(answered - accepted)));
+      while (!sweep_done) tick();
+      tick(20);
+      drain = 1'b0;
+      tick(10);
     end
 
     $display("tb_filter: %0d passed, %0d failed", passed, failed);
