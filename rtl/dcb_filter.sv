@@ -370,11 +370,16 @@ module dcb_filter
   assign snoop_op = (s2_r.op == OP_SNOOP_LOOKUP) || (s2_r.op == OP_SNOOP_UPDATE);
   assign wr_valid = s2_valid_r && write;
 
+  // A far result whose line has no way, a write check that misses or a read that misses
+  // in the drain, pins nothing.
+  logic set_none;
+
+  assign set_none = ((s2_r.op == OP_WRITE_CHECK) || drain_r) && !hit;
   assign o_far_res_valid = s2_valid_r && far_op;
   assign o_far_res = '{
           outcome: outcome,
           entry: s2_r.entry,
-          set: (((s2_r.op == OP_WRITE_CHECK) || drain_r) && !hit) ? SET_NONE : set_idx_t'(s2_r.addr[SET_W-1:0]),
+          set: set_none ? SET_NONE : set_idx_t'(s2_r.addr[SET_W-1:0]),
           way: way
       };
 
@@ -479,7 +484,8 @@ module dcb_filter
   end
 
   assign snp_set = s2_r.addr[SET_W-1:0];
-  assign sweep_holds_set = (!sweep_empty && (snp_set >= sweep_head.set) && (snp_set <= sweep_last_r))
+  assign sweep_holds_set = (!sweep_empty && (snp_set >= sweep_head.set)
+                            && (snp_set <= sweep_last_r))
                            || (sweep_alloc_r && (snp_set == sweep_alloc_set_r));
 
   assign sweep_left = sweep_loaded_r ? sweep_left_r : sweep_head.mask;
@@ -645,11 +651,13 @@ module dcb_filter
   // the snoop has hit the line itself and no sweep stage needs the set compare above.
   property p_sweep_behind_snoop;
     @(posedge i_clk) disable iff (!i_rst_n)
-      s2_valid_r && snoop_op && s1_valid_r && (s1_r.op == OP_SWEEP) |-> (s1_r.addr[SET_W-1:0] != snp_set);
+      s2_valid_r && snoop_op && s1_valid_r && (s1_r.op == OP_SWEEP)
+      |-> (s1_r.addr[SET_W-1:0] != snp_set);
   endproperty
 
   property p_sweep_sets_rise;
-    @(posedge i_clk) disable iff (!i_rst_n) sweep_push && !sweep_empty |-> (sweep_in.set > sweep_last_r);
+    @(posedge i_clk) disable iff (!i_rst_n)
+      sweep_push && !sweep_empty |-> (sweep_in.set > sweep_last_r);
   endproperty
 
   assume_far_stable :

@@ -434,9 +434,6 @@ module dcb_in_tracker
   );
 
   // data of a read sent before the drain
-  entry_state_e cack_end_next;
-  entry_state_e svc_end_next;
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       drain_age_r <= '0;
@@ -519,8 +516,10 @@ module dcb_in_tracker
 
   // A read that ends in the drain without its data having left removes its line, because
   // the far socket never received it and the sweep would otherwise write it poisoned.
-  logic cack_remove;
-  logic svc_remove;
+  logic         cack_remove;
+  logic         svc_remove;
+  entry_state_e cack_end_next;
+  entry_state_e svc_end_next;
 
   assign cack_remove = i_drain && kind_read(kind_r[cack_idx])
                        && (!data_left_r[cack_idx] || cancel_r[cack_idx]);
