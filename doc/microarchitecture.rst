@@ -635,7 +635,14 @@ entries (``o_line_rd_entry``) are formed from the pick and the issue queue,
 and the conflict unit registers the lines they select. Those lines are written
 into registers here without further logic. The pinned ways (``o_pin_ways``)
 are compared with the filter's stage 1 set and registered, so they reach the
-filter with stage 2.
+filter with stage 2. During the drain a read whose data flit was reported
+sent before the drain drops its pin once it waits for its CompAck, so the
+sweep writes its line poisoned. A sent report counts as before the drain
+unless the drain has been on for four cycles, which covers the transmitter's
+own drain register and the report's path, and in those cycles a read still
+sending its data drops its pin as well. A read that ends in the drain
+without such a report, or after a Cancel, moves to the removal of its line
+instead of freeing.
 
 The readies of home answers and far write data are judged a cycle ahead.
 Far write data is registered on entry, and its reverse-map lookup and entry
@@ -841,7 +848,11 @@ A lookup takes three stages.
        2, is applied to its snoop-tracker entry, and a new entry is written
        to the table. The chosen index is not offered again in this cycle.
 
-A lookup is not started in the cycle after a lookup of the same set, and the
+Stage 0 takes a snoop-tracker operation first, then a sweep set or a far
+request. A far request that waited while a sweep set went goes ahead of the
+next set, and a sweep set passed over for another source goes first in the
+next cycle it can, so the sweep advances at least every other cycle. A
+lookup is not started in the cycle after a lookup of the same set, and the
 source it comes from holds the others behind it for that cycle. The earlier
 lookup has then left stage 2 when the later one reaches stage 1. Its update is
 in the write queue, and a snoop-tracker entry it created is in the table that
@@ -931,8 +942,12 @@ back-invalidation and sweep write that has not finished, and joins the one it
 finds. When that entry has already issued its WriteBack, the snoop is answered
 at once with the entry's data, poisoned for a sweep write, and an entry whose
 WriteBack is not yet issued skips it. When the snoop finds none while the
-sweep queue still holds lines without an entry, it returns to the filter queue
-and looks up again. A local-home snoop that finds a snoop before read of its
+sweep still holds lines of its set without an entry, it returns to the filter
+queue and looks up again. Such lines are in the sweep queue, whose sets rise
+from its head to the last set pushed, or, for one cycle after their
+allocation, in the snoop tracker's allocation register. A sweep read of the
+snoop's set that enters behind the snoop finds the line already removed by
+the snoop's own hit, so the sweep stages need no compare. A local-home snoop that finds a snoop before read of its
 line joins it in the same way, and the snoop-tracker entry is linked to the
 joiner and answers it from its result.
 

@@ -278,6 +278,27 @@ module dcb_in_tracker
     for (int e = 0; e < TRACKER_DEPTH; e++) freeing_vec[e] = state_nxt[e] == ST_FREE;
   end
 
+  // Read data reported sent before the drain reached the transmitter has left on the link.
+  // The drain is taken as old only after four cycles, to cover the transmitter's own
+  // register and the sent report's path.
+  logic [              3:0] drain_age_r;
+  logic                     drain_old;
+  logic [TRACKER_DEPTH-1:0] data_left_r;
+  logic [TRACKER_DEPTH-1:0] unpin_vec;
+
+  assign drain_old = &drain_age_r;
+
+  // The drain sweep writes the line of a read whose data has left poisoned, so that read
+  // no longer pins its way during the drain. While the drain is young, a read whose data
+  // flit may be on its way out counts as sent too.
+  always_comb begin
+    for (int e = 0; e < TRACKER_DEPTH; e++) begin
+      unpin_vec[e] = i_drain && kind_read(kind_r[e]) && !cancel_r[e]
+                     && (((state_r[e] == ST_COMPACK) && data_left_r[e])
+                         || ((state_r[e] == ST_SENDING) && !drain_old));
+    end
+  end
+
   dcb_in_tracker_filter #(
       .TRACKER_DEPTH(TRACKER_DEPTH),
       .LINE_W       (LINE_W)
@@ -289,6 +310,7 @@ module dcb_in_tracker
       .i_waiting       (flt_wait_vec),
       .i_snooping      (snoop_wait_vec),
       .i_freeing       (freeing_vec),
+      .i_unpin         (unpin_vec),
       .i_freed_any     (freed_any),
       .o_line_rd_entry (o_line_rd_entry[0]),
       .i_line_rd_addr  (i_line_rd_addr[0]),
@@ -411,6 +433,20 @@ module dcb_in_tracker
       .o_idle          (home_idle)
   );
 
+  // data of a read sent before the drain
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drain_age_r <= '0;
+      data_left_r <= '0;
+    end else begin
+      drain_age_r <= {drain_age_r[2:0], i_drain};
+      for (int e = 0; e < TRACKER_DEPTH; e++) begin
+        if (alloc_valid && (free_idx == ENTRY_W'(e))) data_left_r[e] <= 1'b0;
+        else if (sent_upd && (sent_idx == ENTRY_W'(e)) && !drain_old) data_left_r[e] <= 1'b1;
+      end
+    end
+  end
+
   assign hrsp_end = hrsp_upd && ((hrsp_next == ST_FREE) || (hrsp_next == ST_REMOVE));
 
   // far write data, cancel work and link responses
@@ -478,6 +514,20 @@ module dcb_in_tracker
       .o_idle        (write_idle)
   );
 
+  // A read that ends in the drain without its data having left removes its line, because
+  // the far socket never received it and the sweep would otherwise write it poisoned.
+  logic         cack_remove;
+  logic         svc_remove;
+  entry_state_e cack_end_next;
+  entry_state_e svc_end_next;
+
+  assign cack_remove = i_drain && kind_read(kind_r[cack_idx])
+                       && (!data_left_r[cack_idx] || cancel_r[cack_idx]);
+  assign svc_remove = i_drain && kind_read(kind_r[svc_idx])
+                      && (!data_left_r[svc_idx] || cancel_r[svc_idx]);
+  assign cack_end_next = ((cack_next == ST_FREE) && cack_remove) ? ST_REMOVE : cack_next;
+  assign svc_end_next = ((svc_next == ST_FREE) && svc_remove) ? ST_REMOVE : svc_next;
+
   // entry table, its updates and the containment events
   dcb_in_tracker_table #(
       .TRACKER_DEPTH(TRACKER_DEPTH),
@@ -527,7 +577,7 @@ module dcb_in_tracker
       .i_sent_clear         (sent_clear),
       .i_cack_upd           (cack_upd),
       .i_cack_idx           (cack_idx),
-      .i_cack_next          (cack_next),
+      .i_cack_next          (cack_end_next),
       .i_home_idle          (home_idle),
       .i_ldat_upd           (ldat_upd),
       .i_wdat_entry         (wdat_entry),
@@ -538,7 +588,7 @@ module dcb_in_tracker
       .i_svc_ack            (svc_ack),
       .i_svc_poison         (svc_poison),
       .i_svc_idx            (svc_idx),
-      .i_svc_next           (svc_next),
+      .i_svc_next           (svc_end_next),
       .i_svc_clear          (svc_clear),
       .i_expire_upd         (expire_upd),
       .i_expire_idx         (i_expire_idx),

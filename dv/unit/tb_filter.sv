@@ -1685,6 +1685,168 @@ module tb_filter;
     tick(5);
     check(idle, "filter idle at the end");
 
+    // drain: a local-home snoop of a line held E, started at every delay across the sweep of
+    // its set, gets poisoned SnpRespData_I while the sweep's WriteBack of the line is held
+    begin : drain_snoop_sweep
+      longint x;
+      longint accepted;
+      longint answered;
+      int worst;
+      int poisoned;
+      int dataless;
+      worst = 0;
+      for (int d = 0; d < 48; d++) begin
+        do_reset();
+        res_q.delete();
+        snp_q.delete();
+        freq_q.delete();
+        frsp_q.delete();
+        fdat_q.delete();
+        cfl_q.delete();
+        err_q.delete();
+        for (int s = 2; s >= 1; s--) begin
+          for (int k = 0; k < 4; k++) begin
+            far_read(1, 40 + k + 4 * s, longint'(FILTER_SETS) * (k + 1) + longint'(FILTER_SETS - s),
+                     "drain snoop fill");
+          end
+        end
+        x = longint'(FILTER_SETS) * 4 + longint'(FILTER_SETS - 1);
+        hold_addr = x;
+        hold_seen = 0;
+        drain = 1'b1;
+        sweep_start = 1'b1;
+        tick();
+        sweep_start = 1'b0;
+        tick(FILTER_SETS - 32 + d);
+        local_snoop((d % 2) ? FSNP_SHARED : FSNP_UNIQUE, 100, x);
+        accepted = cycle;
+        answered = 0;
+        for (int t = 0; t < 4 * FILTER_SETS && answered == 0; t++) begin
+          foreach (fdat_q[i]) if (fdat_q[i].id == 100) answered = cycle;
+          foreach (frsp_q[i]) if (frsp_q[i].id == 100) answered = cycle;
+          if (answered == 0) tick();
+        end
+        poisoned = 0;
+        dataless = 0;
+        foreach (fdat_q[i]) begin
+          if (fdat_q[i].opcode == DAT_SNP_DATA_I && fdat_q[i].id == 100 && fdat_q[i].poison == 2'b11)
+            poisoned++;
+        end
+        foreach (frsp_q[i]) if (frsp_q[i].id == 100) dataless++;
+        check(poisoned == 1 && dataless == 0, $sformatf(
+              "drain snoop %0d cycles into the sweep: poisoned SnpRespData_I %0d, dataless %0d",
+              FILTER_SETS - 31 + d, poisoned, dataless));
+        if (int'(answered - accepted) > worst) worst = int'(answered - accepted);
+        foreach (freq_q[i]) begin
+          if (longint'(freq_q[i].addr) == x) begin
+            hrsp <= '{opcode: FRSP_COMP, id: freq_q[i].id, idx: '0};
+            hrsp_valid <= 1'b1;
+            freq_q.delete(i);
+            break;
+          end
+        end
+        hold_addr = -1;
+        tick();
+        while (!sweep_done) tick();
+        tick(20);
+        drain = 1'b0;
+        tick(5);
+        check(idle, "filter idle after the drain snoop");
+      end
+      $display("tb_filter: drain snoops across the sweep answered within %0d cycles", worst);
+      check(worst <= 24, $sformatf("drain snoop answered within 24 cycles, took %0d", worst));
+
+      // a far read looked up in the drain leaves no filter entry
+      do_reset();
+      res_q.delete();
+      drain = 1'b1;
+      tick(2);
+      x = longint'(FILTER_SETS) * 9 + 17;
+      far_op(FOP_READ_UNIQUE, 70, x);
+      wait_res(r);
+      check(r.outcome == FRES_GO && r.set == SET_NONE, "far read in the drain proceeds unpinned");
+      tick(10);
+      drain = 1'b0;
+      tick(2);
+      far_op(FOP_WRITE_CHECK, 71, x);
+      wait_res(r);
+      check(r.outcome == FRES_NOT_E, "far read in the drain left no filter entry");
+      far_op(FOP_READ_SHARED, 72, x);
+      wait_res(r);
+      check(r.outcome == FRES_GO && r.set != SET_NONE, "far read after the drain records its line");
+      tick(10);
+
+      // far requests take turns with the sweep, which still advances every other cycle
+      res_q.delete();
+      drain = 1'b1;
+      sweep_start = 1'b1;
+      tick();
+      sweep_start = 1'b0;
+      tick(8);
+      accepted = cycle;
+      far_valid = 1'b1;
+      for (int k = 0; k < 16; k++) begin
+        far = '{op: FOP_REMOVE, entry: in_idx_t'(80 + k),
+                addr: line_addr_t'(longint'(FILTER_SETS) * 11 + longint'(k * 7 % FILTER_SETS))};
+        do @(posedge clk); while (!far_ready);
+        #1;
+      end
+      far_valid = 1'b0;
+      check(int'(cycle - accepted) <= 40, $sformatf(
+            "16 far removals beside the sweep took %0d cycles", int'(cycle - accepted)));
+      accepted = cycle;
+      while (!sweep_done && int'(cycle - accepted) < 2 * FILTER_SETS) tick();
+      check(sweep_done, "sweep finished beside far removals");
+      n = 0;
+      for (int k = 0; k < 16; k++) begin
+        wait_res(r);
+        if (r.outcome == FRES_REMOVED && r.entry == in_idx_t'(80 + k)) n++;
+      end
+      check(n == 16, $sformatf("far removals beside the sweep answered in order, %0d of 16", n));
+      drain = 1'b0;
+      tick(10);
+
+      // the answer at a second expiry does not wait for the sweep of the drain it starts
+      do_reset();
+      snp_q.delete();
+      frsp_q.delete();
+      fdat_q.delete();
+      err_q.delete();
+      x = longint'(FILTER_SETS) * 12 + 33;
+      far_read(1, 90, x, "second expiry fill");
+      local_snoop(FSNP_UNIQUE, 110, x);
+      wait_q_snp(m, ok);
+      entry = int'(m.tag);
+      tick(5);
+      expire(entry, started_count[entry]);
+      wait_q_snp(resent, ok);
+      check(ok && resent.opcode == LOP_SNP_UNIQUE && int'(resent.tag) == entry, "snoop sent again");
+      tick(5);
+      expire(entry, started_count[entry]);
+      accepted = cycle;
+      drain = 1'b1;
+      sweep_start = 1'b1;
+      tick();
+      sweep_start = 1'b0;
+      answered = 0;
+      for (int t = 0; t < 4 * FILTER_SETS && answered == 0; t++) begin
+        foreach (fdat_q[i]) if (fdat_q[i].id == 110) answered = cycle;
+        foreach (frsp_q[i]) if (frsp_q[i].id == 110) answered = cycle;
+        if (answered == 0) tick();
+      end
+      poisoned = 0;
+      foreach (fdat_q[i]) begin
+        if (fdat_q[i].opcode == DAT_SNP_DATA_I && fdat_q[i].id == 110 && fdat_q[i].poison == 2'b11)
+          poisoned++;
+      end
+      check(poisoned == 1 && answered != 0 && int'(answered - accepted) <= 16, $sformatf(
+            "second expiry answered with poison %0d cycles after the expiry", int'(answered - accepted)));
+      while (!sweep_done) tick();
+      tick(20);
+      drain = 1'b0;
+      tick(10);
+    end
+
     $display("tb_filter: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_filter failed");
     $finish;

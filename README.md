@@ -135,7 +135,7 @@ tracker's allocation count), which were not synthesized.
 
 | check | what runs |
 |---|---|
-| unit testbenches | link receive (two pool sizes, 128 and 32 entries, every consumer stalled in turn, header and data flits lost or damaged inside a burst), remote filter (four sizes, one with 16 snoop entries, with the eviction races), conflict unit (waiter order) |
+| unit testbenches | link receive (two pool sizes, 128 and 32 entries, every consumer stalled in turn, header and data flits lost or damaged inside a burst), remote filter (four sizes, one with 16 snoop entries, with the eviction races and drain snoops swept across the sweep), conflict unit (waiter order) |
 | register header | `sw/dcb_regs.h` against the register block |
 | two-socket testbench | directed cases in `dv/tests/cases/`, random traffic with backpressure, random contention on hot lines of both homes at link delays of 1, 20 and 100 cycles (with one-set, paired-WriteBack, held-snoop and imprecise-home variants, two heavy-load seeds that make caches cancel WriteBack data, and a link-down seed), directed cover-point tests (pool overrun, credits at zero, exhausted generations, repeated far tags, link down swept across chosen tracker states, each bridge reset alone), contention with a faulty far side (repeated tags, late answers, resent snoops, a far bridge that keeps its link enable low), directed meeting tests that sweep two events on one entry, line or set across each other cycle by cycle, late snoop data after a resent snoop, local-home snoops swept across the end of a back-invalidation, the bad-input stream with the fault matcher, registers over APB, latency and throughput, with the formal properties bound as concurrent assertions |
 | formal | SymbiYosys at small sizes: entries freed once (outbound tracker and CompAck table to depth 12, inbound tracker to depth 9), one transaction per line per direction (conflict unit, depth 9), transmit credits (k-induction), receive credit room and both pools (link receive depth 8, header pool depth 5), answer within the timeout bound from acceptance at the fabric port (outbound tracker with its request registers and timers, depth 30), snoop tracker freed once and a joined snoop keeps its entry (12 entries, depth 10), and mutant M34 equivalent to conflict port B under the outbound tracker's arrived rule (abc pdr, unbounded). |
@@ -147,9 +147,8 @@ tracker's allocation count), which were not synthesized.
 
 Tests that fail stay in the suite. Each is listed with its reason in
 `dv/tests/known_failures.list`; they run in CI and do not fail it. This
-revision is not releasable: timing at 575 MHz is not met, a hang of
-local-home snoops after a drain is open (below), only the registers have
-signed off in layout, and the gate-level test has not run.
+revision is not releasable: timing at 575 MHz is not met, only the
+registers have signed off in layout, and the gate-level test has not run.
 
 - A reset of a bridge alone, without a drain first, loses the lines of its
   socket that the far socket holds E. They read back later with the home's
@@ -193,16 +192,9 @@ signed off in layout, and the gate-level test has not run.
   `race_d100_s35_hold` failed the same way on this revision until its check
   learned to expect the second answer of a Cancel resent before the first
   answer arrived, as the specification allows.
-- Local-home snoops after a drain are answered only at the next link up
-  (`race_d20_s51_far_linkdown` trace, bridge 0: far reads finish their local
-  side in the drain, and home snoops at cycles 29526 and 29542 are answered
-  at 33557 and 33560). The specification's drain clears the filter, so such a
-  snoop must get SnpResp_I at once. This is a hang while the link stays down.
-  It is not fixed, and no test that fails only for it exists yet.
 - `race_heavy_s62_far_faults` fails because bridge 1 takes the link down at
   cycle 1556 with no injected cause, and local-home requests of both sockets
-  then never complete while the link stays down (first at cycle 20800), as
-  under the open hang of local-home snoops after a drain above.
+  then never complete while the link stays down (first at cycle 20800).
   `race_d20_s51_far_linkdown` fails only because its
   fault-free check counts the link-down records (cause 15) that the option
   causes on purpose. `race_d100_s65_far_faults_stall` fails because its
