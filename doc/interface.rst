@@ -1535,9 +1535,12 @@ local fabric and are not timed.
    * - a far response to a local request, or anything before it
      - ErrResp to the local requester. A Cancel follows when a ReadShared or
        ReadUnique had left on the link.
-   * - a far response to a local WriteBack that had left on the link
-     - ErrResp to the local requester, and the link is taken down. The far
-       bridge's drain then writes the line poisoned at its home.
+   * - a far response to a local WriteBack, or anything before it, while the
+       link is up
+     - ErrResp to the local requester, and the link is taken down, also when
+       the WriteBack has not left on the link, because the requester drops
+       its data while the far home still records this socket as owner. The
+       far bridge's drain then writes the line poisoned at its home.
    * - far WriteData
      - a poisoned line is written to the local home and the filter entry is
        removed
@@ -1548,8 +1551,8 @@ local fabric and are not timed.
    * - a far snoop response (second expiry)
      - described under `Unanswered snoops`_
 
-An outbound entry that expires before its message has left is answered
-without sending it, and needs no Cancel. A snoop-tracker entry whose snoop has
+An outbound entry or request that expires before its message has left is
+answered without sending it, and needs no Cancel. A snoop-tracker entry whose snoop has
 not left sends no SnpCancel on expiry. Its timer restarts and the expiry
 counts as the first, so a later expiry in the send queue or after the snoop
 has left is a second expiry, and one while the entry still waits on a lookup
@@ -1708,9 +1711,9 @@ The link goes down when ``i_link_up`` falls, or when the bridge takes it down
 by clearing ``CTRL.LINK_EN`` and driving ``o_link_en`` low. The bridge does so
 when an entry frees with every generation stale (generations exhausted), on a
 credit timeout (credit timeout), when a snoop-tracker entry expires a second
-time or cannot resend its snoop (timeout), and when a WriteBack that had left
-on the link times out (timeout), and on no other expiry. Either way a drain
-starts, and the bridge clears ``CTRL.LINK_EN`` at its start. ``o_link_en``
+time or cannot resend its snoop (timeout), and when a local WriteBack times
+out while the link is up, sent or not (timeout), and on no other expiry.
+Either way a drain starts, and the bridge clears ``CTRL.LINK_EN`` at its start. ``o_link_en``
 follows ``CTRL.LINK_EN`` and stays low until software sets it again. A write
 of 1 to ``CTRL.LINK_EN`` before the drain has finished is ignored, and the
 bridge's own clear wins over a write of 1 in the same cycle.

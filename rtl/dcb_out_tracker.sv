@@ -234,6 +234,23 @@ module dcb_out_tracker
   assign alloc_gen = gen_t'(gen_after(gen_r[next_idx], stale_r[next_idx]));
 
   assign at_once_comp = (req.opcode == FREQ_EVICT) || (req_expired && req_taken);
+
+  // An expired WriteBack that never left is answered ErrResp while the far home
+  // still records this socket as owner, so the link is taken down as for an
+  // entry whose WriteBack had left.
+  logic table_write_lost;
+  logic req_write_lost_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_write_lost_r <= 1'b0;
+    end else begin
+      req_write_lost_r <= at_once_fire && req_expired && link_up_r && !req_taken
+          && (req.opcode == FREQ_WRITE_BACK);
+    end
+  end
+
+  assign o_write_lost = table_write_lost || req_write_lost_r;
   assign at_once_rsp = '{
           opcode: at_once_comp ? FRSP_COMP : FRSP_ERR_RESP,
           id: req.id,
@@ -625,7 +642,7 @@ module dcb_out_tracker
       .o_stale_set_valid(o_stale_set_valid),
       .o_stale_set_idx(o_stale_set_idx),
       .o_stale_set_gen(o_stale_set_gen),
-      .o_write_lost(o_write_lost),
+      .o_write_lost(table_write_lost),
       .o_stale_clear_valid(o_stale_clear_valid),
       .o_stale_clear_idx(o_stale_clear_idx),
       .o_stale_clear_gen(o_stale_clear_gen),

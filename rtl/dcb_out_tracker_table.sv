@@ -261,11 +261,17 @@ module dcb_out_tracker_table
 
   assign stale_set = (expire_hit & expire_sent) != '0;
 
-  // a WriteBack that left and timed out may have lost its line, so the link goes down
+  // A WriteBack that times out, sent or waiting on another entry, is answered
+  // ErrResp while the far home still records this socket as owner, so the link
+  // goes down. One parked while the link was down has had its line poisoned by
+  // the far drain already.
   always_comb begin
     write_lost = 1'b0;
     for (int e = 0; e < TRACKER_DEPTH; e++) begin
-      if (expire_hit[e] && expire_sent[e] && (op_r[e] == FREQ_WRITE_BACK)) write_lost = 1'b1;
+      if (expire_hit[e] && (expire_sent[e] || (state_r[e] == ENT_WAIT))
+          && (op_r[e] == FREQ_WRITE_BACK)) begin
+        write_lost = 1'b1;
+      end
     end
   end
 
