@@ -1047,8 +1047,10 @@ delivered poisoned while still taking its flit.
 A flit received with ``i_link_rx_err`` high is logged as a flagged flit. A
 flagged header flit is dropped whole, after it has cut short any burst in
 progress. A flagged flit that is not a header flit is taken as the next data
-flit and delivered poisoned when data is expected, and the rest of its burst
-is not affected. When no data is expected it is dropped.
+flit and delivered poisoned when data is expected, and every remaining data
+flit of its burst is also delivered poisoned while still taking its flit,
+because the flagged flit may have been an interleaved header flit that
+reseeded the far scrambler. When no data is expected it is dropped.
 
 A poisoned delivery sets both poison bits and carries zero data. A data flit
 passes the sync and control CRC tests by chance one time in 2\ :sup:`40`.
@@ -1521,7 +1523,9 @@ snoop-tracker entry starts when its snoop is accepted or its
 back-invalidation created, runs in every state, and stops when the far snoop
 response has been decoded. An entry that has taken late SnpRespData of
 its first snoop (see `Generations`_) keeps its timer running until the resent
-snoop is answered. An expiry that reaches an entry whose timer has stopped is
+snoop is answered, and one that keeps a dataless answer while its first
+generation is marked stale keeps it running until that generation's
+SnpCancelAck or late data. An expiry that reaches an entry whose timer has stopped is
 ignored. Far-request entries time only their wait for
 far WriteData. CompAck-table entries and far-snoop entries wait only on the
 local fabric and are not timed.

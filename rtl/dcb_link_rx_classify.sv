@@ -330,7 +330,8 @@ module dcb_link_rx_classify
       end else if (take_data) begin
         expect_r <= expect_r - 1'b1;
         pos_r    <= pos_r + 1'b1;
-        if (!i_err && cur_line.kept && check_bad) poison_rest_r <= 1'b1;
+        // a flagged flit may be a damaged interleaved header that reseeded the far scrambler
+        if (i_err || (cur_line.kept && check_bad)) poison_rest_r <= 1'b1;
       end
 
       if (cut) begin
