@@ -393,7 +393,9 @@ module dcb_out_tracker_table
       if (i_drain && ((state_nxt[e] == ENT_WAIT) || (state_nxt[e] == ENT_READ)
                       || (state_nxt[e] == ENT_WRITE) || (state_nxt[e] == ENT_PARKED))) begin
         answer_set[e]  = 1'b1;
-        answer_comp[e] = op_r[e] == FREQ_WRITE_BACK;
+        // an entry allocated in this cycle has its opcode only at the request
+        answer_comp[e] = alloc_hit[e] ? (i_req.opcode == FREQ_WRITE_BACK)
+                                      : (op_r[e] == FREQ_WRITE_BACK);
         state_nxt[e]   = (state_nxt[e] == ENT_WAIT) ? ENT_WAIT_ANSWERED : ENT_ANSWER;
       end
 

@@ -1215,7 +1215,7 @@ module tb_link_rx #(
       expect_line(3'd3, s[0].ltag[j], s[0].lgen[j], 2'b11, '0, fn, 1'b0);
     end
 
-    // flagged data flit is delivered poisoned
+    // flagged data flit is delivered poisoned, and so is the rest of its burst
     s[0] = grp_slot(3'd5, 2, 8'd100);
     fn   = send_hdr(s, no_opt(), 1'b0, 1'b1);
     count_lines_parsed(s);
@@ -1224,7 +1224,7 @@ module tb_link_rx #(
     expect_err(ERR_FLAGGED_FLIT, next_fn - 1, 1'b1, 8'd0, 3'd0);
     expect_line(3'd5, s[0].ltag[0], s[0].lgen[0], 2'b11, '0, fn, 1'b0);
     send_data(s[0].ldata[1], 1'b0);
-    expect_line(3'd5, s[0].ltag[1], s[0].lgen[1], s[0].lpois[1], s[0].ldata[1], fn, 1'b0);
+    expect_line(3'd5, s[0].ltag[1], s[0].lgen[1], 2'b11, '0, fn, 1'b0);
 
     // header flit where data is expected, with data: the burst is cut short
     s[0] = grp_slot(3'd1, 5, 8'd110);
