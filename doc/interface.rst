@@ -1650,14 +1650,16 @@ of the line between the local answer and the end of its own drain flush.
 Link down and drain
 ~~~~~~~~~~~~~~~~~~~
 
-The link goes down when ``i_link_up`` falls, or when the bridge takes it down
-by clearing ``CTRL.LINK_EN`` and driving ``o_link_en`` low. The bridge does so
-when generations are exhausted, on a credit timeout, on a second snoop expiry,
-and when a WriteBack that had left on the link times out. Either way a drain
-starts, and the bridge clears ``CTRL.LINK_EN`` at its start. ``o_link_en``
-follows ``CTRL.LINK_EN`` and stays low until software sets it again. A write
-of 1 to ``CTRL.LINK_EN`` before the drain has finished is ignored, and the
-bridge's own clear wins over a write of 1 in the same cycle.
+A drain starts when ``i_link_up`` falls, when software clears
+``CTRL.LINK_EN``, and when the bridge takes the link down itself. The bridge
+takes the link down when generations are exhausted, on a credit timeout, on a
+second snoop expiry, and when a WriteBack that had left on the link times out.
+At the start of every drain ``o_link_en`` falls and the bridge clears
+``CTRL.LINK_EN``. From then on nothing is sent and received flits are
+ignored, also while the link controller still holds ``i_link_up`` high.
+``o_link_en`` follows ``CTRL.LINK_EN`` and stays low until software sets it
+again. A write of 1 to ``CTRL.LINK_EN`` before the drain has finished is
+ignored, and the bridge's own clear wins over a write of 1 in the same cycle.
 
 The transmitter keeps its queued messages while the link is down, and only
 the drain discards them. A message queued while ``CTRL.LINK_EN`` is 1 and the
@@ -1696,8 +1698,10 @@ The drain runs these steps:
 7. Stale marks clear, transmit credit counters clear, and the scrambler
    returns to its seed.
 
-When the flush is done, the sweep has finished and ``i_link_up`` is low,
-``STATUS.QUIESCED`` is set and link enable can be set again. While
+The drain has finished when the flush is done, the sweep has finished and
+``i_link_up`` is low. A drain that started while ``i_link_up`` was high
+therefore waits for it to fall. Only then is ``STATUS.QUIESCED`` set, and only
+then can link enable be set again. While
 ``CTRL.LINK_EN`` is 0, a local ReadShared, ReadUnique or WriteBack is answered
 ErrResp at once without an entry. While it is 1 and the link is not yet up,
 local requests are accepted and wait, each bounded by its timer. A
@@ -1713,8 +1717,9 @@ While ``CTRL.QUIESCE`` is 1, the bridge takes no new local request into its
 trackers and takes no far request out of its receive pool. Requests already
 accepted at the request port wait there. Snoops, responses and data still
 flow, and every transaction in flight completes. ``STATUS.QUIESCED`` is set
-when no transaction is in flight in either tracker, the CompAck table or the
-snoop tracker. Clearing ``CTRL.QUIESCE`` resumes service.
+when no drain is running and no transaction is in flight in either tracker,
+the CompAck table or the snoop tracker. Clearing ``CTRL.QUIESCE`` resumes
+service.
 
 Error causes
 ------------
@@ -1964,7 +1969,9 @@ WC (any write clears) and RP (read pops).
      - ``QUIESCED``
      - RO
      - 1
-     - nothing in flight, and quiesce requested or link enable low
+     - no drain running and nothing in flight, with ``CTRL.QUIESCE`` 1, or with
+       ``CTRL.LINK_EN`` 0 and ``i_link_up`` low. After a clear of
+       ``CTRL.LINK_EN`` it is set only once the drain has finished.
    * - ``STATUS``
      - [3]
      - ``FLUSH``

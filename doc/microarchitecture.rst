@@ -988,10 +988,12 @@ reaches the log. The pop therefore acts one cycle
 after the read of ``ERR_LOG_HEAD1``, and the next APB transfer, which starts
 at least two cycles after it, already sees the new head.
 
-The drain sequencer stops the transmitter, asks the trackers to finish their
-entries, sweeps the filter one set per cycle through the write queue, raises
-the fabric flush, and reports quiesced when all steps have finished and link
-up is low. Under quiesce, quiesced is reported no earlier than three cycles
+A drain starts at the fall of link up, at a software clear of link enable
+(seen as link enable high in the sequencer while the register reads 0) and at
+containment's own take-down. The drain sequencer stops the transmitter, asks
+the trackers to finish their entries, sweeps the filter one set per cycle
+through the write queue, raises the fabric flush, and reports quiesced when
+all steps have finished and link up is low. Under quiesce, quiesced is reported no earlier than three cycles
 after the hold rose, because the outbound tracker registers the hold once more
 and a request it took meanwhile must show in its idle output. With link
 enable low, the same three cycles are counted from its fall, because the

@@ -43,11 +43,13 @@ module dcb_contain_drain
   logic lock_r;
   logic boot_r;
   logic fell;
+  logic cleared;
   logic start;
 
-  // the link falls, or containment takes it down
-  assign fell  = link_up_r && !i_link_up;
-  assign start = (state_r == DR_IDLE) && (fell || i_take_down);
+  // the link falls, software clears link enable, or containment takes the link down
+  assign fell    = link_up_r && !i_link_up;
+  assign cleared = link_en_r && !i_cfg_link_en;
+  assign start   = (state_r == DR_IDLE) && (fell || cleared || i_take_down);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) link_up_r <= 1'b0;
@@ -115,7 +117,8 @@ module dcb_contain_drain
 
   // Quiesced is reported only once the hold or the low link enable has passed the
   // outbound tracker's own register and a request taken in the cycle before it
-  // shows in the idle inputs.
+  // shows in the idle inputs. With link enable low it also waits for the link to
+  // be down, because a drain ends only then.
   logic [1:0] hold_seen_r;
   logic [1:0] link_off_r;
 
@@ -130,7 +133,8 @@ module dcb_contain_drain
       hold_seen_r <= {hold_seen_r[0], o_hold_new && i_cfg_quiesce};
       link_off_r <= {link_off_r[0], !link_en_r};
       o_quiesced  <= (state_nxt == DR_IDLE) && i_idle
-                     && ((i_cfg_quiesce && hold_seen_r[1]) || (!link_en_r && (link_off_r == '1)));
+                     && ((i_cfg_quiesce && hold_seen_r[1])
+                         || (!link_en_r && (link_off_r == '1) && !i_link_up));
     end
   end
 
@@ -159,6 +163,10 @@ module dcb_contain_drain
     @(posedge i_clk) disable iff (!i_rst_n) o_draining |-> !o_quiesced;
   endproperty
 
+  property p_clear_drains;
+    @(posedge i_clk) disable iff (!i_rst_n) cleared |=> o_draining;
+  endproperty
+
   a_enable_low_in_drain :
   assert property (p_enable_low_in_drain);
   a_flush_held :
@@ -171,5 +179,7 @@ module dcb_contain_drain
   assert property (p_enable_low_in_boot);
   a_not_quiesced_in_drain :
   assert property (p_not_quiesced_in_drain);
+  a_clear_drains :
+  assert property (p_clear_drains);
 
 endmodule
