@@ -83,9 +83,10 @@ Every internal stream is valid/ready with the payload stable while valid is
 high and ready low. Fault records (``err_rec_t``) go from each unit to
 containment, at most one per cycle per unit and without ready. A unit that
 finds two faults in one cycle queues the second internally. Link receive,
-link transmit and the snoop tracker pulse ``o_err_lost`` (nets
-``link_rx_err_lost``, ``link_tx_err_lost`` and ``flt_err_lost``) once for
-every record dropped from their own queues.
+link transmit, the outbound tracker and the snoop tracker report on
+``o_err_lost`` (nets ``link_rx_err_lost``, ``link_tx_err_lost``,
+``out_err_lost`` and ``flt_err_lost``) the number of records dropped from
+their own queues, in the cycle after the drops.
 
 .. list-table::
    :header-rows: 1
@@ -358,8 +359,8 @@ been judged. A late CompData or SnpRespData therefore always meets its stale
 mark, and a stalled inbound tracker never delays a CancelAck.
 
 A fault record that finds its lane queue full is dropped. The number dropped
-in a cycle is added to a saturating backlog that pulses ``o_err_lost`` once per
-cycle until it is empty, so containment can count every lost record.
+in a cycle is registered and reported on ``o_err_lost``, and containment adds
+it to the lost count.
 
 Link transmit
 -------------
@@ -407,13 +408,25 @@ one cycle to the credit loop.
 
 Excess credit and credit-wait records wait in a small count per credit type
 and class, drained one per cycle. A record that finds its count full is
-dropped and reported on ``o_err_lost`` through the same saturating backlog as
-in link receive.
+dropped and reported on ``o_err_lost`` as in link receive.
 
 While the link is down, messages stay in their queues. Only a drain discards
 them, paced as on a live link, and every discarded data message is reported
 on the data-flit-sent stream (``o_sent``) so that its tracker entry finishes
 as if the flit had left.
+
+The REQ send queue keeps a withdrawn bit per message. The outbound tracker
+sets it at the push, from its stale mask, for a request whose entry has
+expired and for a Cancel whose mark has cleared. Later, the tracker's
+registered stale set and CancelAck clear events set it by tag and generation,
+because they change the mask in the same cycle. The head window ends before
+the first withdrawn message, and after a Cancel so that at most one Cancel
+leaves per cycle. A withdrawn message at the head is dropped in a cycle
+without a take. A dropped request is reported to the tracker and to
+containment, which clear its mark, and its Cancels are withdrawn in the queue
+at once and at the push for the next two cycles, until the cleared mask
+reaches the push. Every Cancel taken into a flit is reported to containment
+as sent. During a drain the head is not checked and nothing is reported.
 
 Trackers
 --------

@@ -105,10 +105,10 @@ module dcb_contain
     input err_rec_t i_filter_err,
 
     // records dropped at a unit's own full queue
-    input logic [OUT_LOST_W-1:0] i_out_err_lost,
-    input logic                  i_tx_err_lost,
-    input logic                  i_rx_err_lost,
-    input logic                  i_filter_err_lost,
+    input logic [   OUT_LOST_W-1:0] i_out_err_lost,
+    input logic [    TX_LOST_W-1:0] i_tx_err_lost,
+    input logic [    RX_LOST_W-1:0] i_rx_err_lost,
+    input logic [FILTER_LOST_W-1:0] i_filter_err_lost,
 
     // records for the cause counters, and the log
     output logic                       o_rec_valid,
@@ -337,7 +337,9 @@ module dcb_contain
   end
 
   // unit losses, summed a cycle ahead of the lost count
-  localparam int unsigned UNIT_LOST_W = 3;
+  localparam int unsigned UNIT_LOST_W = $clog2(
+      (1 << OUT_LOST_W) + (1 << TX_LOST_W) + (1 << RX_LOST_W) + (1 << FILTER_LOST_W) - 3
+  );
 
   logic [UNIT_LOST_W-1:0] unit_lost_r;
 

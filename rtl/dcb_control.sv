@@ -87,10 +87,10 @@ module dcb_control
     // error records
     input logic           i_rx_err_valid,
     input err_rec_t       i_rx_err,
-    input logic           i_rx_err_lost,
+    input logic     [RX_LOST_W-1:0] i_rx_err_lost,
     input logic           i_tx_err_valid,
     input err_rec_t       i_tx_err,
-    input logic           i_tx_err_lost,
+    input logic     [TX_LOST_W-1:0] i_tx_err_lost,
     input logic           i_out_err_valid,
     input err_rec_t       i_out_err,
     input logic     [1:0] i_out_err_lost,
@@ -98,7 +98,7 @@ module dcb_control
     input err_rec_t       i_in_err,
     input logic           i_filter_err_valid,
     input err_rec_t       i_filter_err,
-    input logic           i_filter_err_lost,
+    input logic     [FILTER_LOST_W-1:0] i_filter_err_lost,
 
     // occupancy and counters
     input msg_step_t [                  NUM_CLASSES-1:0] i_rx_count,

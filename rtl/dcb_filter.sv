@@ -84,7 +84,7 @@ module dcb_filter
     output logic       [BUSY_W-1:0] o_busy,
     output logic                    o_err_valid,
     output err_rec_t                o_err,
-    output logic                    o_err_lost
+    output logic [FILTER_LOST_W-1:0] o_err_lost
 );
 
   localparam int unsigned SET_BITS = WORDS_PER_SET * WAYS_PER_WORD * WAY_W;

@@ -91,7 +91,7 @@ module dcb_filter_snoop
     output logic       [COUNT_W-1:0] o_busy,
     output logic                     o_err_valid,
     output err_rec_t                 o_err,
-    output logic                     o_err_lost
+    output logic [FILTER_LOST_W-1:0] o_err_lost
 );
 
   localparam int unsigned SNOOP_FREE_MIN = FLOOR + 2;

@@ -59,7 +59,7 @@ module dcb_filter_snoop_link
     input  logic     [DEPTH-1:0] i_exhausted,
     output logic                 o_err_valid,
     output err_rec_t             o_err,
-    output logic                 o_err_lost
+    output logic [FILTER_LOST_W-1:0] o_err_lost
 );
 
   localparam int unsigned ERR_DEPTH = 2;
@@ -453,7 +453,7 @@ module dcb_filter_snoop_link
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_drop_count(err_drops),
-      .o_lost      (o_err_lost)
+      .o_lost_count(o_err_lost)
   );
 
   always_comb begin
@@ -482,7 +482,7 @@ module dcb_filter_snoop_link
   endproperty
 
   property p_err_lost;
-    @(posedge i_clk) disable iff (!i_rst_n) (err_drops != '0) |=> o_err_lost;
+    @(posedge i_clk) disable iff (!i_rst_n) (err_drops != '0) |=> (o_err_lost == $past(err_drops));
   endproperty
 
   a_tx_stable :

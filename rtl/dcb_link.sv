@@ -54,7 +54,7 @@ module dcb_link
     output msg_step_t [NUM_CLASSES-1:0] o_rx_count,
     output logic                        o_rx_err_valid,
     output err_rec_t                    o_rx_err,
-    output logic                        o_rx_err_lost,
+    output logic        [RX_LOST_W-1:0] o_rx_err_lost,
 
     // transmit queues
     input  logic     i_tx_req_valid,
@@ -79,7 +79,7 @@ module dcb_link
     output msg_step_t [NUM_CLASSES-1:0] o_tx_count,
     output logic                        o_tx_err_valid,
     output err_rec_t                    o_tx_err,
-    output logic                        o_tx_err_lost
+    output logic        [TX_LOST_W-1:0] o_tx_err_lost
 );
 
   // containment controls
@@ -123,7 +123,7 @@ module dcb_link
   mark_t [NUM_MARKS-1:0] rx_mark;
   logic rx_err_valid;
   err_rec_t rx_err;
-  logic link_rx_err_lost;
+  logic [RX_LOST_W-1:0] link_rx_err_lost;
   msg_step_t [NUM_CLASSES-1:0] rx_count;
 
   dcb_link_rx u_link_rx (
@@ -213,7 +213,7 @@ module dcb_link
   tx_sent_t tx_sent;
   logic tx_err_valid;
   err_rec_t tx_err;
-  logic link_tx_err_lost;
+  logic [TX_LOST_W-1:0] link_tx_err_lost;
   msg_step_t [NUM_CLASSES-1:0] tx_count;
 
   assign tx_req_valid = i_tx_req_valid;

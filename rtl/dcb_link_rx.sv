@@ -57,7 +57,7 @@ module dcb_link_rx
 
     output logic     o_err_valid,
     output err_rec_t o_err,
-    output logic     o_err_lost
+    output logic     [RX_LOST_W-1:0] o_err_lost
 );
 
   localparam int unsigned SUM_W = 5;

@@ -13,7 +13,7 @@ module dcb_link_rx_err
 
     output logic     o_err_valid,
     output err_rec_t o_err,
-    output logic     o_err_lost
+    output logic     [RX_LOST_W-1:0] o_err_lost
 );
 
   localparam int unsigned REC_W = $bits(err_rec_t);
@@ -60,7 +60,7 @@ module dcb_link_rx_err
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_drop_count(drops),
-      .o_lost      (o_err_lost)
+      .o_lost_count(o_err_lost)
   );
 
   dcb_rr_arb #(

@@ -48,7 +48,7 @@ module dcb_link_tx
 
     output logic     o_err_valid,
     output err_rec_t o_err,
-    output logic     o_err_lost
+    output logic     [TX_LOST_W-1:0] o_err_lost
 );
 
   localparam int unsigned SEQ_W = $clog2(DATA_DEPTH) + 2;
@@ -347,7 +347,7 @@ module dcb_link_tx
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_drop_count(event_drops),
-      .o_lost      (o_err_lost)
+      .o_lost_count(o_err_lost)
   );
 
   dcb_rr_arb #(

@@ -164,7 +164,7 @@ module dcb_local
     output err_rec_t       o_in_err,
     output logic           o_filter_err_valid,
     output err_rec_t       o_filter_err,
-    output logic           o_filter_err_lost,
+    output logic     [FILTER_LOST_W-1:0] o_filter_err_lost,
 
     // occupancy and counters
     output logic [      $clog2(TRACKER_DEPTH+1)-1:0] o_out_occ,

@@ -473,4 +473,9 @@ package dcb_pkg;
       rsp_floor: POOL_CNT_W'(CLASS_FLOOR_DEFAULT)
   };
 
+  // error records a unit can drop in one cycle
+  localparam int unsigned RX_LOST_W = $clog2(NUM_SLOTS + 2);
+  localparam int unsigned TX_LOST_W = $clog2(NUM_CREDIT_TYPES + NUM_HDR_CLASSES + 2);
+  localparam int unsigned FILTER_LOST_W = 2;
+
 endpackage

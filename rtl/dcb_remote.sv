@@ -97,7 +97,7 @@ module dcb_remote
     input  gen_t                    i_expire_count,
     output logic                    o_err_valid,
     output err_rec_t                o_err,
-    output logic                    o_err_lost
+    output logic [FILTER_LOST_W-1:0] o_err_lost
 );
 
   // inbound tracker side
@@ -232,7 +232,7 @@ module dcb_remote
   gen_t snp_expire_count;
   logic flt_err_valid;
   err_rec_t flt_err;
-  logic flt_err_lost;
+  logic [FILTER_LOST_W-1:0] flt_err_lost;
 
   assign contain_drain_req = i_drain;
   assign contain_clear_stale = i_clear_stale;

@@ -126,7 +126,7 @@ module dcb_top
   mark_t     [  NUM_MARKS-1:0] rx_mark;
   logic                        rx_err_valid;
   err_rec_t                    rx_err;
-  logic                        link_rx_err_lost;
+  logic        [RX_LOST_W-1:0] link_rx_err_lost;
   msg_step_t [NUM_CLASSES-1:0] rx_count;
 
   // containment controls shared by the link and the local side
@@ -158,7 +158,7 @@ module dcb_top
   tx_sent_t                    tx_sent;
   logic                        tx_err_valid;
   err_rec_t                    tx_err;
-  logic                        link_tx_err_lost;
+  logic        [TX_LOST_W-1:0] link_tx_err_lost;
   msg_step_t [NUM_CLASSES-1:0] tx_count;
 
   dcb_link u_link (
@@ -245,7 +245,7 @@ module dcb_top
   logic [$clog2(SNOOP_TRACKER_DEPTH+1)-1:0] flt_busy;
   logic flt_err_valid;
   err_rec_t flt_err;
-  logic flt_err_lost;
+  logic [FILTER_LOST_W-1:0] flt_err_lost;
   logic flt_drained;
 
   // entry timers

@@ -22,3 +22,6 @@ lint_off -rule UNUSEDPARAM -file "*dcb_pkg.sv" -match "*not used: 'MAX_DATA_PER_
 lint_off -rule UNUSEDPARAM -file "*dcb_pkg.sv" -match "*not used: 'COMPACT_LINE_W'"
 lint_off -rule UNUSEDPARAM -file "*dcb_pkg.sv" -match "*not used: 'SCRAMBLE_SEED'"
 lint_off -rule UNUSEDPARAM -file "*dcb_pkg.sv" -match "*not used: 'NUM_MARKS'"
+lint_off -rule UNUSEDPARAM -file "*dcb_pkg.sv" -match "*not used: 'RX_LOST_W'"
+lint_off -rule UNUSEDPARAM -file "*dcb_pkg.sv" -match "*not used: 'TX_LOST_W'"
+lint_off -rule UNUSEDPARAM -file "*dcb_pkg.sv" -match "*not used: 'FILTER_LOST_W'"

@@ -63,7 +63,7 @@ module tb_link_rx #(
   mark_t [NUM_MARKS-1:0] mark;
   logic err_valid;
   err_rec_t err;
-  logic err_lost;
+  logic [RX_LOST_W-1:0] err_lost;
   int lost_total;
 
   assign pool_cfg = POOL_CFG_DEFAULT;
@@ -601,7 +601,7 @@ module tb_link_rx #(
       if (dat_in_valid && dat_in_ready) check_dat("dat_in", q_dat_in, dat_in);
       if (dat_snp_valid && dat_snp_ready) check_dat("dat_snp", q_dat_snp, dat_snp);
       if (err_valid) err_got.push_back(err);
-      if (err_lost) lost_total++;
+      lost_total += int'(err_lost);
       for (int t = 0; t < 5; t++) ret_total[t] += int'(crd_ret[3*t+:3]);
     end
   end
