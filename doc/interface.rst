@@ -1506,7 +1506,8 @@ local fabric and are not timed.
    * - a far response to a local request, or anything before it
      - ErrResp to the local requester. A Cancel follows when a ReadShared or
        ReadUnique had left on the link.
-   * - a far response to a local WriteBack that had left on the link
+   * - a far response to a local WriteBack that had left on the link or was
+       queued for it
      - ErrResp to the local requester, and the link is taken down. The far
        bridge's drain then writes the line poisoned at its home.
    * - far WriteData
@@ -1518,8 +1519,10 @@ local fabric and are not timed.
    * - a far snoop response (second expiry)
      - described under `Unanswered snoops`_
 
-An entry that expires before its message has left is answered without
-sending it, and needs no Cancel.
+A message has left once link transmit has taken it from its send queue into
+a flit. An entry that expires before its message has left is answered
+without sending it, and needs no Cancel. A request already in the REQ send
+queue is withdrawn there and never leaves.
 
 Generations
 ~~~~~~~~~~~
@@ -1527,8 +1530,10 @@ Generations
 Every outbound and snoop-tracker entry carries a 3-bit generation that
 advances on each allocation. When an entry expires after its message has
 left, its generation is marked stale in a mask per entry, and allocation
-skips stale generations. A stale mark clears only at the matching CancelAck or
-SnpCancelAck, or at link down. A response whose generation is marked stale is
+skips stale generations. A request still in the REQ send queue at expiry is
+marked too, and its mark clears when the request is withdrawn there. Otherwise
+a stale mark clears only at the matching CancelAck or SnpCancelAck, or at link
+down. A response whose generation is marked stale is
 dropped and logged as a late response, and the mark stays. When an entry
 frees and all of its generations are marked stale, generations exhausted is
 logged and the link is taken down.
@@ -1597,10 +1602,19 @@ writes a poisoned line. A far snoop completes at the local caches and its
 result is discarded. The CancelAck or SnpCancelAck echoes the tag and
 generation and is sent after every message already queued for that
 transaction has left. A Cancel that names no live transaction is answered at
-once, after any such queued message. A Cancel without an answer is sent again
-after a further timeout, until it is answered or the link goes down. The
-resend timer is kept per entry and restarts whenever the entry gets a new
-stale mark.
+once, after any such queued message.
+
+A Cancel without an answer is sent again a timeout after its last copy left,
+until it is answered or the link goes down. The resend timer is kept per
+outbound entry, and a resend covers every generation of the entry that is
+still marked stale. Once the CancelAck has cleared the mark, no further copy
+is sent and a copy still queued is withdrawn. The mark clears 6 cycles after
+the CancelAck's header flit is received (``i_link_rx_valid``), later by every
+cycle in which the CancelAck waits behind messages received before it, and a
+copy already taken for sending can still leave on the link up to 4 cycles
+after that. The far bridge answers such a copy again, and that answer is
+logged as a duplicate response, or as an orphan response once the entry is
+in use again.
 
 Poisoning
 ~~~~~~~~~

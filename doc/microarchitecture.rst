@@ -508,7 +508,8 @@ by another unit is a register. A CancelAck waits while the data
 skid holds a message in its spare as well as one at its output, because both
 arrived before it. A Cancel is taken into a register before it meets the REQ
 output, and it is dropped there when its stale mark has cleared in the
-meantime. The events for containment (timer start and stop, stale set and
+meantime. The REQ output carries the withdrawn bit for the send queue,
+formed from the stale mask and the message at the output. The events for containment (timer start and stop, stale set and
 clear, WriteBack lost) leave from registers, one cycle after the update that
 caused them. A stale set in the cycle of the drain's clear is dropped, as it
 is in the entry table.
@@ -1013,6 +1014,14 @@ enable low, the same three cycles are counted from its fall, because the
 tracker registers link enable too. SnpCancel and
 the snoop-tracker stale marks are kept in the filter, so containment schedules
 Cancels for the outbound tracker only.
+
+The Cancel schedule mirrors the outbound stale masks. The first copy of each
+mark goes through a small queue, and the per-entry resend timer is stopped
+when a copy is handed to the tracker and restarted when link transmit reports
+it sent. A mark that finds the queue full starts the timer at once. A copy
+whose mark has cleared, or clears in the same cycle, is dropped before the
+handover, and a cleared mark that leaves others restarts the timer, because
+a copy withdrawn later never reports as sent.
 
 RAM mapping
 -----------

@@ -52,6 +52,8 @@ module dcb_link_tx_harness
       .i_req_valid    (i_req_valid),
       .o_req_ready    (),
       .i_req          (msg_hdr_t'(i_req)),
+      .i_req_check    ('0),
+      .o_req_report   (),
       .i_snp_valid    (i_snp_valid),
       .o_snp_ready    (),
       .i_snp          (msg_hdr_t'(i_snp)),

@@ -36,6 +36,8 @@ module tb_link_rx;
       .i_req_valid    (msg_valid[0]),
       .o_req_ready    (),
       .i_req          (msg[0]),
+      .i_req_check    ('0),
+      .o_req_report   (),
       .i_snp_valid    (msg_valid[1]),
       .o_snp_ready    (),
       .i_snp          (msg[1]),

@@ -72,6 +72,7 @@ module dcb_contain
     input  logic             i_out_cancel_ready,
     output logic [IDX_W-1:0] o_out_cancel_idx,
     output gen_t             o_out_cancel_gen,
+    input  req_report_t      i_out_req_report,
 
     // snoop-tracker entry timers; a resent snoop starts with the resend flag
     input  logic                                i_snp_start_valid,
@@ -214,6 +215,8 @@ module dcb_contain
       .i_stop_valid  (i_out_stop_valid),
       .i_stop_idx    (i_out_stop_idx),
       .i_stop_all    (1'b0),
+      .i_restart_valid('0),
+      .i_restart_idx ('0),
       .o_expire_valid(o_out_expire_valid),
       .i_expire_ready(1'b1),
       .o_expire_idx  (o_out_expire_idx),
@@ -248,6 +251,8 @@ module dcb_contain
       .i_stop_valid  (i_snp_stop_valid),
       .i_stop_idx    (i_snp_stop_idx),
       .i_stop_all    (1'b0),
+      .i_restart_valid('0),
+      .i_restart_idx ('0),
       .o_expire_valid(o_snp_expire_valid),
       .i_expire_ready(1'b1),
       .o_expire_idx  (o_snp_expire_idx),
@@ -273,6 +278,8 @@ module dcb_contain
       .i_stop_valid  (i_in_stop_valid),
       .i_stop_idx    (i_in_stop_idx),
       .i_stop_all    (1'b0),
+      .i_restart_valid('0),
+      .i_restart_idx ('0),
       .o_expire_valid(o_in_expire_valid),
       .i_expire_ready(1'b1),
       .o_expire_idx  (o_in_expire_idx),
@@ -305,6 +312,7 @@ module dcb_contain
       .i_cancel_ready     (i_out_cancel_ready),
       .o_cancel_idx       (o_out_cancel_idx),
       .o_cancel_gen       (o_out_cancel_gen),
+      .i_report           (i_out_req_report),
       .o_exhausted_valid  (out_exhausted_valid),
       .o_exhausted_idx    (out_exhausted_idx),
       .o_busy             (out_cancel_busy_unused)

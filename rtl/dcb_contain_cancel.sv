@@ -28,6 +28,9 @@ module dcb_contain_cancel
     output logic [IDX_W-1:0] o_cancel_idx,
     output gen_t             o_cancel_gen,
 
+    // withdrawn requests and Cancels sent, from link transmit
+    input req_report_t i_report,
+
     output logic             o_exhausted_valid,
     output logic [IDX_W-1:0] o_exhausted_idx,
     output logic             o_busy
@@ -42,32 +45,47 @@ module dcb_contain_cancel
 
   localparam int unsigned CANCEL_W = $bits(cancel_t);
 
-  // mirrored stale masks
+  // Mirrored stale masks. A mark also clears when its request is withdrawn from the
+  // send queue, which the tracker's own mask takes in the same cycle.
   gen_mask_t [DEPTH-1:0] stale_r;
+  gen_mask_t [DEPTH-1:0] stale_nxt;
+  logic [IDX_W-1:0] withdraw_idx;
+  logic withdraw_valid;
   gen_mask_t clear_mask;
   gen_mask_t set_mask;
+  gen_mask_t withdraw_mask;
   gen_mask_t set_after;
   gen_mask_t clear_after;
+  gen_mask_t withdraw_after;
+
+  // a withdrawal after a faulty early CancelAck finds its mark already clear
+  assign withdraw_idx = IDX_W'(i_report.withdrawn.tag);
+  assign withdraw_valid = i_report.withdrawn.valid
+      && stale_r[withdraw_idx][i_report.withdrawn.gen];
 
   always_comb begin
     clear_mask = '0;
-    set_mask   = '0;
+    set_mask = '0;
+    withdraw_mask = '0;
     if (i_stale_clear_valid) clear_mask[i_stale_clear_gen] = 1'b1;
     if (i_stale_set_valid) set_mask[i_stale_set_gen] = 1'b1;
-    set_after = stale_r[i_stale_set_idx] | set_mask;
-    if (i_stale_clear_valid && (i_stale_clear_idx == i_stale_set_idx)) begin
-      set_after = (stale_r[i_stale_set_idx] & ~clear_mask) | set_mask;
+    if (withdraw_valid) withdraw_mask[i_report.withdrawn.gen] = 1'b1;
+    for (int e = 0; e < DEPTH; e++) begin
+      stale_nxt[e] = stale_r[e];
+      if (i_stale_clear_valid && (i_stale_clear_idx == IDX_W'(e))) begin
+        stale_nxt[e] = stale_nxt[e] & ~clear_mask;
+      end
+      if (withdraw_valid && (withdraw_idx == IDX_W'(e))) stale_nxt[e] = stale_nxt[e] & ~withdraw_mask;
+      if (i_stale_set_valid && (i_stale_set_idx == IDX_W'(e))) stale_nxt[e] = stale_nxt[e] | set_mask;
     end
-    clear_after = stale_r[i_stale_clear_idx] & ~clear_mask;
+    set_after = stale_nxt[i_stale_set_idx];
+    clear_after = stale_nxt[i_stale_clear_idx];
+    withdraw_after = stale_nxt[withdraw_idx];
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear_all) begin
-      stale_r <= '0;
-    end else begin
-      if (i_stale_clear_valid) stale_r[i_stale_clear_idx] <= clear_after;
-      if (i_stale_set_valid) stale_r[i_stale_set_idx] <= set_after;
-    end
+    if (!i_rst_n || i_clear_all) stale_r <= '0;
+    else stale_r <= stale_nxt;
   end
 
   // every generation stale
@@ -80,49 +98,79 @@ module dcb_contain_cancel
     if (i_stale_set_valid) o_exhausted_idx <= i_stale_set_idx;
   end
 
-  // resend timer per entry, restarted by each new mark and stopped when none is left
-  logic timer_stop;
+  // Resend timer per entry. It is stopped while a copy is on its way and started
+  // again when the copy leaves, so the next copy follows a whole timeout after the
+  // last one sent. A mark that finds the fresh queue full starts it at once. A
+  // cleared mark that leaves others restarts it, because a copy withdrawn for that
+  // mark never reports leaving.
+  localparam int unsigned CANCEL_STOPS = 3;
+  localparam int unsigned CANCEL_RESTARTS = 3;
+
+  logic handover;
+  logic fresh_push;
   logic resend_valid;
   logic resend_ready;
   logic [IDX_W-1:0] resend_idx;
   logic timer_busy;
+  logic [CANCEL_STOPS-1:0] stop_valid;
+  logic [CANCEL_STOPS-1:0][IDX_W-1:0] stop_idx;
+  logic [CANCEL_RESTARTS-1:0] restart_valid;
+  logic [CANCEL_RESTARTS-1:0][IDX_W-1:0] restart_idx;
+  logic clear_alone;
+  logic withdraw_alone;
 
-  assign timer_stop = i_stale_clear_valid && (clear_after == '0)
-      && !(i_stale_set_valid && (i_stale_set_idx == i_stale_clear_idx));
+  assign clear_alone = !(i_stale_set_valid && (i_stale_set_idx == i_stale_clear_idx));
+  assign withdraw_alone = !(i_stale_set_valid && (i_stale_set_idx == withdraw_idx));
+  assign stop_valid = {
+    withdraw_valid && (withdraw_after == '0) && withdraw_alone,
+    i_stale_clear_valid && (clear_after == '0) && clear_alone,
+    handover
+  };
+  assign stop_idx = {withdraw_idx, i_stale_clear_idx, o_cancel_idx};
+  assign restart_valid = {
+    withdraw_valid && (withdraw_after != '0),
+    i_stale_clear_valid && (clear_after != '0),
+    i_report.cancel_sent.valid
+  };
+  assign restart_idx = {withdraw_idx, i_stale_clear_idx, IDX_W'(i_report.cancel_sent.tag)};
 
   // a resend covers every generation still stale, so the timer's own is not needed
   /* verilator lint_off UNUSEDSIGNAL */
   gen_t resend_gen_unused;
   logic resend_flag_unused;
+  gen_t sent_gen_unused;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  assign sent_gen_unused = i_report.cancel_sent.gen;
+
   dcb_contain_timers #(
-      .DEPTH  (DEPTH),
-      .STOPS  (1),
-      .RESTART(1'b1),
-      .AGE_W  (AGE_W)
+      .DEPTH   (DEPTH),
+      .STOPS   (CANCEL_STOPS),
+      .RESTARTS(CANCEL_RESTARTS),
+      .AGE_W   (AGE_W)
   ) u_timers (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_tick        (i_tick),
-      .i_tick_count  (i_tick_count),
-      .i_start_valid (i_stale_set_valid),
-      .i_start_idx   (i_stale_set_idx),
-      .i_start_gen   (i_stale_set_gen),
-      .i_start_flag  (1'b0),
-      .i_stop_valid  (timer_stop),
-      .i_stop_idx    (i_stale_clear_idx),
-      .i_stop_all    (i_clear_all),
-      .o_expire_valid(resend_valid),
-      .i_expire_ready(resend_ready),
-      .o_expire_idx  (resend_idx),
-      .o_expire_gen  (resend_gen_unused),
-      .o_expire_flag (resend_flag_unused),
-      .o_busy        (timer_busy)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_tick         (i_tick),
+      .i_tick_count   (i_tick_count),
+      .i_start_valid  (i_stale_set_valid && !fresh_push),
+      .i_start_idx    (i_stale_set_idx),
+      .i_start_gen    (i_stale_set_gen),
+      .i_start_flag   (1'b0),
+      .i_stop_valid   (stop_valid),
+      .i_stop_idx     (stop_idx),
+      .i_stop_all     (i_clear_all),
+      .i_restart_valid(restart_valid),
+      .i_restart_idx  (restart_idx),
+      .o_expire_valid (resend_valid),
+      .i_expire_ready (resend_ready),
+      .o_expire_idx   (resend_idx),
+      .o_expire_gen   (resend_gen_unused),
+      .o_expire_flag  (resend_flag_unused),
+      .o_busy         (timer_busy)
   );
 
   // first cancel of each mark
-  logic fresh_push;
   logic fresh_full;
   logic fresh_pop;
   logic fresh_empty;
@@ -160,9 +208,13 @@ module dcb_contain_cancel
     for (int g = NUM_GEN - 1; g >= 0; g--) begin
       if (seq_mask_r[g]) seq_gen = GEN_W'(g);
     end
+  end
+
+  always_comb begin
     seq_left = seq_mask_r;
     if (seq_pop) seq_left[seq_gen] = 1'b0;
     if (i_stale_clear_valid && (i_stale_clear_idx == seq_idx_r)) seq_left = seq_left & ~clear_mask;
+    if (withdraw_valid && (withdraw_idx == seq_idx_r)) seq_left = seq_left & ~withdraw_mask;
   end
 
   assign resend_ready = !seq_valid_r;
@@ -186,16 +238,26 @@ module dcb_contain_cancel
     end
   end
 
-  // Output, fresh marks first, and while held everything is dropped. A CancelAck
-  // that clears a generation waiting here withdraws its resend.
+  // Output, fresh marks first, and while held everything is dropped. A copy whose
+  // mark has cleared, or clears in this cycle, is dropped here, because its handover
+  // would stop the timer that the clear has just restarted.
   logic seq_ready;
+  logic [IDX_W-1:0] out_idx;
+  gen_t out_gen;
+  logic out_live;
 
   assign seq_ready = seq_valid_r && (seq_mask_r != '0);
-  assign o_cancel_valid = !i_hold && (!fresh_empty || seq_ready);
-  assign o_cancel_idx = !fresh_empty ? fresh_head.idx : seq_idx_r;
-  assign o_cancel_gen = !fresh_empty ? fresh_head.gen : seq_gen;
-  assign fresh_pop = !fresh_empty && (i_hold || i_cancel_ready);
-  assign seq_pop = seq_ready && (i_hold || (fresh_empty && i_cancel_ready));
+  assign out_idx = !fresh_empty ? fresh_head.idx : seq_idx_r;
+  assign out_gen = !fresh_empty ? fresh_head.gen : seq_gen;
+  assign out_live = stale_r[out_idx][out_gen]
+      && !(i_stale_clear_valid && (i_stale_clear_idx == out_idx) && (i_stale_clear_gen == out_gen))
+      && !(withdraw_valid && (withdraw_idx == out_idx) && (i_report.withdrawn.gen == out_gen));
+  assign o_cancel_valid = !i_hold && (!fresh_empty || seq_ready) && out_live;
+  assign o_cancel_idx = out_idx;
+  assign o_cancel_gen = out_gen;
+  assign fresh_pop = !fresh_empty && (i_hold || i_cancel_ready || !out_live);
+  assign seq_pop = seq_ready && (i_hold || (fresh_empty && (i_cancel_ready || !out_live)));
+  assign handover = o_cancel_valid && i_cancel_ready;
 
   assign o_busy = timer_busy || !fresh_empty || seq_valid_r;
 
@@ -208,9 +270,15 @@ module dcb_contain_cancel
     @(posedge i_clk) disable iff (!i_rst_n) i_stale_clear_valid |-> stale_r[i_stale_clear_idx][i_stale_clear_gen];
   endproperty
 
+  property p_handover_marked;
+    @(posedge i_clk) disable iff (!i_rst_n) handover |-> stale_nxt[o_cancel_idx][o_cancel_gen];
+  endproperty
+
   a_set_once :
   assert property (p_set_once);
   a_clear_marked :
   assert property (p_clear_marked);
+  a_handover_marked :
+  assert property (p_handover_marked);
 
 endmodule

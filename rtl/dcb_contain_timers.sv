@@ -3,6 +3,7 @@ module dcb_contain_timers
 #(
     parameter  int unsigned DEPTH   = TRACKER_DEPTH_DEFAULT,
     parameter  int unsigned STOPS   = 2,
+    parameter  int unsigned RESTARTS = 1,
     parameter  int unsigned GROUP   = 16,
     parameter  bit          RESTART = 1'b0,
     parameter  int unsigned AGE_W   = 8,
@@ -24,6 +25,10 @@ module dcb_contain_timers
     input logic [STOPS-1:0]            i_stop_valid,
     input logic [STOPS-1:0][IDX_W-1:0] i_stop_idx,
     input logic                        i_stop_all,
+
+    // restarts keep the generation and flag, and lose to a stop of the same entry
+    input logic [RESTARTS-1:0]            i_restart_valid,
+    input logic [RESTARTS-1:0][IDX_W-1:0] i_restart_idx,
 
     // expiries, one per cycle
     output logic             o_expire_valid,
@@ -75,11 +80,16 @@ module dcb_contain_timers
   logic exp_kill;
   logic [DEPTH-1:0] start_hit;
   logic [DEPTH-1:0] stop_hit;
+  logic [DEPTH-1:0] restart_hit;
 
   always_comb begin
     start_hit = '0;
     stop_hit  = '0;
+    restart_hit = '0;
     if (i_start_valid) start_hit[i_start_idx] = 1'b1;
+    for (int r = 0; r < RESTARTS; r++) begin
+      if (i_restart_valid[r]) restart_hit[i_restart_idx[r]] = 1'b1;
+    end
     for (int s = 0; s < STOPS; s++) begin
       if (i_stop_valid[s]) stop_hit[i_stop_idx[s]] = 1'b1;
     end
@@ -92,6 +102,10 @@ module dcb_contain_timers
     for (int s = 0; s < STOPS; s++) begin
       if (i_stop_valid[s] && (i_stop_idx[s] == cand_idx)) cand_kill = 1'b1;
       if (i_stop_valid[s] && (i_stop_idx[s] == exp_idx_r)) exp_kill = 1'b1;
+    end
+    for (int r = 0; r < RESTARTS; r++) begin
+      if (i_restart_valid[r] && (i_restart_idx[r] == cand_idx)) cand_kill = 1'b1;
+      if (i_restart_valid[r] && (i_restart_idx[r] == exp_idx_r)) exp_kill = 1'b1;
     end
   end
 
@@ -133,6 +147,10 @@ module dcb_contain_timers
         end else if (stop_hit[e]) begin
           running_r[e] <= 1'b0;
           due_r[e] <= 1'b0;
+        end else if (restart_hit[e]) begin
+          running_r[e] <= 1'b1;
+          due_r[e] <= 1'b0;
+          age_r[e] <= '0;
         end else if (report && (cand_idx == IDX_W'(e))) begin
           running_r[e] <= RESTART;
           due_r[e] <= 1'b0;

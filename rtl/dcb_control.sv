@@ -64,6 +64,7 @@ module dcb_control
     input  logic [ENTRY_W-1:0]              i_out_stale_clear_idx,
     input  gen_t                            i_out_stale_clear_gen,
     input  logic                            i_out_cancel_ready,
+    input  req_report_t                     i_out_req_report,
 
     // inbound timers
     output logic                            o_in_expire_valid,
@@ -179,6 +180,7 @@ module dcb_control
       .i_out_cancel_ready     (i_out_cancel_ready),
       .o_out_cancel_idx       (o_out_cancel_idx),
       .o_out_cancel_gen       (o_out_cancel_gen),
+      .i_out_req_report       (i_out_req_report),
       .i_snp_start_valid      (i_snp_start_valid),
       .i_snp_start_idx        (i_snp_start_idx),
       .i_snp_start_resend     (i_snp_start_resend),

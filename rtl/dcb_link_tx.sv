@@ -26,6 +26,8 @@ module dcb_link_tx
     input  logic     i_req_valid,
     output logic     o_req_ready,
     input  msg_hdr_t i_req,
+    input  req_check_t  i_req_check,
+    output req_report_t o_req_report,
     input  logic     i_snp_valid,
     output logic     o_snp_ready,
     input  msg_hdr_t i_snp,
@@ -107,11 +109,14 @@ module dcb_link_tx
   logic [2*NUM_SLOTS-1:0] snp_stamp_unused;
   logic [2*NUM_SLOTS-1:0] req_ahead_unused;
   logic [2*NUM_SLOTS-1:0] snp_ahead_unused;
+  req_report_t snp_report_unused;
+  req_report_t rsp_report_unused;
   // verilator lint_on UNUSEDSIGNAL
 
   dcb_link_tx_queue #(
       .DEPTH  (QUEUE_DEPTH),
-      .STAMP_W(1)
+      .STAMP_W(1),
+      .CHECK  (1'b1)
   ) u_req_queue (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -123,7 +128,10 @@ module dcb_link_tx
       .o_head_valid (req_valid),
       .o_head_slot  (req_slot),
       .o_stamp_valid(req_ahead_unused),
-      .o_head_stamp (req_stamp_unused)
+      .o_head_stamp (req_stamp_unused),
+      .i_discard    (drain_r),
+      .i_check      (i_req_check),
+      .o_report     (o_req_report)
   );
 
   dcb_link_tx_queue #(
@@ -140,7 +148,10 @@ module dcb_link_tx
       .o_head_valid (snp_valid),
       .o_head_slot  (snp_slot),
       .o_stamp_valid(snp_ahead_unused),
-      .o_head_stamp (snp_stamp_unused)
+      .o_head_stamp (snp_stamp_unused),
+      .i_discard    (drain_r),
+      .i_check      ('0),
+      .o_report     (snp_report_unused)
   );
 
   // a response is stamped with the count of data messages accepted before it
@@ -158,7 +169,10 @@ module dcb_link_tx
       .o_head_valid (rsp_valid),
       .o_head_slot  (rsp_slot),
       .o_stamp_valid(rsp_stamp_valid),
-      .o_head_stamp (rsp_stamp)
+      .o_head_stamp (rsp_stamp),
+      .i_discard    (drain_r),
+      .i_check      ('0),
+      .o_report     (rsp_report_unused)
   );
 
   // data buffer and groups

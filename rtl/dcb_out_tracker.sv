@@ -49,6 +49,8 @@ module dcb_out_tracker
     output logic     o_tx_req_valid,
     input  logic     i_tx_req_ready,
     output msg_hdr_t o_tx_req,
+    output req_check_t o_tx_req_check,
+    input  tag_event_t i_tx_req_withdrawn,
     output logic     o_tx_dat_valid,
     input  logic     i_tx_dat_ready,
     output tx_dat_t  o_tx_dat,
@@ -323,6 +325,23 @@ module dcb_out_tracker
   assign send_valid = look_send || park_send;
   assign send_idx = park_send ? park_idx_r : look_idx;
   assign send_line = park_send ? park_addr : i_look_res_addr;
+
+  // A request whose entry expired after it was handed over, and a Cancel whose mark
+  // has cleared, are withdrawn in the send queue. The events leave from registers
+  // loaded with the marks, so each change after the check at the push reaches the
+  // message in the queue.
+  logic tx_req_stale;
+
+  assign tx_req_stale = stale_r[IDX_W'(o_tx_req.tag)][o_tx_req.gen];
+
+  always_comb begin
+    o_tx_req_check = '0;
+    o_tx_req_check.dead = (o_tx_req.opcode == LOP_CANCEL) ? !tx_req_stale : tx_req_stale;
+    o_tx_req_check.expired = '{valid: o_stale_set_valid, tag: LTAG_W'(o_stale_set_idx),
+                               gen: o_stale_set_gen};
+    o_tx_req_check.answered = '{valid: o_stale_clear_valid, tag: LTAG_W'(o_stale_clear_idx),
+                                gen: o_stale_clear_gen};
+  end
 
   dcb_out_tracker_send #(
       .DEPTH(TRACKER_DEPTH)
@@ -614,6 +633,7 @@ module dcb_out_tracker
       .o_stale_clear_valid(o_stale_clear_valid),
       .o_stale_clear_idx(o_stale_clear_idx),
       .o_stale_clear_gen(o_stale_clear_gen),
+      .i_withdrawn(i_tx_req_withdrawn),
       .o_occ(o_occ),
       .o_occ_ack(o_occ_ack),
       .i_tick(i_tick),

@@ -116,6 +116,7 @@ module dcb_out_tracker_table
     output logic                        o_stale_clear_valid,
     output logic [IDX_W-1:0]            o_stale_clear_idx,
     output gen_t                        o_stale_clear_gen,
+    input  tag_event_t                  i_withdrawn,
 
     // occupancy
     output logic [    OCC_W-1:0] o_occ,
@@ -380,6 +381,7 @@ module dcb_out_tracker_table
 
       if (lrsp_clear_hit[e]) stale_nxt[e][i_lrsp_gen] = 1'b0;
       if (ldat_clear_hit[e]) stale_nxt[e][i_ldat_gen] = 1'b0;
+      if (i_withdrawn.valid && (32'(i_withdrawn.tag) == 32'(e))) stale_nxt[e][i_withdrawn.gen] = 1'b0;
       if (i_clear_stale) stale_nxt[e] = '0;
     end
   end

@@ -473,6 +473,24 @@ package dcb_pkg;
       rsp_floor: POOL_CNT_W'(CLASS_FLOOR_DEFAULT)
   };
 
+  // REQ send queue: stale-mark events of outbound entries in, withdrawals and sent Cancels out
+  typedef struct packed {
+    logic  valid;
+    ltag_t tag;
+    gen_t  gen;
+  } tag_event_t;
+
+  typedef struct packed {
+    logic       dead;
+    tag_event_t expired;
+    tag_event_t answered;
+  } req_check_t;
+
+  typedef struct packed {
+    tag_event_t withdrawn;
+    tag_event_t cancel_sent;
+  } req_report_t;
+
   // error records a unit can drop in one cycle
   localparam int unsigned RX_LOST_W = $clog2(NUM_SLOTS + 2);
   localparam int unsigned TX_LOST_W = $clog2(NUM_CREDIT_TYPES + NUM_HDR_CLASSES + 2);

@@ -142,6 +142,8 @@ module dcb_top
   logic                        tx_req_valid;
   logic                        tx_req_ready;
   msg_hdr_t                    tx_req;
+  req_check_t                  tx_req_check;
+  req_report_t                 tx_req_report;
   logic                        tx_snp_valid;
   logic                        tx_snp_ready;
   msg_hdr_t                    tx_snp;
@@ -208,6 +210,8 @@ module dcb_top
       .i_tx_req_valid    (tx_req_valid),
       .o_tx_req_ready    (tx_req_ready),
       .i_tx_req          (tx_req),
+      .i_tx_req_check    (tx_req_check),
+      .o_tx_req_report   (tx_req_report),
       .i_tx_snp_valid    (tx_snp_valid),
       .o_tx_snp_ready    (tx_snp_ready),
       .i_tx_snp          (tx_snp),
@@ -361,6 +365,8 @@ module dcb_top
       .o_tx_req_valid         (tx_req_valid),
       .i_tx_req_ready         (tx_req_ready),
       .o_tx_req               (tx_req),
+      .o_tx_req_check         (tx_req_check),
+      .i_tx_req_withdrawn     (tx_req_report.withdrawn),
       .o_tx_snp_valid         (tx_snp_valid),
       .i_tx_snp_ready         (tx_snp_ready),
       .o_tx_snp               (tx_snp),
@@ -491,6 +497,7 @@ module dcb_top
       .i_out_stale_clear_idx  (out_stale_clear_idx),
       .i_out_stale_clear_gen  (out_stale_clear_gen),
       .i_out_cancel_ready     (out_cancel_ready),
+      .i_out_req_report       (tx_req_report),
       .o_in_expire_valid      (in_expire_valid),
       .o_in_expire_idx        (in_expire_idx),
       .i_in_start_valid       (in_start_valid),

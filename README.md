@@ -182,16 +182,14 @@ signed off in layout, and the gate-level test has not run.
 - Link receive grew from 225,711 to 331,282 cells (33,900 to 43,300 µm²)
   when the header pool's entry writes and queue-head reads moved into their
   own modules, because each is mapped on its own. Its logic did not change.
-- `race_d100_s53_far_faults` passed just before this revision's pipeline
-  registers and now fails. Bridge 0 resends a Cancel 10 cycles after the
-  CancelAck of its first send has arrived, because the send register checks
-  the stale mark only as the Cancel leaves, and the second CancelAck is then
-  logged as a duplicate response. The specification gives no limit on the
-  time from a CancelAck's arrival to the clearing of its stale mark, so it
-  is not settled whether the bridge or the check must change.
-  `race_d100_s35_hold` failed the same way on this revision until its check
-  learned to expect the second answer of a Cancel resent before the first
-  answer arrived, as the specification allows.
+- `race_d100_s53_far_faults` fails. Bridge 0's resend timer expires as the
+  CancelAck of its first Cancel arrives, and the resent copy leaves the link
+  10 cycles after that CancelAck's flit was received, so bridge 1 answers
+  twice and the second CancelAck is logged as a duplicate response. The
+  specification's Cancel section allows such a copy, and the test's link
+  monitor does not yet apply that bound. `race_d100_s35_hold` failed the
+  same way until its check learned to expect the second answer of a Cancel
+  resent before the first answer arrived.
 - Local-home snoops after a drain are answered only at the next link up
   (`race_d20_s51_far_linkdown` trace, bridge 0: far reads finish their local
   side in the drain, and home snoops at cycles 29526 and 29542 are answered
