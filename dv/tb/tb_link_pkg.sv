@@ -1203,6 +1203,9 @@ package tb_link_pkg;
     int train;
     int up_count;
     bit up;
+    // cycles the controller keeps the link up after a link enable falls
+    int hold_up;
+    int held;
 
     function new(int delay);
       dir[0] = new(0, delay);
@@ -1213,6 +1216,8 @@ package tb_link_pkg;
       train = 4;
       up_count = 0;
       up = 0;
+      hold_up = 0;
+      held = 0;
     endfunction
 
     function void set_delay(int delay);
@@ -1226,6 +1231,9 @@ package tb_link_pkg;
       bit next_up;
       if (en0 && en1 && !force_down) begin
         if (up_count < train) up_count++;
+        held = 0;
+      end else if (up && !force_down && held < hold_up) begin
+        held++;
       end else begin
         up_count = 0;
       end

@@ -830,9 +830,17 @@ task automatic run_test(string cases_dir);
     fork
       test_linkdown_sweep_poison();
     join
+    "linkdown_clear_held":
+    fork
+      test_linkdown_clear_held();
+    join
     "snoop_behind_data":
     fork
       test_snoop_behind_data();
+    join
+    "cancel_starved":
+    fork
+      test_cancel_starved();
     join
     "cancel_answered":
     fork

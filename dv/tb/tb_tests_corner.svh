@@ -8,6 +8,7 @@ function automatic void pre_config();
     cfg_timeout = {8'd0, 8'd8, 16'd32};
     // TIMEOUT is sampled at link up, and only bridge 0's credit waits are under test
     "credit_timeout", "credit_timeout_rsp": cfg_timeout_bridge[0] = {8'd0, 8'd8, 16'd32};
+    "cancel_starved": cfg_timeout_bridge[0] = {8'd0, 8'd4, 16'd16};
     // the requester side of a snoop before read outlives two home-side snoop timeouts
     "late_before_read": cfg_timeout_bridge[1] = {8'd0, 8'd255, 16'd16};
     default: ;
@@ -391,5 +392,107 @@ task automatic test_reset_first_access();
   gen_on[0] = 0;
   gen_on[1] = 0;
   wait_idle_bounded(30000, "reset_first_access");
+  final_checks();
+endtask
+
+// Bridge 0 has one REQ credit of the far pool, and the far side returns its credits in one
+// cycle of every 31, so requests and Cancels wait in the REQ send queue past the timeout
+// while no head waits as long as a credit timeout.
+// A request whose entry expires there never leaves and gets no Cancel. A Cancel is sent again
+// only a timeout after its last copy left, and the far side's answers are never faults.
+task automatic test_cancel_starved();
+  tb_op ops[$];
+  bit ok;
+  bit starve;
+  int timeout;
+  longint last_sent[bit [10:0]];
+  timeout = 64;
+  wait_link(200);
+  // the far header pool has no shared part, so every REQ credit returns as REQ
+  apb_write(1, 12'h008, 32'h0040_3F01);
+  apb_write(0, 12'h00C, 32'h0040_3F01);
+  apb_write(0, 12'h010, 32'h0000_8000);
+  link.force_down = 1;
+  for (int s = 0; s < 2; s++)
+    poll_reg(s, 12'h020, 32'h6, 32'h4, 20000, "cancel_starved: drain ends quiesced", ok);
+  link.force_down = 0;
+  enable_link(0);
+  enable_link(1);
+  wait_link(100);
+  link.dir[0].log_en = 1;
+  link.dir[1].log_en = 1;
+  starve = 1;
+  fork
+    while (starve) begin
+      link.dir[1].crd_hold_until = now + 30;
+      cycles(31);
+    end
+  join_none
+
+  // reads that expire in the send queue, at a fast far home
+  for (int k = 0; k < 10; k++) begin
+    tb_op op = new_op(OP_RS, {1'b1, 45'hA00} + tb_line_t'(k), 0);
+    sock[0].cores[k % 2].queue_op(op);
+    ops.push_back(op);
+  end
+  foreach (ops[k]) begin
+    wait_done(ops[k], 20 * timeout, "cancel_starved: read at a fast home");
+    if (ops[k].outcome == OUT_ERR) ops[k].expect_err = 1;
+  end
+  cycles(10 * timeout);
+  foreach (ops[k])
+    if (ops[k].outcome == OUT_ERR)
+      foreach (link.dir[0].sent_log[i]) begin
+        tb_msg m = link.dir[0].sent_log[i].msg;
+        check(m.is_dat || m.op != L_RS || m.addr != ops[k].line ||
+              link.dir[0].sent_log[i].t <= ops[k].t_done, $sformatf(
+              "cancel_starved_expired: ReadShared of line %0h left at %0d, after its ErrResp at %0d",
+              ops[k].line, link.dir[0].sent_log[i].t, ops[k].t_done));
+      end
+  foreach (link.dir[0].sent_log[i]) begin
+    tb_msg m = link.dir[0].sent_log[i].msg;
+    bit found = 0;
+    if (m.is_dat || m.op != L_CANCEL) continue;
+    for (int j = 0; j < i; j++)
+      if (!link.dir[0].sent_log[j].msg.is_dat && link.dir[0].sent_log[j].msg.op != L_CANCEL &&
+          link.dir[0].sent_log[j].msg.tag == m.tag && link.dir[0].sent_log[j].msg.gen == m.gen)
+        found = 1;
+    check(found, $sformatf("cancel_starved_expired: Cancel of tag %0d gen %0d for a request that never left",
+                           m.tag, m.gen));
+  end
+
+  // reads that leave and expire at a slow far home, whose Cancels wait for credits
+  sock[1].home.lat_bridge = 3 * timeout;
+  ops.delete();
+  for (int k = 0; k < 6; k++) begin
+    tb_op op = new_op(OP_RS, {1'b1, 45'hB00} + tb_line_t'(k), 0);
+    sock[0].cores[k % 2].queue_op(op);
+    ops.push_back(op);
+  end
+  foreach (ops[k]) begin
+    wait_done(ops[k], 20 * timeout, "cancel_starved: read at a slow home");
+    if (ops[k].outcome == OUT_ERR) ops[k].expect_err = 1;
+  end
+  cycles(20 * timeout);
+  starve = 0;
+  link.dir[1].crd_hold_until = 0;
+  sock[1].home.lat_bridge = 4;
+  cycles(10 * timeout);
+  foreach (link.dir[0].sent_log[i]) begin
+    tb_msg m = link.dir[0].sent_log[i].msg;
+    if (m.is_dat || m.op != L_CANCEL) continue;
+    if (last_sent.exists({m.tag, m.gen}))
+      check(link.dir[0].sent_log[i].t - last_sent[{m.tag, m.gen}] > longint'(timeout * 3 / 4),
+            $sformatf("cancel_starved_spacing: Cancel of tag %0d gen %0d sent again %0d cycles after its last copy",
+                      m.tag, m.gen, link.dir[0].sent_log[i].t - last_sent[{m.tag, m.gen}]));
+    last_sent[{m.tag, m.gen}] = link.dir[0].sent_log[i].t;
+  end
+  check(last_sent.num() > 0, "cancel_starved_spacing: no Cancel was sent for the reads at the slow home");
+  drain_log(0);
+  drain_log(1);
+  check(count_recs(0, C_DUPLICATE) == 0 && count_recs(0, C_ORPHAN) == 0, $sformatf(
+        "cancel_starved_answers: bridge 0 logged %0d duplicate and %0d orphan responses",
+        count_recs(0, C_DUPLICATE), count_recs(0, C_ORPHAN)));
+  wait_idle_bounded(20000, "cancel_starved");
   final_checks();
 endtask

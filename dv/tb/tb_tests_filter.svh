@@ -447,6 +447,78 @@ task automatic test_lost_records(bit outbound_only);
   final_checks();
 endtask
 
+// Software clears CTRL.LINK_EN of bridge 0 while the link controller keeps the link up for
+// 100 more cycles. The drain starts at the clear, and STATUS.QUIESCED waits for its end.
+task automatic test_linkdown_clear_held();
+  int sets;
+  tb_line_t held_e[$];
+  tb_op far_reads[$];
+  int sent_before;
+  int sent_after;
+  bit [31:0] rx_before[4];
+  bit [31:0] v;
+  bit err;
+  bit ok;
+  bit quiesced_early;
+  wait_link(200);
+  read_filter_sets(0, sets);
+  for (int k = 0; k < 8; k++) begin
+    tb_line_t line = set_line(0, sets, (k * 131 + 5) % sets, k / 4);
+    held_e.push_back(line);
+    sock[1].cores[k % 2].queue_op(new_op(OP_RU, line, 0));
+    sock[1].cores[k % 2].queue_op(new_op(OP_STORE, line, 64'h7100 + 64'(k)));
+  end
+  wait_idle_bounded(20000, "taking the lines");
+
+  link.hold_up = 100;
+  sw_link_want[0] = 0;
+  apb_write(0, 12'h000, 32'h0);
+  cycles(10);
+  sent_before = 0;
+  for (int k = 0; k < 4; k++) sent_before += link.dir[0].n_cls[k];
+  for (int k = 0; k < 4; k++) apb_read(0, 12'(12'h110 + 4 * k), rx_before[k], err);
+
+  // far requests keep arriving while the link is held up
+  for (int k = 0; k < 8; k++) begin
+    tb_op op = new_op(OP_RS, set_line(0, sets, (k * 71 + 3) % sets, 6), 0);
+    op.expect_err = 1;
+    sock[1].cores[k % 2].queue_op(op);
+    far_reads.push_back(op);
+  end
+  quiesced_early = 0;
+  while (link.up) begin
+    apb_read(0, 12'h020, v, err);
+    if (link.up && v[2]) quiesced_early = 1;
+  end
+  check(!quiesced_early, "linkdown_clear_quiesced: STATUS.QUIESCED set while i_link_up was high");
+  sent_after = 0;
+  for (int k = 0; k < 4; k++) sent_after += link.dir[0].n_cls[k];
+  check(sent_after == sent_before, $sformatf(
+        "linkdown_clear_sent: bridge 0 sent %0d messages after CTRL.LINK_EN was cleared",
+        sent_after - sent_before));
+  for (int k = 0; k < 4; k++) begin
+    bit [31:0] rx_now;
+    apb_read(0, 12'(12'h110 + 4 * k), rx_now, err);
+    check(rx_now == rx_before[k], $sformatf(
+          "linkdown_clear_parsed: RX_COUNT[%0d] of bridge 0 rose from %0d to %0d after the clear", k,
+          rx_before[k], rx_now));
+  end
+
+  poll_reg(0, 12'h020, 32'h6, 32'h4, 20000, "linkdown_clear_drain: s0 drain ends quiesced", ok);
+  foreach (held_e[k])
+    check(sock[0].home.mem_poison.exists(held_e[k]) && sock[0].home.mem_poison[held_e[k]] == 2'b11,
+          $sformatf("linkdown_clear_poison: line %0h held E by the far socket not written poisoned",
+                    held_e[k]));
+
+  link.hold_up = 0;
+  enable_link(0);
+  wait_link(300);
+  wait_idle_bounded(20000, "linkdown_clear_held");
+  drain_log(0);
+  drain_log(1);
+  final_checks();
+endtask
+
 // lines held E by the far socket are written poisoned at their home before the drain ends
 task automatic test_linkdown_sweep_poison();
   int sets;
