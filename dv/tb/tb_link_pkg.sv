@@ -1206,6 +1206,8 @@ package tb_link_pkg;
     // cycles the controller keeps the link up after a link enable falls
     int hold_up;
     int held;
+    // cycles in which direction d returns seven credits of every type, unearned
+    int crd_flood[2];
 
     function new(int delay);
       dir[0] = new(0, delay);
@@ -1218,6 +1220,7 @@ package tb_link_pkg;
       up = 0;
       hold_up = 0;
       held = 0;
+      crd_flood = '{0, 0};
     endfunction
 
     function void set_delay(int delay);
@@ -1251,6 +1254,12 @@ package tb_link_pkg;
             dir[1-d].rx_crd[3*t+:3] = dir[1-d].rx_crd[3*t+:3] - 3'd1;
             dir[d].steal[t]--;
           end
+
+      for (int d = 0; d < 2; d++)
+        if (up && crd_flood[d] > 0) begin
+          dir[d].rx_crd = '1;
+          crd_flood[d]--;
+        end
 
       // credits delivered to a socket refill its own transmitter
       if (up) begin

@@ -826,6 +826,10 @@ task automatic run_test(string cases_dir);
     fork
       test_lost_records(1);
     join
+    "lost_count_settled":
+    fork
+      test_lost_count_settled();
+    join
     "linkdown_sweep_poison":
     fork
       test_linkdown_sweep_poison();

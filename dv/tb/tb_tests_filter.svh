@@ -519,6 +519,28 @@ task automatic test_linkdown_clear_held();
   final_checks();
 endtask
 
+// With the log unread, the far side returns seven credits of every type in each of 400
+// cycles. Every loss counts in OVERFLOW in the cycle after it, so the count has settled
+// 60 cycles after the last excess credit.
+task automatic test_lost_count_settled();
+  bit [31:0] st_early;
+  bit [31:0] st_late;
+  bit err;
+  wait_link(200);
+  apb_write(0, 12'h040, 32'h0);
+  link.crd_flood[1] = 400;
+  while (link.crd_flood[1] > 0) @(negedge clk);
+  cycles(60);
+  apb_read(0, 12'h040, st_early, err);
+  cycles(400);
+  apb_read(0, 12'h040, st_late, err);
+  check(st_early[31:16] > 0, "lost_count_settled: no record was lost under the credit flood");
+  check(st_late[31:16] == st_early[31:16], $sformatf(
+        "lost_count_settled: OVERFLOW rose from %0d to %0d after the last excess credit",
+        st_early[31:16], st_late[31:16]));
+  final_checks();
+endtask
+
 // lines held E by the far socket are written poisoned at their home before the drain ends
 task automatic test_linkdown_sweep_poison();
   int sets;
