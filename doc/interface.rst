@@ -1555,12 +1555,14 @@ local fabric and are not timed.
    * - a far snoop response (second expiry)
      - described under `Unanswered snoops`_
 
-An outbound entry or request that expires before its message has left is
-answered without sending it, and needs no Cancel. A snoop-tracker entry whose snoop has
-not left sends no SnpCancel on expiry. Its timer restarts and the expiry
-counts as the first, so a later expiry in the send queue or after the snoop
-has left is a second expiry, and one while the entry still waits on a lookup
-or on another entry restarts the timer again.
+A message has left once link transmit has taken it from its send queue into
+a flit. An outbound entry or request that expires before its message has left
+is answered without sending it, and needs no Cancel. A request already in the
+REQ send queue is withdrawn there and never leaves. A snoop-tracker entry
+whose snoop has not left sends no SnpCancel on expiry. Its timer restarts and
+the expiry counts as the first, so a later expiry in the send queue or after
+the snoop has left is a second expiry, and one while the entry still waits on
+a lookup or on another entry restarts the timer again.
 
 Generations
 ~~~~~~~~~~~
@@ -1568,8 +1570,10 @@ Generations
 Every outbound and snoop-tracker entry carries a 3-bit generation that
 advances on each allocation. When an entry expires after its message has
 left, its generation is marked stale in a mask per entry, and allocation
-skips stale generations. A stale mark clears only at the matching CancelAck or
-SnpCancelAck, or at link down. A response whose generation is marked stale is
+skips stale generations. A request still in the REQ send queue at expiry is
+marked too, and its mark clears when the request is withdrawn there. Otherwise
+a stale mark clears only at the matching CancelAck or SnpCancelAck, or at link
+down. A response whose generation is marked stale is
 dropped and logged as a late response, and the mark stays. When an entry
 frees and all of its generations are marked stale, generations exhausted is
 logged and the link is taken down.
@@ -1636,9 +1640,18 @@ cancelled before it was issued to the local caches is never issued. The
 CancelAck or SnpCancelAck echoes the tag and generation and is sent after
 every message already queued for that transaction has left. A Cancel that
 names no live transaction is answered at once, after any such queued message.
-A Cancel without an answer is sent again after a further timeout, until it is
-answered or the link goes down. The resend timer is kept per entry and
-restarts whenever the entry gets a new stale mark.
+
+A Cancel without an answer is sent again a timeout after its last copy left,
+until it is answered or the link goes down. The resend timer is kept per
+outbound entry, and a resend covers every generation of the entry that is
+still marked stale. Once the CancelAck has cleared the mark, no further copy
+is sent and a copy still queued is withdrawn. The mark clears 6 cycles after
+the CancelAck's header flit is received (``i_link_rx_valid``), later by every
+cycle in which the CancelAck waits behind messages received before it, and a
+copy already taken for sending can still leave on the link up to 4 cycles
+after that. The far bridge answers such a copy again, and that answer is
+logged as a duplicate response, or as an orphan response once the entry is
+in use again.
 
 The snooping bridge uses SnpRespData of a cancelled snoop as late data, as
 stated under `Generations`_. The far transmitter can hold that data behind the
@@ -1711,16 +1724,19 @@ of its own drain flush.
 Link down and drain
 ~~~~~~~~~~~~~~~~~~~
 
-The link goes down when ``i_link_up`` falls, or when the bridge takes it down
-by clearing ``CTRL.LINK_EN`` and driving ``o_link_en`` low. The bridge does so
-when an entry frees with every generation stale (generations exhausted), on a
-credit timeout (credit timeout), when a snoop-tracker entry expires a second
-time or cannot resend its snoop (timeout), and when a local WriteBack times
-out while the link is up, sent or not (timeout), and on no other expiry.
-Either way a drain starts, and the bridge clears ``CTRL.LINK_EN`` at its start. ``o_link_en``
-follows ``CTRL.LINK_EN`` and stays low until software sets it again. A write
-of 1 to ``CTRL.LINK_EN`` before the drain has finished is ignored, and the
-bridge's own clear wins over a write of 1 in the same cycle.
+A drain starts when ``i_link_up`` falls, when software clears
+``CTRL.LINK_EN``, and when the bridge takes the link down itself. The bridge
+takes the link down when an entry frees with every generation stale
+(generations exhausted), on a credit timeout (credit timeout), when a
+snoop-tracker entry expires a second time or cannot resend its snoop
+(timeout), and when a local WriteBack times out while the link is up, sent or
+not (timeout), and on no other expiry. At the start of every drain
+``o_link_en`` falls and the bridge clears ``CTRL.LINK_EN``. From then on
+nothing is sent and received flits are ignored, also while the link
+controller still holds ``i_link_up`` high. ``o_link_en`` follows
+``CTRL.LINK_EN`` and stays low until software sets it again. A write of 1 to
+``CTRL.LINK_EN`` before the drain has finished is ignored, and the bridge's
+own clear wins over a write of 1 in the same cycle.
 
 The transmitter keeps its queued messages while the link is down, and only
 the drain discards them. A message queued while ``CTRL.LINK_EN`` is 1 and the
@@ -1775,8 +1791,10 @@ The drain runs these steps:
 7. Stale marks clear, transmit credit counters clear, and the scrambler
    returns to its seed.
 
-When the flush is done, the sweep has finished and ``i_link_up`` is low,
-``STATUS.QUIESCED`` is set and link enable can be set again. While
+The drain has finished when the flush is done, the sweep has finished and
+``i_link_up`` is low. A drain that started while ``i_link_up`` was high
+therefore waits for it to fall. Only then is ``STATUS.QUIESCED`` set, and only
+then can link enable be set again. While
 ``CTRL.LINK_EN`` is 0, a local ReadShared, ReadUnique or WriteBack is answered
 ErrResp at once without an entry. While it is 1 and the link is not yet up,
 local requests are accepted and wait, each bounded by its timer. A
@@ -1792,8 +1810,9 @@ While ``CTRL.QUIESCE`` is 1, the bridge takes no new local request into its
 trackers and takes no far request out of its receive pool. Requests already
 accepted at the request port wait there. Snoops, responses and data still
 flow, and every transaction in flight completes. ``STATUS.QUIESCED`` is set
-when no transaction is in flight in either tracker, the CompAck table or the
-snoop tracker. Clearing ``CTRL.QUIESCE`` resumes service.
+when no drain is running and no transaction is in flight in either tracker,
+the CompAck table or the snoop tracker. Clearing ``CTRL.QUIESCE`` resumes
+service.
 
 Error causes
 ------------
@@ -2043,7 +2062,9 @@ WC (any write clears) and RP (read pops).
      - ``QUIESCED``
      - RO
      - 1
-     - nothing in flight, and quiesce requested or link enable low
+     - no drain running and nothing in flight, with ``CTRL.QUIESCE`` 1, or with
+       ``CTRL.LINK_EN`` 0 and ``i_link_up`` low. After a clear of
+       ``CTRL.LINK_EN`` it is set only once the drain has finished.
    * - ``STATUS``
      - [3]
      - ``FLUSH``

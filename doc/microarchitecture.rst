@@ -83,9 +83,10 @@ Every internal stream is valid/ready with the payload stable while valid is
 high and ready low. Fault records (``err_rec_t``) go from each unit to
 containment, at most one per cycle per unit and without ready. A unit that
 finds two faults in one cycle queues the second internally. Link receive,
-link transmit and the snoop tracker pulse ``o_err_lost`` (nets
-``link_rx_err_lost``, ``link_tx_err_lost`` and ``flt_err_lost``) once for
-every record dropped from their own queues.
+link transmit, the outbound tracker and the snoop tracker report on
+``o_err_lost`` (nets ``link_rx_err_lost``, ``link_tx_err_lost``,
+``out_err_lost`` and ``flt_err_lost``) the number of records dropped from
+their own queues, in the cycle after the drops.
 
 .. list-table::
    :header-rows: 1
@@ -379,8 +380,8 @@ been judged. A late CompData or SnpRespData therefore always meets its stale
 mark, and a stalled inbound tracker never delays a CancelAck.
 
 A fault record that finds its lane queue full is dropped. The number dropped
-in a cycle is added to a saturating backlog that pulses ``o_err_lost`` once per
-cycle until it is empty, so containment can count every lost record.
+in a cycle is registered and reported on ``o_err_lost``, and containment adds
+it to the lost count.
 
 Link transmit
 -------------
@@ -428,13 +429,25 @@ one cycle to the credit loop.
 
 Excess credit and credit-wait records wait in a small count per credit type
 and class, drained one per cycle. A record that finds its count full is
-dropped and reported on ``o_err_lost`` through the same saturating backlog as
-in link receive.
+dropped and reported on ``o_err_lost`` as in link receive.
 
 While the link is down, messages stay in their queues. Only a drain discards
 them, paced as on a live link, and every discarded data message is reported
 on the data-flit-sent stream (``o_sent``) so that its tracker entry finishes
 as if the flit had left.
+
+The REQ send queue keeps a withdrawn bit per message. The outbound tracker
+sets it at the push, from its stale mask, for a request whose entry has
+expired and for a Cancel whose mark has cleared. Later, the tracker's
+registered stale set and CancelAck clear events set it by tag and generation,
+because they change the mask in the same cycle. The head window ends before
+the first withdrawn message, and after a Cancel so that at most one Cancel
+leaves per cycle. A withdrawn message at the head is dropped in a cycle
+without a take. A dropped request is reported to the tracker and to
+containment, which clear its mark, and its Cancels are withdrawn in the queue
+at once and at the push for the next two cycles, until the cleared mask
+reaches the push. Every Cancel taken into a flit is reported to containment
+as sent. During a drain the head is not checked and nothing is reported.
 
 Trackers
 --------
@@ -524,7 +537,8 @@ by another unit is a register. A CancelAck waits while the data
 skid holds a message in its spare as well as one at its output, because both
 arrived before it. A Cancel is taken into a register before it meets the REQ
 output, and it is dropped there when its stale mark has cleared in the
-meantime. The events for containment (timer start and stop, stale set and
+meantime. The REQ output carries the withdrawn bit for the send queue,
+formed from the stale mask and the message at the output. The events for containment (timer start and stop, stale set and
 clear, WriteBack lost) leave from registers, one cycle after the update that
 caused them. A stale set in the cycle of the drain's clear is dropped, as it
 is in the entry table.
@@ -1076,16 +1090,26 @@ reaches the log. The pop therefore acts one cycle
 after the read of ``ERR_LOG_HEAD1``, and the next APB transfer, which starts
 at least two cycles after it, already sees the new head.
 
-The drain sequencer stops the transmitter, asks the trackers to finish their
-entries, sweeps the filter one set per cycle through the write queue, raises
-the fabric flush, and reports quiesced when all steps have finished and link
-up is low. Under quiesce, quiesced is reported no earlier than three cycles
+A drain starts at the fall of link up, at a software clear of link enable
+(seen as link enable high in the sequencer while the register reads 0) and at
+containment's own take-down. The drain sequencer stops the transmitter, asks
+the trackers to finish their entries, sweeps the filter one set per cycle
+through the write queue, raises the fabric flush, and reports quiesced when
+all steps have finished and link up is low. Under quiesce, quiesced is reported no earlier than three cycles
 after the hold rose, because the outbound tracker registers the hold once more
 and a request it took meanwhile must show in its idle output. With link
 enable low, the same three cycles are counted from its fall, because the
 tracker registers link enable too. SnpCancel and
 the snoop-tracker stale marks are kept in the filter, so containment schedules
 Cancels for the outbound tracker only.
+
+The Cancel schedule mirrors the outbound stale masks. The first copy of each
+mark goes through a small queue, and the per-entry resend timer is stopped
+when a copy is handed to the tracker and restarted when link transmit reports
+it sent. A mark that finds the queue full starts the timer at once. A copy
+whose mark has cleared, or clears in the same cycle, is dropped before the
+handover, and a cleared mark that leaves others restarts the timer, because
+a copy withdrawn later never reports as sent.
 
 RAM mapping
 -----------

@@ -73,6 +73,7 @@ module dcb_contain
     input  logic             i_out_cancel_ready,
     output logic [IDX_W-1:0] o_out_cancel_idx,
     output gen_t             o_out_cancel_gen,
+    input  req_report_t      i_out_req_report,
 
     // snoop-tracker entry timers, and the snoop tracker's take-down
     input  logic                                i_snp_start_valid,
@@ -106,10 +107,10 @@ module dcb_contain
     input err_rec_t i_filter_err,
 
     // records dropped at a unit's own full queue
-    input logic [OUT_LOST_W-1:0] i_out_err_lost,
-    input logic                  i_tx_err_lost,
-    input logic                  i_rx_err_lost,
-    input logic                  i_filter_err_lost,
+    input logic [   OUT_LOST_W-1:0] i_out_err_lost,
+    input logic [    TX_LOST_W-1:0] i_tx_err_lost,
+    input logic [    RX_LOST_W-1:0] i_rx_err_lost,
+    input logic [FILTER_LOST_W-1:0] i_filter_err_lost,
 
     // records for the cause counters, and the log
     output logic                       o_rec_valid,
@@ -218,6 +219,8 @@ module dcb_contain
       .i_stop_valid  (i_out_stop_valid),
       .i_stop_idx    (i_out_stop_idx),
       .i_stop_all    (1'b0),
+      .i_restart_valid('0),
+      .i_restart_idx ('0),
       .o_expire_valid(o_out_expire_valid),
       .i_expire_ready(1'b1),
       .o_expire_idx  (o_out_expire_idx),
@@ -251,6 +254,8 @@ module dcb_contain
       .i_stop_valid  (i_snp_stop_valid),
       .i_stop_idx    (i_snp_stop_idx),
       .i_stop_all    (1'b0),
+      .i_restart_valid('0),
+      .i_restart_idx ('0),
       .o_expire_valid(o_snp_expire_valid),
       .i_expire_ready(1'b1),
       .o_expire_idx  (o_snp_expire_idx),
@@ -277,6 +282,8 @@ module dcb_contain
       .i_stop_valid  (i_in_stop_valid),
       .i_stop_idx    (i_in_stop_idx),
       .i_stop_all    (1'b0),
+      .i_restart_valid('0),
+      .i_restart_idx ('0),
       .o_expire_valid(o_in_expire_valid),
       .i_expire_ready(1'b1),
       .o_expire_idx  (o_in_expire_idx),
@@ -309,6 +316,7 @@ module dcb_contain
       .i_cancel_ready     (i_out_cancel_ready),
       .o_cancel_idx       (o_out_cancel_idx),
       .o_cancel_gen       (o_out_cancel_gen),
+      .i_report           (i_out_req_report),
       .o_exhausted_valid  (out_exhausted_valid),
       .o_exhausted_idx    (out_exhausted_idx),
       .o_busy             (out_cancel_busy_unused)
@@ -340,7 +348,9 @@ module dcb_contain
   end
 
   // unit losses, summed a cycle ahead of the lost count
-  localparam int unsigned UNIT_LOST_W = 3;
+  localparam int unsigned UNIT_LOST_W = $clog2(
+      (1 << OUT_LOST_W) + (1 << TX_LOST_W) + (1 << RX_LOST_W) + (1 << FILTER_LOST_W) - 3
+  );
 
   logic [UNIT_LOST_W-1:0] unit_lost_r;
 

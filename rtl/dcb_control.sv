@@ -65,6 +65,7 @@ module dcb_control
     input  logic [ENTRY_W-1:0]              i_out_stale_clear_idx,
     input  gen_t                            i_out_stale_clear_gen,
     input  logic                            i_out_cancel_ready,
+    input  req_report_t                     i_out_req_report,
 
     // inbound timers
     output logic                            o_in_expire_valid,
@@ -88,10 +89,10 @@ module dcb_control
     // error records
     input logic           i_rx_err_valid,
     input err_rec_t       i_rx_err,
-    input logic           i_rx_err_lost,
+    input logic     [RX_LOST_W-1:0] i_rx_err_lost,
     input logic           i_tx_err_valid,
     input err_rec_t       i_tx_err,
-    input logic           i_tx_err_lost,
+    input logic     [TX_LOST_W-1:0] i_tx_err_lost,
     input logic           i_out_err_valid,
     input err_rec_t       i_out_err,
     input logic     [1:0] i_out_err_lost,
@@ -99,7 +100,7 @@ module dcb_control
     input err_rec_t       i_in_err,
     input logic           i_filter_err_valid,
     input err_rec_t       i_filter_err,
-    input logic           i_filter_err_lost,
+    input logic     [FILTER_LOST_W-1:0] i_filter_err_lost,
 
     // occupancy and counters
     input msg_step_t [                  NUM_CLASSES-1:0] i_rx_count,
@@ -181,6 +182,7 @@ module dcb_control
       .i_out_cancel_ready     (i_out_cancel_ready),
       .o_out_cancel_idx       (o_out_cancel_idx),
       .o_out_cancel_gen       (o_out_cancel_gen),
+      .i_out_req_report       (i_out_req_report),
       .i_snp_start_valid      (i_snp_start_valid),
       .i_snp_start_idx        (i_snp_start_idx),
       .i_snp_lost             (i_snp_lost),

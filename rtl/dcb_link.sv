@@ -54,12 +54,14 @@ module dcb_link
     output msg_step_t [NUM_CLASSES-1:0] o_rx_count,
     output logic                        o_rx_err_valid,
     output err_rec_t                    o_rx_err,
-    output logic                        o_rx_err_lost,
+    output logic        [RX_LOST_W-1:0] o_rx_err_lost,
 
     // transmit queues
     input  logic     i_tx_req_valid,
     output logic     o_tx_req_ready,
     input  msg_hdr_t i_tx_req,
+    input  req_check_t  i_tx_req_check,
+    output req_report_t o_tx_req_report,
     input  logic     i_tx_snp_valid,
     output logic     o_tx_snp_ready,
     input  msg_hdr_t i_tx_snp,
@@ -79,7 +81,7 @@ module dcb_link
     output msg_step_t [NUM_CLASSES-1:0] o_tx_count,
     output logic                        o_tx_err_valid,
     output err_rec_t                    o_tx_err,
-    output logic                        o_tx_err_lost
+    output logic        [TX_LOST_W-1:0] o_tx_err_lost
 );
 
   // containment controls
@@ -123,7 +125,7 @@ module dcb_link
   mark_t [NUM_MARKS-1:0] rx_mark;
   logic rx_err_valid;
   err_rec_t rx_err;
-  logic link_rx_err_lost;
+  logic [RX_LOST_W-1:0] link_rx_err_lost;
   msg_step_t [NUM_CLASSES-1:0] rx_count;
 
   dcb_link_rx u_link_rx (
@@ -213,7 +215,7 @@ module dcb_link
   tx_sent_t tx_sent;
   logic tx_err_valid;
   err_rec_t tx_err;
-  logic link_tx_err_lost;
+  logic [TX_LOST_W-1:0] link_tx_err_lost;
   msg_step_t [NUM_CLASSES-1:0] tx_count;
 
   assign tx_req_valid = i_tx_req_valid;
@@ -253,6 +255,8 @@ module dcb_link
       .i_req_valid    (tx_req_valid),
       .o_req_ready    (tx_req_ready),
       .i_req          (tx_req),
+      .i_req_check    (i_tx_req_check),
+      .o_req_report   (o_tx_req_report),
       .i_snp_valid    (tx_snp_valid),
       .o_snp_ready    (tx_snp_ready),
       .i_snp          (tx_snp),

@@ -86,6 +86,8 @@ module dcb_local
     output logic     o_tx_req_valid,
     input  logic     i_tx_req_ready,
     output msg_hdr_t o_tx_req,
+    output req_check_t o_tx_req_check,
+    input  tag_event_t i_tx_req_withdrawn,
     output logic     o_tx_snp_valid,
     input  logic     i_tx_snp_ready,
     output msg_hdr_t o_tx_snp,
@@ -165,7 +167,7 @@ module dcb_local
     output err_rec_t       o_in_err,
     output logic           o_filter_err_valid,
     output err_rec_t       o_filter_err,
-    output logic           o_filter_err_lost,
+    output logic     [FILTER_LOST_W-1:0] o_filter_err_lost,
 
     // occupancy and counters
     output logic [      $clog2(TRACKER_DEPTH+1)-1:0] o_out_occ,
@@ -367,6 +369,8 @@ module dcb_local
       .o_tx_req_valid         (o_tx_req_valid),
       .i_tx_req_ready         (i_tx_req_ready),
       .o_tx_req               (o_tx_req),
+      .o_tx_req_check         (o_tx_req_check),
+      .i_tx_req_withdrawn     (i_tx_req_withdrawn),
       .o_tx_snp_valid         (o_tx_snp_valid),
       .i_tx_snp_ready         (i_tx_snp_ready),
       .o_tx_snp               (o_tx_snp),

@@ -126,7 +126,7 @@ module dcb_top
   mark_t     [  NUM_MARKS-1:0] rx_mark;
   logic                        rx_err_valid;
   err_rec_t                    rx_err;
-  logic                        link_rx_err_lost;
+  logic        [RX_LOST_W-1:0] link_rx_err_lost;
   msg_step_t [NUM_CLASSES-1:0] rx_count;
 
   // containment controls shared by the link and the local side
@@ -142,6 +142,8 @@ module dcb_top
   logic                        tx_req_valid;
   logic                        tx_req_ready;
   msg_hdr_t                    tx_req;
+  req_check_t                  tx_req_check;
+  req_report_t                 tx_req_report;
   logic                        tx_snp_valid;
   logic                        tx_snp_ready;
   msg_hdr_t                    tx_snp;
@@ -158,7 +160,7 @@ module dcb_top
   tx_sent_t                    tx_sent;
   logic                        tx_err_valid;
   err_rec_t                    tx_err;
-  logic                        link_tx_err_lost;
+  logic        [TX_LOST_W-1:0] link_tx_err_lost;
   msg_step_t [NUM_CLASSES-1:0] tx_count;
 
   dcb_link u_link (
@@ -208,6 +210,8 @@ module dcb_top
       .i_tx_req_valid    (tx_req_valid),
       .o_tx_req_ready    (tx_req_ready),
       .i_tx_req          (tx_req),
+      .i_tx_req_check    (tx_req_check),
+      .o_tx_req_report   (tx_req_report),
       .i_tx_snp_valid    (tx_snp_valid),
       .o_tx_snp_ready    (tx_snp_ready),
       .i_tx_snp          (tx_snp),
@@ -245,7 +249,7 @@ module dcb_top
   logic [$clog2(SNOOP_TRACKER_DEPTH+1)-1:0] flt_busy;
   logic flt_err_valid;
   err_rec_t flt_err;
-  logic flt_err_lost;
+  logic [FILTER_LOST_W-1:0] flt_err_lost;
   logic flt_drained;
 
   // entry timers
@@ -362,6 +366,8 @@ module dcb_top
       .o_tx_req_valid         (tx_req_valid),
       .i_tx_req_ready         (tx_req_ready),
       .o_tx_req               (tx_req),
+      .o_tx_req_check         (tx_req_check),
+      .i_tx_req_withdrawn     (tx_req_report.withdrawn),
       .o_tx_snp_valid         (tx_snp_valid),
       .i_tx_snp_ready         (tx_snp_ready),
       .o_tx_snp               (tx_snp),
@@ -494,6 +500,7 @@ module dcb_top
       .i_out_stale_clear_idx  (out_stale_clear_idx),
       .i_out_stale_clear_gen  (out_stale_clear_gen),
       .i_out_cancel_ready     (out_cancel_ready),
+      .i_out_req_report       (tx_req_report),
       .o_in_expire_valid      (in_expire_valid),
       .o_in_expire_idx        (in_expire_idx),
       .i_in_start_valid       (in_start_valid),

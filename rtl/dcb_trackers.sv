@@ -96,6 +96,8 @@ module dcb_trackers
     output logic     o_tx_req_valid,
     input  logic     i_tx_req_ready,
     output msg_hdr_t o_tx_req,
+    output req_check_t o_tx_req_check,
+    input  tag_event_t i_tx_req_withdrawn,
     output logic     o_tx_snp_valid,
     input  logic     i_tx_snp_ready,
     output msg_hdr_t o_tx_snp,
@@ -175,7 +177,7 @@ module dcb_trackers
     output err_rec_t       o_in_err,
     output logic           o_filter_err_valid,
     output err_rec_t       o_filter_err,
-    output logic           o_filter_err_lost,
+    output logic     [FILTER_LOST_W-1:0] o_filter_err_lost,
 
     // occupancy and counters
     output logic [      $clog2(TRACKER_DEPTH+1)-1:0] o_out_occ,
@@ -332,6 +334,8 @@ module dcb_trackers
       .o_tx_req_valid     (o_tx_req_valid),
       .i_tx_req_ready     (i_tx_req_ready),
       .o_tx_req           (o_tx_req),
+      .o_tx_req_check     (o_tx_req_check),
+      .i_tx_req_withdrawn (i_tx_req_withdrawn),
       .o_tx_dat_valid     (o_tx_dat_out_valid),
       .i_tx_dat_ready     (i_tx_dat_out_ready),
       .o_tx_dat           (o_tx_dat_out),

@@ -1360,6 +1360,11 @@ package tb_link_pkg;
     int train;
     int up_count;
     bit up;
+    // cycles the controller keeps the link up after a link enable falls
+    int hold_up;
+    int held;
+    // cycles in which direction d returns seven credits of every type, unearned
+    int crd_flood[2];
 
     // cycles the link stays up after a link enable falls, as a controller that first tells
     // its partner
@@ -1377,6 +1382,9 @@ package tb_link_pkg;
       train = 4;
       up_count = 0;
       up = 0;
+      hold_up = 0;
+      held = 0;
+      crd_flood = '{0, 0};
     endfunction
 
     function void set_delay(int delay);
@@ -1391,8 +1399,10 @@ package tb_link_pkg;
       if (en0 && en1 && !force_down) begin
         if (up_count < train) up_count++;
         linger_left = linger;
-      end else if (up && linger_left > 0 && !force_down) begin
-        linger_left--;
+        held = 0;
+      end else if (up && !force_down && (linger_left > 0 || held < hold_up)) begin
+        if (linger_left > 0) linger_left--;
+        held++;
       end else begin
         up_count = 0;
         linger_left = 0;
@@ -1411,6 +1421,12 @@ package tb_link_pkg;
             dir[1-d].rx_crd[3*t+:3] = dir[1-d].rx_crd[3*t+:3] - 3'd1;
             dir[d].steal[t]--;
           end
+
+      for (int d = 0; d < 2; d++)
+        if (up && crd_flood[d] > 0) begin
+          dir[d].rx_crd = '1;
+          crd_flood[d]--;
+        end
 
       // credits delivered to a socket refill its own transmitter
       if (up) begin

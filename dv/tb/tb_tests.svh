@@ -899,13 +899,25 @@ task automatic run_test(string cases_dir);
     fork
       test_lost_records(1);
     join
+    "lost_count_settled":
+    fork
+      test_lost_count_settled();
+    join
     "linkdown_sweep_poison":
     fork
       test_linkdown_sweep_poison();
     join
+    "linkdown_clear_held":
+    fork
+      test_linkdown_clear_held();
+    join
     "snoop_behind_data":
     fork
       test_snoop_behind_data();
+    join
+    "cancel_starved":
+    fork
+      test_cancel_starved();
     join
     "cancel_answered":
     fork
