@@ -770,3 +770,123 @@ specification. A fault marked open is in the known-issues list.
      - ``race_heavy_s7`` (lines 0x81276, 0x808cb, 0x80049 and 0x80238 from
        cycle 4,991 before the fix), and the message model with ``WBFABRIC``
        set, which reaches the fault when WriteData replaces WriteDataCancel
+
+Flit resynchronization, snoop cancel and drain start
+----------------------------------------------------
+
+Four rule changes were reviewed by a reviewer who had no part in them and who
+worked cases from the specification alone: header flits found by sync and
+control CRC in every state with the scrambler reseeded by every header flit,
+the snoop cancel rules of both bridges, the drain that starts at a software
+clear of ``CTRL.LINK_EN``, and the take-down at the expiry of any WriteBack
+while the link is up. Rows R4-1 to R4-8 are that review's findings. Rows R4-9
+and R4-10 were found by the two-socket tests while the changes were merged.
+A row marked open is in the known-issues list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 35 8 30 20
+
+   * - id
+     - failing case
+     - severity
+     - fix or reason for none
+     - covering test or run
+   * - R4-1
+     - A header flit announces lines A and B. An interleaved header flit
+       with data count 0 follows, reseeds the far scrambler, and arrives
+       flagged with a damaged control word, so it is taken as the data flit
+       of A. The data flit of A is then descrambled as B with the wrong mask,
+       and its 512 random bits pass the CRC-7 of B one time in 128.
+     - high
+     - A flagged flit taken as data poisons the rest of its burst, as a
+       check mismatch does.
+     - ``unit-link_rx.default`` (error causes case), ``tb_flag_data``,
+       ``faults``
+   * - R4-2
+     - A data flit inside a burst is lost or repeated without a flag. The
+       next flit is descrambled one step out of step and passes the CRC-7 of
+       its line one time in 128, so that line is delivered wrong and
+       unpoisoned. The rest of the burst is poisoned and the next header flit
+       brings the receiver back in step.
+     - high
+     - Open. A wider check per line needs more bits than the compact header
+       has at 20 lines per header flit. A link controller that flags the
+       flit after any flit it drops would close it.
+     - ``flit_lost_data`` passes on its seed, which does not meet the
+       one-in-128 case
+   * - R4-3
+     - A header flit is delivered twice without a flag. The repeat is parsed
+       again, takes a pool entry, and drives the running-count difference
+       negative, which the receiver takes as lost messages and returns as
+       credits, so the far bridge later overruns the pool.
+     - medium
+     - Open. A difference above the credits outstanding could be taken as
+       inserted messages.
+     - none
+   * - R4-4
+     - The far socket holds a line E and clean. The first snoop of a
+       local-home SnpUnique reaches the far caches after its SnpCancel, their
+       dataless answer is discarded, and the resent snoop is answered
+       SnpResp_I. The snooper sees the SnpCancelAck with no answer of the old
+       generation and answers the home poisoned, although memory was good.
+     - medium
+     - Open. A needless poison, never a lost write. Sending dataless results
+       of cancelled snoops as well would close it.
+     - none
+   * - R4-5
+     - A back-invalidation waits for a local-home snoop of its line and
+       expires before its own snoop has left. Its timer restarts, the snoop
+       leaves shortly before the restarted timer ends, and the second expiry
+       follows after a few cycles of far wait, taking the link down.
+     - medium
+     - Open. The timer could restart when the snoop leaves.
+     - none
+   * - R4-6
+     - Timeouts said that the snoop-tracker timer stops at the decoded far
+       answer, while Cancel kept it running for an entry that holds a
+       dataless answer. Built to the first, an entry whose SnpCancel is never
+       answered waits for ever.
+     - low
+     - Timeouts now states that such an entry keeps its timer running. The
+       RTL already did.
+     - ``snoop_expiry_answer``
+   * - R4-7
+     - Software clears ``CTRL.LINK_EN`` and polls ``STATUS.QUIESCED``. The
+       bit rose with nothing in flight, before any drain, so a reset of the
+       bridge alone then lost the lines held E without poison.
+     - high
+     - The drain starts at the clear, and ``STATUS.QUIESCED`` is set only
+       once it has finished with ``i_link_up`` low.
+     - ``link_en_clear_drain``, ``linkdown_clear_held``
+   * - R4-8
+     - ``CTRL.QUIESCE`` stays set for longer than the timeout while a local
+       WriteBack waits at the request port. It expires, is answered ErrResp
+       and takes the link down, although the link never failed.
+     - medium
+     - Open. A quiesce longer than the timeout takes the link down when a
+       WriteBack waits, and the Quiesce section states it.
+     - ``quiesced_request_bound`` (a read)
+   * - R4-9
+     - A far ReadUnique is granted E and a local-home SnpShared then finds
+       the far cache clean. Its first snoop expires and the dataless SnpResp_S
+       of that generation arrives late, followed by the SnpCancelAck. The
+       first rule for a SnpCancelAck without data answered the home poisoned
+       SnpRespData_I, so the home granted a local core E while the far cache
+       kept S.
+     - high
+     - A late dataless answer of the first snoop lets the resent snoop's
+       answer stand, and a poisoned answer keeps the shared state that the
+       far socket reported.
+     - ``race_d100_s53_far_faults`` (line 0x2000000800ac at cycle 10,506
+       before the fix)
+   * - R4-10
+     - A local request is allocated an outbound entry in the cycle in which
+       the drain starts. The drain's answer read the opcode of the entry's
+       previous allocation, so a ReadShared allocated there could be answered
+       Comp, and a WriteBack ErrResp.
+     - high
+     - The drain takes the opcode of an entry allocated in that cycle from
+       its request.
+     - ``meet_linkdown`` (fails before the fix when started from a random
+       initial state)

@@ -1807,8 +1807,11 @@ Quiesce
 ~~~~~~~
 
 While ``CTRL.QUIESCE`` is 1, the bridge takes no new local request into its
-trackers and takes no far request out of its receive pool. Requests already
-accepted at the request port wait there. Snoops, responses and data still
+trackers. It takes at most two far requests out of its receive pool and
+returns their credits, and they wait and are served once quiesce ends.
+Requests already accepted at the request port wait there with their timers
+running, so one that waits past the timeout is answered ErrResp, and a
+WriteBack among them also takes the link down (Timeouts). Snoops, responses and data still
 flow, and every transaction in flight completes. ``STATUS.QUIESCED`` is set
 when no drain is running and no transaction is in flight in either tracker,
 the CompAck table or the snoop tracker. Clearing ``CTRL.QUIESCE`` resumes
