@@ -1747,7 +1747,9 @@ The drain runs these steps:
 1. The transmitter stops. Every queued message is discarded, and a message or
    data burst partly sent is dropped. Received flits are ignored.
 2. Receive-pool entries that no consumer holds are flushed, and held entries
-   are released by their consumers.
+   are released by their consumers. A response that its consumer holds when
+   the drain starts is judged after the drain has answered its entry, so it
+   can be logged as a duplicate, orphan or late response.
 3. Outbound ReadShared and ReadUnique entries answer ErrResp. An outbound
    WriteBack entry that has not given CompDBID answers Comp, and one that has
    takes the requester's WriteData or WriteDataCancel and drops it. The
