@@ -99,7 +99,7 @@ default, 1,200 in `.ci/run` because its tests run instrumented) and
 |---|---|---|---|
 | fabric request to link flit, uncontended | at most 8 cycles | 7 cycles | `make test` (test `latency`) |
 | link data flit to fabric data, uncontended | at most 8 cycles | 7 cycles | `make test` (test `latency`) |
-| link data flit to fabric data, local-home snoop answered at once with SnpRespData | at most 8 cycles | 10 cycles, missed | no test yet, read from a trace of a directed case (`+trace +fabric_trace`) |
+| link data flit to fabric data, local-home snoop answered at once with SnpRespData | at most 8 cycles | 10 cycles, missed | `make test` (test `latency_snoop_data`, a known failure) |
 | read data cycles, 128 reads outstanding, 100-cycle round trip, footprint within the far filter | at least 95% | 95.2% (20.0 lines per header flit, 128 reads outstanding) | `make test` (test `throughput`) |
 | read data cycles with the far filter full (every read costs a back-invalidation) | reported only | 43.2% (1.0 line per header flit, one back-invalidation per read) | `make test` (test `throughput_filter_full`) |
 | injected bad messages logged with the right cause | at least 99% | 210 of 210 (seed 1), 269 of 269 (seed 2), with the testbench link keeping the link's order | `make test` (tests `faults`, `faults_s2`) |
@@ -178,24 +178,60 @@ registers have signed off in layout, and the gate-level test has not run.
   data-flit-sent free through its state select. The outbound tracker's send
   path for parked requests (a 128-entry pick, a RAM read) has not been
   timed. Unit synthesis takes no buffering of high-fanout nets, so nets of
-  fanout 80 to 160 cost 350 to 750 ps each in these figures.
+  fanout 80 to 160 cost 350 to 750 ps each in these figures. None of the
+  RTL changes of this revision has been synthesized. They add logic to the
+  REQ send queue's head (withdrawal of expired requests and answered
+  Cancels, with a stale lookup across every outbound entry and
+  generation), to containment's Cancel schedule, to the request registers'
+  age counters and to the snoop tracker's entry next state.
+- The unit constraint port lists (`syn/units/constraint.sdc`) were corrected
+  by reading the RTL for the ports that no longer exist and for the outbound
+  tracker's fabric request ports, and an unknown port name is now an error.
+  They were not regenerated from unit netlists, and the ports added in this
+  revision fall to the default delay of a registered crossing.
 - Link receive grew from 225,711 to 331,282 cells (33,900 to 43,300 µm²)
   when the header pool's entry writes and queue-head reads moved into their
   own modules, because each is mapped on its own. Its logic did not change.
-- `race_heavy_s62_far_faults` fails because bridge 1 takes the link down at
-  cycle 1556 with no injected cause, and local-home requests of both sockets
-  then never complete while the link stays down (first at cycle 20800).
-  `race_d20_s51_far_linkdown` fails only because its
-  fault-free check counts the link-down records (cause 15) that the option
-  causes on purpose. `race_d100_s65_far_faults_stall` fails because its
-  WriteBack guard does not cover the fabric stalls, so a WriteBack times out
-  after it has left.
+- Four far-fault contention seeds fail their fault-free record check, which
+  counts as faults the link-down records (cause 15) and orphan WriteData
+  records that follow the link downs these seeds cause through late far
+  answers and fabric stalls (`race_heavy_s62_far_faults`,
+  `race_d20_s51_far_linkdown`, `race_d100_s65_far_faults_stall`). Why each
+  take-down of `race_heavy_s62_far_faults` happens has not been analysed.
+  Every local request in them completes.
+- `link_en_clear_drain` and `overflow_flood_count` fail on checks whose
+  timing the specification does not settle: messages of flits received just
+  before a software clear of `CTRL.LINK_EN` are still parsed, and records
+  still queued in link transmit reach the full log, and count in `OVERFLOW`,
+  after the test reads it.
+- Open findings of the design review of this revision (`doc/design_review.rst`,
+  rows R4-2 to R4-5 and R4-8). A data flit lost or repeated inside a burst
+  without a flag leaves the next line of the burst out of step, and that
+  line passes its CRC-7 one time in 128, so it is delivered wrong and
+  unpoisoned. A header flit repeated without a flag is parsed twice and
+  returns credits it should not. A clean far copy can be answered poisoned
+  after a SnpCancel. A snoop that expired before it left can meet its second
+  expiry after a short far wait. A quiesce longer than the timeout takes the
+  link down when a local WriteBack waits at the request port.
+- A far read cancelled outside a drain leaves its filter line recorded, so a
+  later drain or expiry can write that line poisoned although the far socket
+  never received it. When a second burst is cut short before the flush of
+  the first has finished, the data pool counts the first burst's remaining
+  lines as abandoned. What their requesters then receive has not been
+  checked.
+- A snoop-tracker entry in a wait cycle with other entries logs a timeout at
+  every period and is not taken down by its timer. When a CancelAck clears
+  one generation while a copy for another generation of the same entry is
+  on its way, that copy can be resent less than a timeout after it left.
+- The specification does not yet give the number of cycles before
+  `i_link_up` falls within which a received flit can still be dropped
+  unparsed.
 - Far snoop data misses the requirement's 8 cycles from link data to
   fabric data. A local-home snoop answered at once with SnpRespData reaches
   the fabric 10 cycles after its data flit. The snoop tracker answers the
   home before its filter update, but the far answer still takes three cycles
   to judge and apply, and the home side then picks the entry and queues the
-  line. The `latency` test measures CompData only.
+  line. `latency_snoop_data` measures it and is a known failure.
 - The snoop timers carry a 3-bit allocation count, and an expiry is taken
   only when its count matches the entry's. The count could wrap if one entry
   were allocated eight times before any of its new timer starts reached
