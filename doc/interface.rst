@@ -1745,7 +1745,10 @@ link is not yet up is sent once the link is up and its credit has returned.
 The drain runs these steps:
 
 1. The transmitter stops. Every queued message is discarded, and a message or
-   data burst partly sent is dropped. Received flits are ignored.
+   data burst partly sent is dropped. Received flits are ignored. A flit
+   received in either of the two cycles before ``i_link_up`` falls is dropped
+   unparsed, so its messages are not counted in ``RX_COUNT`` and raise no
+   record, and far data among them reaches the home as poison.
 2. Receive-pool entries that no consumer holds are flushed, and held entries
    are released by their consumers. A response that its consumer holds when
    the drain starts is judged after the drain has answered its entry, so it

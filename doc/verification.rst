@@ -563,9 +563,8 @@ measured for ``make coverage-build``.
 Results
 -------
 
-One ``make coverage`` run on a clean clone of this revision, before
-``wb_taken_unsent`` was added, gave the figures
-below.
+The coverage run of ``make test`` in a clean-clone ``.ci/run`` of this
+revision gave the figures below.
 
 .. list-table::
    :header-rows: 1
@@ -576,19 +575,17 @@ below.
      - measured
    * - RTL lines
      - 90%
-     - 97.4% (1,915 of 1,966)
+     - 97.4% (2,085 of 2,141)
    * - RTL branches
      - 90%
-     - 96.9% (1,394 of 1,438)
+     - 98.2% (1,488 of 1,516)
    * - cover points
      - all hit
      - 93 hit, 1 missed
 
-The figures come from the coverage run of ``make test`` in a clean-clone
-``.ci/run`` of this revision. ``linkdown_sweep_drop`` reaches the outbound
-DROP point. The inbound POISON point is missed again, because the pipeline
-registers of this revision moved the cycles that ``linkdown_poison_full`` was
-set for, and it is listed as a known miss.
+``linkdown_sweep_drop`` reaches the outbound DROP point. The inbound POISON
+point is missed, because the pipeline registers moved the cycles that
+``linkdown_poison_full`` was set for, and it is listed as a known miss.
 
 The contention tests with a faulty far side were run one at a time on this
 revision and printed the row counts below. Row 5 is hit wherever far tags are

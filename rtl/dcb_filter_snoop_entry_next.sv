@@ -317,7 +317,9 @@ module dcb_filter_snoop_entry_next
     if (i_lrsp_ack && lrsp_here) o_stale[i_lrsp_gen] = 1'b0;
 
     // first snoop acknowledged with neither its data nor a kept answer: its answer was lost
-    if (i_lrsp_late && lrsp_here && (i_lrsp_gen == i_ent.first_gen)) o_ent.first_answered = 1'b1;
+    if (i_lrsp_late && lrsp_here && i_ent.expired && (i_lrsp_gen == i_ent.first_gen)) begin
+      o_ent.first_answered = 1'b1;
+    end
     if (i_lrsp_ack && lrsp_here && (i_lrsp_gen == i_ent.first_gen) && i_ent.expired && i_ent.held_e
         && !i_ent.late && !i_ent.answered && !i_ent.first_answered) begin
       o_ent.first_lost = 1'b1;

@@ -91,7 +91,9 @@ top at gate level), `make formal-one PROOF=<file>:<task>` (one proof) and
 `make formal-sim` (the formal properties as concurrent assertions in
 Verilator). The test runner takes `TEST_LIMIT` (seconds per test, 600 by
 default, 1,200 in `.ci/run` because its tests run instrumented) and
-`TEST_JOBS` (tests run at once).
+`TEST_JOBS` (tests run at once). On an otherwise idle 8-core machine,
+`.ci/run` took 873 s on a clean clone with an empty HOME (tests 873 s,
+mutants 592 s, formal 122 s, side by side).
 
 ## Measured results
 
@@ -101,9 +103,9 @@ default, 1,200 in `.ci/run` because its tests run instrumented) and
 | link data flit to fabric data, uncontended | at most 8 cycles | 7 cycles | `make test` (test `latency`) |
 | link data flit to fabric data, local-home snoop answered at once with SnpRespData | at most 8 cycles | 10 cycles, missed | `make test` (test `latency_snoop_data`, a known failure) |
 | read data cycles, 128 reads outstanding, 100-cycle round trip, footprint within the far filter | at least 95% | 95.2% (20.0 lines per header flit, 128 reads outstanding) | `make test` (test `throughput`) |
-| read data cycles with the far filter full (every read costs a back-invalidation) | reported only | 43.2% (1.0 line per header flit, one back-invalidation per read) | `make test` (test `throughput_filter_full`) |
-| injected bad messages logged with the right cause | at least 99% | 210 of 210 (seed 1), 269 of 269 (seed 2), with the testbench link keeping the link's order | `make test` (tests `faults`, `faults_s2`) |
-| RTL line and branch coverage over the CI test list | at least 90% each | 97.4% of lines (1,915 of 1,966), 96.9% of branches (1,394 of 1,438) | `make test` then `make coverage-report` |
+| read data cycles with the far filter full (every read costs a back-invalidation) | reported only | 41.7% (1.0 line per header flit, one back-invalidation per read) | `make test` (test `throughput_filter_full`) |
+| injected bad messages logged with the right cause | at least 99% | 237 of 237 (seed 1), 241 of 241 (seed 2), with the testbench link keeping the link's order | `make test` (tests `faults`, `faults_s2`) |
+| RTL line and branch coverage over the CI test list | at least 90% each | 97.4% of lines (2,085 of 2,141), 98.2% of branches (1,488 of 1,516) | `make test` then `make coverage-report` |
 | test plan cover points | every point hit | 93 of 94 hit, `down.in.poison` listed as a known miss | `make test` then `make coverage-report` |
 | mutant rows killed by the test named in their row | every row killed or proved equivalent, at most two waived | 27 of 30 killed, 1 proved equivalent (M34), 2 waived | `make mutants` |
 | worst setup slack at 575 MHz, slow corner, after synthesis, default sizes | 0 ps or more | -2,630.5 ps, 1,095,852 cells (2.08E+05 µm²), on the RTL of the first redesign round (before the pipeline registers of this revision), ABC area script | `make synth` |
@@ -148,7 +150,9 @@ tracker's allocation count), which were not synthesized.
 Tests that fail stay in the suite. Each is listed with its reason in
 `dv/tests/known_failures.list`; they run in CI and do not fail it. This
 revision is not releasable: timing at 575 MHz is not met, only the
-registers have signed off in layout, and the gate-level test has not run.
+registers have signed off in layout, the gate-level test has not run, and a
+data flit lost inside a burst without a flag can still deliver one line
+wrong and unpoisoned (below).
 
 - A reset of a bridge alone, without a drain first, loses the lines of its
   socket that the far socket holds E. They read back later with the home's
@@ -288,13 +292,6 @@ registers have signed off in layout, and the gate-level test has not run.
   the small corner `make corner-small` passed all 39 of its tests two
   revisions ago, and at the large corner `make corner-large` passed all 41
   with 1,800 s per test on an older one.
-- `.ci/run` took 36 minutes on a clean clone of this revision with an empty
-  HOME (tests 2,174 s, mutants 1,775 s, formal 310 s, side by side), against
-  an aim of half an hour, while one layout with two threads ran beside it.
-  The tests part is the longest: the instrumented testbench build takes
-  about 10 minutes, and the slowest instrumented tests are `faults` and
-  `faults_s2`. Every proof passed, the outbound tracker's timeout proof in
-  336 s of its 540 s limit in the run before.
 - Cover point `down.in.poison` is missed again: `linkdown_poison_full`
   reached it on the tree before the pipeline registers, and on this revision
   the drain no longer starts with the inbound entry in POISON. The test must
