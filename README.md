@@ -92,8 +92,8 @@ top at gate level), `make formal-one PROOF=<file>:<task>` (one proof) and
 Verilator). The test runner takes `TEST_LIMIT` (seconds per test, 600 by
 default, 1,200 in `.ci/run` because its tests run instrumented) and
 `TEST_JOBS` (tests run at once). On an otherwise idle 8-core machine,
-`.ci/run` took 873 s on a clean clone with an empty HOME (tests 873 s,
-mutants 592 s, formal 122 s, side by side).
+`.ci/run` took 886 s on a clean clone with an empty HOME (tests 886 s,
+mutants 577 s, formal 125 s, side by side).
 
 ## Measured results
 
