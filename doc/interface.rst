@@ -1746,9 +1746,15 @@ The drain runs these steps:
 
 1. The transmitter stops. Every queued message is discarded, and a message or
    data burst partly sent is dropped. Received flits are ignored. A flit
-   received in either of the two cycles before ``i_link_up`` falls is dropped
-   unparsed, so its messages are not counted in ``RX_COUNT`` and raise no
-   record, and far data among them reaches the home as poison.
+   received in the first cycle in which ``i_link_up`` is low, or in either of
+   the two cycles before it, is dropped unparsed. A flit received three or
+   more cycles before that cycle is parsed. When software clears
+   ``CTRL.LINK_EN``, the access phase of its APB write counts as that cycle
+   even while ``i_link_up`` stays high, so every flit received from the second
+   cycle before the access phase on is dropped. A flit dropped unparsed takes
+   no pool entry and returns no credit. Its messages are not counted in
+   ``RX_COUNT``, raise no record and update no tracker, and far data among
+   them reaches the home as poison.
 2. Receive-pool entries that no consumer holds are flushed, and held entries
    are released by their consumers. A response that its consumer holds when
    the drain starts is judged after the drain has answered its entry, so it
@@ -2071,8 +2077,9 @@ WC (any write clears) and RP (read pops).
      - RO
      - 1
      - no drain running and nothing in flight, with ``CTRL.QUIESCE`` 1, or with
-       ``CTRL.LINK_EN`` 0 and ``i_link_up`` low. After a clear of
-       ``CTRL.LINK_EN`` it is set only once the drain has finished.
+       ``CTRL.LINK_EN`` 0 and ``i_link_up`` low. A clear of ``CTRL.LINK_EN``
+       starts a drain, and the bit is then set only once that drain has
+       finished (`Link down and drain`_).
    * - ``STATUS``
      - [3]
      - ``FLUSH``

@@ -270,6 +270,13 @@ data at its output as it does for flushed lines. A flagged header flit that
 cuts a burst decodes no slot, so its wrong beat count record goes on the
 first slot's record lane beside the flagged-flit record on the flit lane.
 
+Link receive takes ``CTRL.LINK_EN`` straight from the register's flop. While
+it is low, every stage acts as at link down, and the outputs of the decode
+stage are dropped as well. The register falls in the cycle after the clearing
+write, when decode holds a flit received two cycles before the write, so a
+software clear drops exactly what a fall of link up in the write's access
+phase would drop.
+
 Both link units build every CRC from one primitive (``dcb_crc``) and the
 scrambler mask from another (``dcb_scrambler``). The CRCs and the scrambler are
 linear, so each output bit is the parity of the input bits that a constant row

@@ -35,6 +35,7 @@ module dcb_link_rx_harness
       .i_rst_n        (i_rst_n),
       .i_link_up      (i_link_up),
       .i_flush        (i_flush),
+      .i_link_en      (1'b1),
       .i_flit_valid   (i_flit_valid),
       .i_flit         (i_flit),
       .i_flit_err     (i_flit_err),

@@ -28,6 +28,7 @@ module dcb_control
     // link and drain control
     input  logic            i_link_up,
     output logic            o_link_en,
+    output logic            o_rx_link_en,
     output pool_cfg_t       o_pool_cfg,
     output logic            o_tick,
     output logic      [7:0] o_tick_count,
@@ -242,6 +243,7 @@ module dcb_control
       .o_apb_pslverr       (o_apb_pslverr),
       .o_irq               (o_irq),
       .o_link_en           (cfg_link_en),
+      .o_rx_link_en        (o_rx_link_en),
       .i_link_en_clr       (contain_link_en_clear),
       .o_quiesce           (cfg_quiesce),
       .o_tick_period       (cfg_tick_period),

@@ -19,6 +19,7 @@ module dcb_link
 
     // containment and configuration
     input  logic                  i_rx_flush,
+    input  logic                  i_rx_link_en,
     input  logic                  i_tx_drain,
     output logic                  o_tx_idle,
     input  logic                  i_tick,
@@ -133,6 +134,7 @@ module dcb_link
       .i_rst_n        (i_rst_n),
       .i_link_up      (i_link_up),
       .i_flush        (contain_rx_flush),
+      .i_link_en      (i_rx_link_en),
       .i_flit_valid   (i_link_rx_valid),
       .i_flit         (i_link_rx_flit),
       .i_flit_err     (i_link_rx_err),

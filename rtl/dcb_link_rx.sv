@@ -11,6 +11,7 @@ module dcb_link_rx
 
     // containment drain: received flits are ignored and unheld pool entries flushed
     input logic i_flush,
+    input logic i_link_en,
 
     // link
     input  logic                 i_flit_valid,
@@ -80,10 +81,12 @@ module dcb_link_rx
     $error("data pool depth must be a power of two from 8 to 128");
   end
 
-  // a drain looks like link down to every stage
+  // A drain looks like link down to every stage. A software clear of link enable
+  // does too, and it also drops the flit leaving classification, so the clear
+  // takes effect as if the link had fallen in the cycle of its write.
   logic link_up;
 
-  assign link_up = i_link_up && !i_flush;
+  assign link_up = i_link_up && i_link_en && !i_flush;
 
   // pool sizes per credit type
   pool_cnt_t [NUM_CREDIT_TYPES-1:0] cfg_cap;
@@ -181,6 +184,7 @@ module dcb_link_rx
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_link_up       (link_up),
+      .i_parse         (i_link_en),
       .i_valid         (chk_valid),
       .i_err           (chk_err),
       .i_hdr           (chk_hdr),

@@ -8,6 +8,7 @@ module dcb_link_rx_classify
     input logic i_clk,
     input logic i_rst_n,
     input logic i_link_up,
+    input logic i_parse,
 
     // checked flit
     input logic                       i_valid,
@@ -442,31 +443,32 @@ module dcb_link_rx_classify
     flit_err_r <= flit_err;
   end
 
-  assign o_hdr_valid = hdr_valid_r;
-  assign o_new_burst = new_burst_r;
+  // outputs, dropped while parsing is off
+  assign o_hdr_valid = hdr_valid_r && i_parse;
+  assign o_new_burst = new_burst_r && i_parse;
   assign o_hdr_flit_num = hdr_flit_num_r;
-  assign o_cut = cut_r;
+  assign o_cut = cut_r && i_parse;
   assign o_rc_type = rc_type_r;
   assign o_rc_count = rc_count_r;
-  assign o_msg_valid = msg_valid_r;
+  assign o_msg_valid = i_parse ? msg_valid_r : '0;
   assign o_msg = msg_r;
-  assign o_grp_kept = grp_kept_r;
+  assign o_grp_kept = i_parse ? grp_kept_r : '0;
   assign o_grp_count = grp_count_r;
   assign o_grp_op = grp_op_r;
   assign o_grp_line0 = grp_line0_r;
-  assign o_dline_valid = dline_valid_r;
+  assign o_dline_valid = dline_valid_r && i_parse;
   assign o_dline_kidx = dline_kidx_r;
   assign o_dline_hdr = dline_hdr_r;
   assign o_dline_flit_num = dline_flit_num_r;
   assign o_dline_data = dline_data_r;
   assign o_dline_zero = dline_zero_r;
-  assign o_fline_valid = fline_valid_r;
+  assign o_fline_valid = fline_valid_r && i_parse;
   assign o_fline_kidx = fline_kidx_r;
   assign o_fline_hdr = fline_hdr_r;
   assign o_fline_flit_num = fline_flit_num_r;
-  assign o_slot_err_valid = slot_err_valid_r;
+  assign o_slot_err_valid = i_parse ? slot_err_valid_r : '0;
   assign o_slot_err = slot_err_r;
-  assign o_flit_err_valid = flit_err_valid_r;
+  assign o_flit_err_valid = flit_err_valid_r && i_parse;
   assign o_flit_err = flit_err_r;
 
   // assertions

@@ -22,6 +22,7 @@ module dcb_regs
 
     // control
     output logic                          o_link_en,
+    output logic                          o_rx_link_en,
     input  logic                          i_link_en_clr,
     output logic                          o_quiesce,
     output logic      [TICK_PERIOD_W-1:0] o_tick_period,
@@ -187,6 +188,10 @@ module dcb_regs
   end
 
   assign o_link_en = link_en_r && i_rst_n;
+
+  // Link receive drops its pipeline in the cycle after a clearing write, so it
+  // takes the flop itself and reaches it with no logic on the way.
+  assign o_rx_link_en = link_en_r;
   assign o_quiesce = quiesce_r;
 
   // configuration as written

@@ -134,6 +134,7 @@ module dcb_top
   logic      [            7:0] contain_tick_count;
   logic                        contain_tx_drain;
   logic                        contain_rx_flush;
+  logic                        rx_link_en;
   logic                        tx_idle;
   logic                        contain_drain_req;
   logic                        contain_clear_stale;
@@ -175,6 +176,7 @@ module dcb_top
       .i_link_crd_ret    (i_link_crd_ret),
       .i_link_up         (i_link_up),
       .i_rx_flush        (contain_rx_flush),
+      .i_rx_link_en      (rx_link_en),
       .i_tx_drain        (contain_tx_drain),
       .o_tx_idle         (tx_idle),
       .i_tick            (contain_tick),
@@ -465,6 +467,7 @@ module dcb_top
       .o_irq                  (o_irq),
       .i_link_up              (i_link_up),
       .o_link_en              (o_link_en),
+      .o_rx_link_en           (rx_link_en),
       .o_pool_cfg             (pool_cfg),
       .o_tick                 (contain_tick),
       .o_tick_count           (contain_tick_count),

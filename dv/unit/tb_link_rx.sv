@@ -80,6 +80,7 @@ module tb_link_rx #(
       .i_rst_n        (rst_n),
       .i_link_up      (link_up),
       .i_flush        (flush),
+      .i_link_en      (1'b1),
       .i_flit_valid   (flit_valid),
       .i_flit         (flit),
       .i_flit_err     (flit_err),

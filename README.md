@@ -203,11 +203,9 @@ wrong and unpoisoned (below).
   `race_d20_s51_far_linkdown`, `race_d100_s65_far_faults_stall`). Why each
   take-down of `race_heavy_s62_far_faults` happens has not been analysed.
   Every local request in them completes.
-- `link_en_clear_drain` and `overflow_flood_count` fail on checks whose
-  timing the specification does not settle: messages of flits received just
-  before a software clear of `CTRL.LINK_EN` are still parsed, and records
-  still queued in link transmit reach the full log, and count in `OVERFLOW`,
-  after the test reads it.
+- `overflow_flood_count` fails on a check whose timing the specification
+  does not settle: records still queued in link transmit reach the full log,
+  and count in `OVERFLOW`, after the test reads it.
 - Open findings of the design review of this revision (`doc/design_review.rst`,
   rows R4-2 to R4-5 and R4-8). A data flit lost or repeated inside a burst
   without a flag leaves the next line of the burst out of step, and that
@@ -227,9 +225,6 @@ wrong and unpoisoned (below).
   every period and is not taken down by its timer. When a CancelAck clears
   one generation while a copy for another generation of the same entry is
   on its way, that copy can be resent less than a timeout after it left.
-- The specification does not yet give the number of cycles before
-  `i_link_up` falls within which a received flit can still be dropped
-  unparsed.
 - Far snoop data misses the requirement's 8 cycles from link data to
   fabric data. A local-home snoop answered at once with SnpRespData reaches
   the fabric 10 cycles after its data flit. The snoop tracker answers the
