@@ -694,6 +694,7 @@ module tb_top #(
   `include "tb_tests_bound.svh"
   `include "tb_tests_flit.svh"
   `include "tb_tests_snoop.svh"
+  `include "tb_tests_verify.svh"
 
   initial begin
     string cases_dir;
