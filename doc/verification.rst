@@ -590,9 +590,8 @@ point is missed, because the pipeline registers moved the cycles that
 The contention tests with a faulty far side were run one at a time on this
 revision and printed the row counts below. Row 5 is hit wherever far tags are
 repeated, and every repeat was logged as a duplicate far tag. Row 9 is not hit
-by any of them that passes. ``race_d100_s65_far_faults_stall`` counts every
-row, but fails because the WriteBack rule of ``race_far_late`` does not cover
-the fabric stalls of ``race_stall``. Their counts of rows 3, 4, 5, 6 and 11
+by any of them except ``race_d100_s65_far_faults_stall``, which counts every
+row. Their counts of rows 3, 4, 5, 6 and 11
 are too high, because the cover monitor kept far requests retired by a Cancel.
 It now drops them at the CancelAck and drops far snoops at the SnpCancelAck,
 and that change has not yet run.

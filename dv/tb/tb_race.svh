@@ -18,6 +18,20 @@ bit race_far_linkdown;
 bit race_no_wb;
 bit race_no_wb_home[2];
 
+// every fall of i_link_up at each bridge, with that bridge's link enable at the fall
+longint race_fall_t[2][$];
+bit race_fall_en[2][$];
+bit race_link_seen_up[2];
+
+// ErrResp answers to far WriteBacks, at the fabric response port
+longint race_wb_err_t[2][$];
+tb_op race_wb_err_op[2][$];
+
+// CancelAck arrivals at each bridge by tag and generation, and Cancels whose copy left so soon
+// after the CancelAck that the far bridge answers it again
+longint race_ack_at[2][int];
+bit race_ack_again[2][int];
+
 // hot lines of one home, in three groups: sharing all low 20 bits, sharing only the filter
 // set, and in distinct sets (with race_one_set, only the first two)
 function automatic tb_line_t race_line(int h, int k);
@@ -87,10 +101,49 @@ function automatic void race_ops_of(int s);
   end
 endfunction
 
+// The CancelAck clears its stale mark 6 cycles after its header flit is received, and a copy of
+// the Cancel already taken for sending can leave up to 4 cycles after that. The far bridge answers
+// that copy again, and the bridge logs the answer as a duplicate or orphan response. The link
+// delivers the flit one cycle before the bridge receives it and sees a copy one cycle after it
+// leaves, so the window is 12 cycles here.
+function automatic void race_cancel_sent(int b, tb_msg m);
+  int key = int'(m.tag) * 8 + int'(m.gen);
+  if (m.is_dat || m.op != L_CANCEL) return;
+  if (race_ack_at[b].exists(key) && cycle - race_ack_at[b][key] <= 12) race_ack_again[b][key] = 1;
+endfunction
+
+function automatic void race_cancel_answered(int b, tb_msg m);
+  int key = int'(m.tag) * 8 + int'(m.gen);
+  if (m.is_dat || m.op != L_CANCELACK) return;
+  if (race_ack_again[b].exists(key)) begin
+    tb_fault f = new(K_CANCEL_AGAIN, C_DUPLICATE);
+    f.alt_cause = C_ORPHAN;
+    f.from_msg(m);
+    f.chk_flit = 0;
+    f.t = now;
+    link.dir[1-b].recs.push_back(f);
+    link.dir[1-b].faults_injected++;
+    link.dir[1-b].kind_count[K_CANCEL_AGAIN]++;
+    race_ack_again[b].delete(key);
+  end
+  race_ack_at[b][key] = cycle;
+endfunction
+
 // every cycle: link messages and fabric handshakes into the cover monitor
 function automatic void cover_step();
   for (int b = 0; b < 2; b++) begin
-    while (link.dir[b].departed.size() > 0) cov.departed(b, link.dir[b].departed.pop_front());
+    if (race_link_seen_up[b] && !link_up[b]) begin
+      race_fall_t[b].push_back(cycle);
+      race_fall_en[b].push_back(link_en[b]);
+    end
+    race_link_seen_up[b] = link_up[b];
+  end
+  for (int b = 0; b < 2; b++) begin
+    while (link.dir[b].departed.size() > 0) begin
+      tb_msg m = link.dir[b].departed.pop_front();
+      race_cancel_sent(b, m);
+      cov.departed(b, m);
+    end
     if (!rst_n[b]) continue;
     if (req_in_valid[b] && req_in_ready[b])
       cov.req_in(b, req_in_opcode[b], req_in_id[b], req_in_addr[b]);
@@ -99,6 +152,15 @@ function automatic void cover_step();
     // serializes the line
     if (rsp_in_valid[b] && rsp_in_ready[b])
       cov.rsp_in(b, rsp_in_opcode[b], rsp_in_id[b], rsp_in_idx[b]);
+    if (rsp_out_valid[b] && rsp_out_ready[b] && rsp_out_opcode[b] == R_ERR) begin
+      tb_core core = sock[b].cores[rsp_out_id[b][9]];
+      int tag = int'(rsp_out_id[b][8:0]);
+      if (core.out_ops.exists(tag) && core.out_ops[tag].remote &&
+          core.out_ops[tag].sent == int'(F_WB)) begin
+        race_wb_err_t[b].push_back(cycle);
+        race_wb_err_op[b].push_back(core.out_ops[tag]);
+      end
+    end
     if (dat_in_valid[b] && dat_in_ready[b]) cov.dat_in(b, dat_in_opcode[b], dat_in_id[b]);
     if (snp_in_valid[b] && snp_in_ready[b]) cov.snp_in(b, snp_in_id[b], snp_in_addr[b]);
 
@@ -110,7 +172,11 @@ function automatic void cover_step();
     cov.tidy(b);
   end
   for (int b = 0; b < 2; b++)
-    while (link.dir[1-b].arrived.size() > 0) cov.arrived(b, link.dir[1-b].arrived.pop_front());
+    while (link.dir[1-b].arrived.size() > 0) begin
+      tb_msg m = link.dir[1-b].arrived.pop_front();
+      race_cancel_answered(b, m);
+      cov.arrived(b, m);
+    end
   if (link.up)
     for (int d = 0; d < 2; d++)
       for (int t = 0; t < TB_NUM_TYPES; t++)
@@ -134,6 +200,15 @@ endfunction
 
 function automatic void start_cover();
   cov_on = 1;
+  for (int b = 0; b < 2; b++) begin
+    race_fall_t[b].delete();
+    race_fall_en[b].delete();
+    race_wb_err_t[b].delete();
+    race_wb_err_op[b].delete();
+    race_ack_at[b].delete();
+    race_ack_again[b].delete();
+    race_link_seen_up[b] = link_up[b];
+  end
   cov.trace_on = rf.trace_on;
   cov.trace_line = rf.trace_line;
   cov.show_rows = $test$plusargs("cover_show");
@@ -142,7 +217,7 @@ function automatic void start_cover();
 endfunction
 
 // error counters and occupancy read over APB; causes set in allowed may count
-task automatic print_err_counts(bit want_none, bit [16:0] allowed = '0);
+task automatic print_err_counts(bit want_none, bit [16:0] allowed = '0, bit count_downs = 0);
   for (int s = 0; s < 2; s++) begin
     string line = "";
     for (int c = 1; c <= 16; c++) begin
@@ -150,7 +225,11 @@ task automatic print_err_counts(bit want_none, bit [16:0] allowed = '0);
       bit err;
       apb_read(s, 12'(12'h080 + 4 * c), v, err);
       line = {line, $sformatf(" %0d", v[15:0])};
-      if (want_none && !allowed[c])
+      if (want_none && count_downs && c == C_LINK_DOWN)
+        check(int'(v[15:0]) == race_downs_logged(s), $sformatf(
+              "race_link_down_count: bridge %0d counted %0d link downs, and i_link_up fell %0d times while its link enable was high",
+              s, v[15:0], race_downs_logged(s)));
+      else if (want_none && !allowed[c])
         check(v[15:0] == 0, $sformatf("bridge %0d logged %0d faults of cause %0d in fault-free traffic",
                                       s, v[15:0], c));
     end
@@ -371,7 +450,7 @@ task automatic race_report();
   // has been matched one by one
   if (race_far_late > 0 || race_dup_tags > 0)
     print_err_counts(1, 17'(1 << C_LATE | 1 << C_DUP_FAR_TAG | 1 << C_TIMEOUT | 1 << C_ORPHAN |
-                            1 << C_DUPLICATE));
+                            1 << C_DUPLICATE), 1);
   else if (race_hold > 0)
     print_err_counts(1, 17'(1 << C_LATE | 1 << C_TIMEOUT | 1 << C_ORPHAN | 1 << C_DUPLICATE));
   else print_err_counts(1);
@@ -417,6 +496,8 @@ task automatic race_match_faults();
   cycles(300);
   drain_log(0);
   drain_log(1);
+  race_match_link_downs();
+  race_match_late_data();
   matched = match_faults(injected, 0);
   race_print_timeouts();
   $display("race: %0d far tags repeated, %0d records expected, %0d logged with the right cause",
@@ -425,6 +506,124 @@ task automatic race_match_faults();
   check(matched * 100 >= injected * 99, $sformatf("%0d of %0d faults logged (at least 99%%)",
                                                   matched, injected));
 endtask
+
+function automatic int race_downs_logged(int s);
+  int n = 0;
+  foreach (race_fall_en[s][k]) if (race_fall_en[s][k]) n++;
+  return n;
+endfunction
+
+// The bridge that took the link down expired a WriteBack while the link was up, and answered
+// its requester ErrResp for it. Expiries are reported one per cycle, so the report can come up to
+// TRACKER_DEPTH cycles after the expiry, and its answer waits behind those reported before it.
+// A drain answers a WriteBack Comp, never ErrResp.
+function automatic tb_op race_writeback_expiry(int s, longint t);
+  int ticks = (cfg_timeout == 0) ? 16 : int'(cfg_timeout[23:16]);
+  int period = (cfg_timeout == 0) ? 1024 : int'(cfg_timeout[15:0]);
+  foreach (race_wb_err_t[s][k]) begin
+    longint age = t - race_wb_err_op[s][k].t_accept;
+    if (race_wb_err_t[s][k] >= t - 64 && race_wb_err_t[s][k] <= t + 2 * TRACKER_DEPTH &&
+        age > longint'((ticks - 1) * period) &&
+        age <= longint'(ticks * period) + longint'(TRACKER_DEPTH) + 16) begin
+      tb_op op = race_wb_err_op[s][k];
+      race_wb_err_t[s].delete(k);
+      race_wb_err_op[s].delete(k);
+      return op;
+    end
+  end
+  return null;
+endfunction
+
+// A snoop expires a second time after its first expiry resent it under another generation of the
+// same entry, and the first expiry logged a timeout of that entry too, within two timeouts.
+function automatic bit race_second_expiry(int s, int i);
+  tb_logrec r = log_recs[s][i];
+  if (r.cause != C_TIMEOUT || r.cls != 1) return 0;
+  for (int j = 0; j < i; j++) begin
+    tb_logrec e = log_recs[s][j];
+    if (e.cause == C_TIMEOUT && e.cls == 1 && e.tag == r.tag && e.gen != r.gen &&
+        r.t - e.t <= longint'(2 * timeout_cycles() + 512))
+      return 1;
+  end
+  return 0;
+endfunction
+
+// Each fall of i_link_up at a bridge whose link enable was high gives one link-down record there.
+// A bridge whose own link enable fell first took the link down, and only an expiry that the
+// specification lists does that. Here that is a WriteBack that expired while the link was up,
+// or a record of a second snoop expiry, of exhausted generations or of a credit timeout.
+function automatic void race_match_link_downs();
+  for (int s = 0; s < 2; s++)
+    foreach (race_fall_t[s][k]) begin
+      longint t = race_fall_t[s][k];
+      bit found = 0;
+      if (race_fall_en[s][k]) begin
+        foreach (log_recs[s][i])
+          if (!log_recs[s][i].matched && log_recs[s][i].cause == C_LINK_DOWN &&
+              log_recs[s][i].t >= t) begin
+            log_recs[s][i].matched = 1;
+            found = 1;
+            break;
+          end
+        note($sformatf("race: link down at cycle %0d seen by bridge %0d with its link enable high, %s",
+                       t, s, found ? "link-down record found" : "no link-down record read"));
+        check(found || log_lost[s] > 0, $sformatf(
+              "race_link_down_record: bridge %0d logged no link down for the fall of i_link_up at cycle %0d",
+              s, t));
+      end else begin
+        tb_op wb = race_writeback_expiry(s, t);
+        string cause = "";
+        if (wb != null) begin
+          cause = $sformatf("WriteBack of line %0h accepted at %0d answered ErrResp", wb.line,
+                            wb.t_accept);
+          found = 1;
+        end else begin
+          foreach (log_recs[s][i]) begin
+            tb_logrec r = log_recs[s][i];
+            if (r.matched || r.t < t - 64) continue;
+            if (r.cause == C_GEN_EXHAUSTED || r.cause == C_CREDIT_TIMEOUT ||
+                race_second_expiry(s, i)) begin
+              r.matched = 1;
+              cause = r.str();
+              found = 1;
+              break;
+            end
+          end
+        end
+        note($sformatf("race: link down at cycle %0d taken by bridge %0d: %s", t, s,
+                       found ? cause : "no cause found"));
+        if (!found)
+          foreach (log_recs[s][i])
+            if (log_recs[s][i].t >= t - 64 && log_recs[s][i].t <= t + 1024)
+              note($sformatf("race:   record read after it: %s", log_recs[s][i].str()));
+        check(found, $sformatf(
+              "race_takedown_cause: bridge %0d took the link down at cycle %0d with no WriteBack expiry and no record of a cause",
+              s, t));
+      end
+    end
+endfunction
+
+// Far WriteData that arrives after its far-request entry expired finds no live entry and is an
+// orphan response. The expiry logged a timeout with RSP, CompDBID and the same far tag and
+// generation before it.
+function automatic void race_match_late_data();
+  for (int s = 0; s < 2; s++)
+    foreach (log_recs[s][i]) begin
+      tb_logrec r = log_recs[s][i];
+      if (r.matched || r.cause != C_ORPHAN || r.cls != 3 || (r.op != 3 && r.op != 6)) continue;
+      for (int j = 0; j < i; j++) begin
+        tb_logrec e = log_recs[s][j];
+        if (e.matched || e.cause != C_TIMEOUT || e.cls != 2 || e.op != int'(L_COMPDBID) ||
+            e.tag != r.tag || e.gen != r.gen)
+          continue;
+        e.matched = 1;
+        r.matched = 1;
+        note($sformatf("race: %s is the late data of the far-request entry that expired with %s",
+                       r.str(), e.str()));
+        break;
+      end
+    end
+endfunction
 
 // timeout records by class and opcode, per bridge
 function automatic void race_print_timeouts();

@@ -196,13 +196,13 @@ wrong and unpoisoned (below).
 - Link receive grew from 225,711 to 331,282 cells (33,900 to 43,300 µm²)
   when the header pool's entry writes and queue-head reads moved into their
   own modules, because each is mapped on its own. Its logic did not change.
-- Four far-fault contention seeds fail their fault-free record check, which
-  counts as faults the link-down records (cause 15) and orphan WriteData
-  records that follow the link downs these seeds cause through late far
-  answers and fabric stalls (`race_heavy_s62_far_faults`,
-  `race_d20_s51_far_linkdown`, `race_d100_s65_far_faults_stall`). Why each
-  take-down of `race_heavy_s62_far_faults` happens has not been analysed.
-  Every local request in them completes.
+- In the far-fault contention seeds every link down is a WriteBack that
+  expired while its answer was held by the test or waited behind the far
+  home's load, and the record check expects the link-down record of the
+  other bridge and the orphan record of far WriteData that arrives after its
+  entry expired. `race_heavy_s62_far_faults` still fails, because its error
+  log overflows between the testbench's reads and 6 of 29 injected faults are
+  counted in `ERR_COUNT` but never read as records.
 - `link_en_clear_drain` and `overflow_flood_count` fail on checks whose
   timing the specification does not settle: messages of flits received just
   before a software clear of `CTRL.LINK_EN` are still parsed, and records
@@ -218,11 +218,12 @@ wrong and unpoisoned (below).
   expiry after a short far wait. A quiesce longer than the timeout takes the
   link down when a local WriteBack waits at the request port.
 - A far read cancelled outside a drain leaves its filter line recorded, so a
-  later drain or expiry can write that line poisoned although the far socket
-  never received it. When a second burst is cut short before the flush of
-  the first has finished, the data pool counts the first burst's remaining
-  lines as abandoned. What their requesters then receive has not been
-  checked.
+  later drain or snoop expiry writes that line poisoned although the far
+  socket never received it, as the specification states (`cancelled_read_drain`,
+  `cancelled_read_snoop_expiry`). When a second burst is cut short by a header
+  flit before the flush of the first has finished, the lines of the first
+  burst still due are never delivered poisoned, and their requesters get
+  ErrResp at the timeout (`two_cuts` and `two_cuts_flag`, known failures).
 - A snoop-tracker entry in a wait cycle with other entries logs a timeout at
   every period and is not taken down by its timer. When a CancelAck clears
   one generation while a copy for another generation of the same entry is
@@ -279,8 +280,7 @@ wrong and unpoisoned (below).
   after 8 reset cycles) and have not run on this one.
 - M07 and M23 are waived with their reasons in `dv/mutants/waivers.tsv`.
 - Conflict rows 5 and 13 are now hit in random traffic by the faulty-far-side
-  seeds. Row 9 is hit only by `race_d100_s65_far_faults_stall`, which fails,
-  and the printed counts of rows 3, 4, 5, 6 and 11 in those seeds were too
+  seeds. Row 9 is hit only by `race_d100_s65_far_faults_stall`, and the printed counts of rows 3, 4, 5, 6 and 11 in those seeds were too
   high before the cover monitor learned to retire requests at their
   CancelAck.
 - The testbench link keeps the link's order in every test. The
