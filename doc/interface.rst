@@ -1835,13 +1835,36 @@ flit's own number, and a bad control word the number of its own flit. Fields tha
 slot that failed its CRC is recorded as received.
 
 Every record that reaches the log increments the counter of its cause, also
-when the log is full and the record is lost. Units can find faults faster
-than the log takes them, and each queues its records on the way to the log.
-A record dropped at a full queue, in a unit (the outbound tracker, the snoop
-tracker, link transmit under a flood of excess credits, link receive) or at
-the log's own input, counts only in ``ERR_LOG_STATUS.OVERFLOW`` and raises
-``IRQ_STATUS.OVERFLOW``. Its cause counter is not incremented, because the
-record never reaches the log.
+when the log is full and the record is lost there. Units can find faults
+faster than the log takes them, one record per cycle, so each unit queues its
+records, and containment keeps one more queue per unit in front of the log.
+The log keeps its records in the order in which they reached it, and every
+record is either logged or counted lost, once. A record dropped on its way
+never reaches the log. It counts only in ``ERR_LOG_STATUS.OVERFLOW`` and
+raises ``IRQ_STATUS.OVERFLOW``, and its cause counter is not incremented. A
+record is dropped on its way in two cases:
+
+* It finds its queue full, in a unit (the outbound tracker, the snoop
+  tracker, link transmit, link receive) or in containment.
+* The log is full. In a cycle in which the log is full and no pop takes
+  effect, containment passes one queued record on towards the log, which
+  judges it in the next cycle, and drops every other record that it has
+  held since an earlier cycle. Link transmit does the same with its own
+  records one cycle later. Neither therefore keeps a backlog while the log
+  is full.
+
+Losses of one cycle all count together. ``OVERFLOW`` shows a record lost at
+the log, or dropped by containment because the log is full, in the cycle
+after the loss. It shows a record that finds containment's queue full two
+cycles after the loss, and a record dropped in a unit three cycles after.
+While the log stays full, an excess credit refused from a return at
+``i_link_crd_ret`` in cycle *t* is therefore counted in ``OVERFLOW`` from
+cycle *t* + 7 at the latest. When its record reaches the log, it is also
+counted in ``ERR_COUNT[9]`` from cycle *t* + 8. Both counters thus have their
+final values 8 cycles after the last refused return. Link receive, the
+outbound tracker and the snoop tracker keep the records they still hold when
+the log fills and pass them on one per cycle each, and containment judges
+each as it arrives.
 
 .. list-table::
    :header-rows: 1
@@ -2114,7 +2137,7 @@ WC (any write clears) and RP (read pops).
      - ``OVERFLOW``
      - WC
      - 0
-     - records lost at a full log or at a full queue in a unit before it, saturating. Several losses in one cycle all count.
+     - records lost at the log or on their way to it, saturating, counted as stated under `Error causes`_
    * - ``ERR_LOG_HEAD0``
      - [4:0], [9:8], [20:16], [31]
      - ``CAUSE``, ``CLASS``, ``OPCODE``, ``VALID``
@@ -2194,7 +2217,8 @@ bit set, and a clearing write that meets a counted event leaves the counter at
 1. Reset raises no interrupt.
 
 Status and occupancy fields show the state of the previous cycle, and a
-counter counts in the cycle after its event. ``TX_COUNT[DAT]`` and
+counter counts in the cycle after its event. ``OVERFLOW`` counts as stated
+under `Error causes`_. ``TX_COUNT[DAT]`` and
 ``RX_COUNT[DAT]`` count a data message at its data flit, so a line of a burst
 cut short, which has no data flit, is not counted.
 

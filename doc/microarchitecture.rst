@@ -429,7 +429,10 @@ one cycle to the credit loop.
 
 Excess credit and credit-wait records wait in a small count per credit type
 and class, drained one per cycle. A record that finds its count full is
-dropped and reported on ``o_err_lost`` as in link receive.
+dropped and reported on ``o_err_lost`` as in link receive. While containment
+reports the log closed (``contain_tx_log_closed``), each count keeps only the
+record found in the cycle, and every older record that is not granted is
+dropped and reported at once.
 
 While the link is down, messages stay in their queues. Only a drain discards
 them, paced as on a live link, and every discarded data message is reported
@@ -1081,10 +1084,17 @@ it, so the trackers check the entry themselves (see Trackers).
 The error log is a 32-entry FIFO fed by a round-robin merge of the unit fault
 streams, each through a four-record queue, with a per-cause saturating
 counter that counts every record that reaches the merge, including records
-lost to a full log. The lost count adds records dropped at a full log, at a
-full merge queue and, reported by the units, at a full queue in the outbound
-tracker, the snoop tracker, link transmit or link receive. The unit counts are summed in a
-register first, which adds one cycle. The registers raise the log pop only
+lost to a full log. In a cycle in which the log is full and no pop acts, each
+merge queue empties except for the record arriving in that cycle, while the
+head taken by the merge moves on. The backlog is thus counted from the queue
+occupancies at once. The same condition is registered and sent to link
+transmit, whose pending record counts then keep only the records found in
+their cycle. The lost count adds records dropped at a full log, from the
+merge queues, at a full merge queue and, reported by the units, at a full
+queue in the outbound tracker, the snoop tracker, link transmit or link
+receive. The drops at a full merge queue are registered first, because the
+fault streams arrive late in the cycle, and the unit counts are summed in a
+register first. Each adds one cycle. The registers raise the log pop only
 while the log holds a record, and the pop is taken into a register before it
 reaches the log. The pop therefore acts one cycle
 after the read of ``ERR_LOG_HEAD1``, and the next APB transfer, which starts

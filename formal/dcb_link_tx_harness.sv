@@ -42,6 +42,7 @@ module dcb_link_tx_harness
       .i_rst_n        (i_rst_n),
       .i_link_up      (i_link_up),
       .i_drain        (i_drain),
+      .i_log_closed   (1'b0),
       .o_idle         (),
       .i_tick         (i_tick),
       .i_tick_count   (i_tick_count),

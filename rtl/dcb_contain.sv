@@ -121,6 +121,7 @@ module dcb_contain
     output err_rec_t                   o_log_head,
     input  logic                       i_log_pop,
     output logic     [LOG_COUNT_W-1:0] o_log_count,
+    output logic                       o_log_closed,
     output logic     [     LOST_W-1:0] o_log_lost,
     input  logic                       i_log_lost_clear
 );
@@ -404,6 +405,7 @@ module dcb_contain
       .o_log_head(o_log_head),
       .i_log_pop(log_pop_r),
       .o_log_count(o_log_count),
+      .o_log_closed(o_log_closed),
       .o_lost_count(o_log_lost),
       .i_lost_clear(i_log_lost_clear)
   );

@@ -32,6 +32,7 @@ module dcb_control
     output logic            o_tick,
     output logic      [7:0] o_tick_count,
     output logic            o_tx_drain,
+    output logic            o_tx_log_closed,
     output logic            o_rx_flush,
     input  logic            i_tx_idle,
     output logic            o_drain_req,
@@ -220,6 +221,7 @@ module dcb_control
       .o_log_head             (log_head),
       .i_log_pop              (regs_log_pop),
       .o_log_count            (log_count),
+      .o_log_closed           (o_tx_log_closed),
       .o_log_lost             (log_lost),
       .i_log_lost_clear       (regs_log_lost_clear)
   );

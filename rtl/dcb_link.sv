@@ -20,6 +20,7 @@ module dcb_link
     // containment and configuration
     input  logic                  i_rx_flush,
     input  logic                  i_tx_drain,
+    input  logic                  i_tx_log_closed,
     output logic                  o_tx_idle,
     input  logic                  i_tick,
     input  logic      [AGE_W-1:0] i_tick_count,
@@ -245,6 +246,7 @@ module dcb_link
       .i_rst_n        (i_rst_n),
       .i_link_up      (i_link_up),
       .i_drain        (contain_tx_drain),
+      .i_log_closed   (i_tx_log_closed),
       .o_idle         (tx_idle),
       .i_tick         (contain_tick),
       .i_tick_count   (contain_tick_count),

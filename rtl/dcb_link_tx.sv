@@ -10,9 +10,10 @@ module dcb_link_tx
     input logic i_rst_n,
     input logic i_link_up,
 
-    // containment: drain discards every queued message, and the timebase
+    // containment: drain, log state and timebase
     input  logic             i_drain,
     output logic             o_idle,
+    input  logic             i_log_closed,
     input  logic             i_tick,
     input  logic [AGE_W-1:0] i_tick_count,
 
@@ -333,22 +334,27 @@ module dcb_link_tx
   // fault records: a small count of pending records per cause and credit type or class,
   // drained one per cycle in turn
   localparam int unsigned PEND_W = 2;
+  localparam int unsigned MAX_DROPS = NUM_EVENTS * ((1 << PEND_W) - 1);
 
   logic [NUM_EVENTS-1:0] event_new;
   logic [NUM_EVENTS-1:0][PEND_W-1:0] event_count_r;
   logic [NUM_EVENTS-1:0] event_pending;
   logic [NUM_EVENTS-1:0] event_grant;
   logic [EVENT_W-1:0] event_idx;
-  logic [$clog2(NUM_EVENTS+1)-1:0] event_drops;
+  logic [TX_LOST_W-1:0] event_drops;
   err_rec_t record;
 
   assign event_new = {credit_timeout, excess};
 
+  // While the log is closed every count keeps only the record found in this
+  // cycle, and the older ones that are not granted are dropped at once.
   always_comb begin
     event_drops = '0;
     for (int e = 0; e < NUM_EVENTS; e++) begin
       event_pending[e] = event_count_r[e] != '0;
-      if (event_new[e] && !event_grant[e] && (event_count_r[e] == '1)) begin
+      if (i_log_closed) begin
+        event_drops = event_drops + TX_LOST_W'(event_count_r[e]) - TX_LOST_W'(event_grant[e]);
+      end else if (event_new[e] && !event_grant[e] && (event_count_r[e] == '1)) begin
         event_drops = event_drops + 1'b1;
       end
     end
@@ -356,7 +362,7 @@ module dcb_link_tx
 
   // a record that finds its count full is dropped and reported as lost
   dcb_err_lost #(
-      .MAX_DROPS(NUM_EVENTS)
+      .MAX_DROPS(MAX_DROPS)
   ) u_err_lost (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -378,6 +384,8 @@ module dcb_link_tx
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       event_count_r <= '0;
+    end else if (i_log_closed) begin
+      for (int e = 0; e < NUM_EVENTS; e++) event_count_r[e] <= PEND_W'(event_new[e]);
     end else begin
       for (int e = 0; e < NUM_EVENTS; e++) begin
         if (event_new[e] && !event_grant[e] && (event_count_r[e] != '1)) begin

@@ -493,7 +493,7 @@ package dcb_pkg;
 
   // error records a unit can drop in one cycle
   localparam int unsigned RX_LOST_W = $clog2(NUM_SLOTS + 2);
-  localparam int unsigned TX_LOST_W = $clog2(NUM_CREDIT_TYPES + NUM_HDR_CLASSES + 2);
+  localparam int unsigned TX_LOST_W = $clog2(3 * (NUM_CREDIT_TYPES + NUM_HDR_CLASSES + 1) + 1);
   localparam int unsigned FILTER_LOST_W = 2;
 
 endpackage

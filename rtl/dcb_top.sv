@@ -133,6 +133,7 @@ module dcb_top
   logic                        contain_tick;
   logic      [            7:0] contain_tick_count;
   logic                        contain_tx_drain;
+  logic                        contain_tx_log_closed;
   logic                        contain_rx_flush;
   logic                        tx_idle;
   logic                        contain_drain_req;
@@ -176,6 +177,7 @@ module dcb_top
       .i_link_up         (i_link_up),
       .i_rx_flush        (contain_rx_flush),
       .i_tx_drain        (contain_tx_drain),
+      .i_tx_log_closed   (contain_tx_log_closed),
       .o_tx_idle         (tx_idle),
       .i_tick            (contain_tick),
       .i_tick_count      (contain_tick_count),
@@ -469,6 +471,7 @@ module dcb_top
       .o_tick                 (contain_tick),
       .o_tick_count           (contain_tick_count),
       .o_tx_drain             (contain_tx_drain),
+      .o_tx_log_closed        (contain_tx_log_closed),
       .o_rx_flush             (contain_rx_flush),
       .i_tx_idle              (tx_idle),
       .o_drain_req            (contain_drain_req),
