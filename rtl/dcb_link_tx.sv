@@ -342,22 +342,27 @@ module dcb_link_tx
   logic [NUM_EVENTS-1:0] event_grant;
   logic [EVENT_W-1:0] event_idx;
   logic [TX_LOST_W-1:0] event_drops;
+  logic [TX_LOST_W-1:0] full_drops;
+  logic [TX_LOST_W-1:0] held_count;
   err_rec_t record;
 
   assign event_new = {credit_timeout, excess};
 
   // While the log is closed every count keeps only the record found in this
-  // cycle, and the older ones that are not granted are dropped at once.
+  // cycle, and the older ones are dropped at once apart from the one granted.
+  // The grant is one of them whenever any is pending, so the arbiter stays off
+  // this sum.
   always_comb begin
-    event_drops = '0;
+    full_drops = '0;
+    held_count = '0;
     for (int e = 0; e < NUM_EVENTS; e++) begin
       event_pending[e] = event_count_r[e] != '0;
-      if (i_log_closed) begin
-        event_drops = event_drops + TX_LOST_W'(event_count_r[e]) - TX_LOST_W'(event_grant[e]);
-      end else if (event_new[e] && !event_grant[e] && (event_count_r[e] == '1)) begin
-        event_drops = event_drops + 1'b1;
+      held_count = held_count + TX_LOST_W'(event_count_r[e]);
+      if (event_new[e] && !event_grant[e] && (event_count_r[e] == '1)) begin
+        full_drops = full_drops + 1'b1;
       end
     end
+    event_drops = i_log_closed ? held_count - TX_LOST_W'(event_pending != '0) : full_drops;
   end
 
   // a record that finds its count full is dropped and reported as lost
