@@ -914,22 +914,11 @@ snoop data and WriteData) in ``dcb_filter_snoop_home``.
 Every stream that leaves the snoop tracker for another unit (conflict lookup,
 SNP send queue, fabric request and response) leaves through a skid buffer, so
 the ready of the receiver stops at that buffer. Conflict results are
-registered in ``dcb_filter_cfl`` before they reach the table. The timer
-starts leave from registers. The wake-up of far requests that wait for a
-filter way, the frees reported to port B and the busy count are decoded from
-the registered table, never from its next state. A free is found in the cycle
-the entry first reads free, from a register that keeps every entry's busy and
-lookup flags of the cycle before. The drain request, the stale clear and the
-expiry from containment are registered on their way in, so the filter acts on
-them a cycle after containment.
-
-The free and spare flags for the filter pipeline and the ready of the fabric
-snoop input also leave from registers. Each holds a count of usable entries,
-less the fabric snoop taken in the cycle before, compared against its
-threshold once for each outcome of the pipeline's allocation in that cycle,
-and the registered allocation selects between the two. The pipeline's
-decision therefore reaches no register of the table but the allocation
-register. An entry freed in a cycle is counted in these flags a cycle later.
+registered in ``dcb_filter_cfl`` before they reach the table. The wake-up of
+far requests that wait for a filter way, the frees reported to port B, the
+timer starts and the busy count leave from registers. The drain request, the
+stale clear and the expiry from containment are registered on their way in,
+so the filter acts on them a cycle after containment.
 
 A snoop-tracker expiry passes containment's register and the filter's input
 register, and nothing withdraws it on the way, so it can reach an entry that
@@ -946,12 +935,11 @@ before any of the new starts reached containment.
 An entry is timed (``o_timed``) from its allocation until the far answer of
 its current generation has been decoded, and while its late bit is set. When
 the flag falls, ``dcb_filter_contain`` sends a timer stop. The snoop tracker
-itself tells containment when to take the link down, through ``o_lost``. It
-is raised a cycle after an entry answers for its line on a final expiry or
-ends a late wait at a second expiry, and in the cycle an entry first reads
-free with every generation marked stale. An expiry that no entry acts on, such
-as one still on its way when the far answer arrived, therefore never takes the
-link down.
+itself tells containment when to take the link down, through ``o_lost``, which
+leaves from a register a cycle after an entry answers for its line on a final
+expiry, ends a late wait at a second expiry, or frees with every generation
+marked stale. An expiry that no entry acts on, such as one still on its way
+when the far answer arrived, therefore never takes the link down.
 
 Far answers take three cycles. A response or snoop data is registered on
 arrival, judged in the next cycle against the registered table, and the
@@ -999,19 +987,8 @@ the fabric output. While held, a back-invalidation does not free, and a snoop
 before read issues neither its WriteBack nor the release of its far read. An entry that is
 released before its WriteBack was issued skips the write.
 
-Each entry has its own next-state logic. The picks of the table (allocation,
-conflict lookup, filter operation, snoop, SnpCancel, WriteBack, response,
-data and release of a far read) hand every entry its own bit of a one-hot
-vector, and only the outgoing message reads the encoded index. The four
-home-side picks (WriteBack, response, data and release of a far read) are
-split over two cycles. Each registers the lowest entry due, leaving out the
-one it takes, and takes the registered entry in the next cycle if that entry
-is still due and its output has room. The judged far answer comes with a
-registered one-hot copy of its index. Every entry judges an expiry on its own
-state, allocation count and generations, once it has decoded the registered
-expiry index. Other events carry an index from a register, which the entry
-compares with its own. An entry applies its events in a fixed order:
-allocation, outputs taken,
+Each entry has its own next-state logic. It takes the events whose index
+equals its own and applies them in a fixed order: allocation, outputs taken,
 the filter result, joins, far answers, the conflict result, answers passed on
 by a joined entry, home answers, expiry and drain. No event reads the result of another event of the same cycle through an
 index. An event on one entry that changes another is decoded by the other entry
@@ -1028,9 +1005,7 @@ from the registered table and the event's fields, as follows.
   that cycle, so a join made in the cycle its entry's result arrives is
   answered from that result.
 - The answer of a joiner releases the hold of the entry named in its source
-  field, read from the registered table through the one-hot pick. The release
-  is registered and applied in the next cycle. The held entry can neither
-  free nor take another joiner meanwhile, so it still holds the index.
+  field, read from the registered table.
 
 A snoop result reaches the table a cycle after its decision, so the table
 checks again what the decision read from other entries. A join is taken only

@@ -161,16 +161,16 @@ module dcb_filter_snoop
   end
 
   // allocation picks: lowest for the pipeline, highest for the fabric
-  logic                   low_any;
-  snoop_idx_t             low_idx;
-  logic                   high_any;
-  logic       [DEPTH-1:0] high_first;
-  logic       [DEPTH-1:0] usable_rev;
-  logic       [DEPTH-1:0] high_rev;
+  logic       low_any;
+  snoop_idx_t low_idx;
+  logic       high_any;
+  snoop_idx_t high_idx;
 
   always_comb begin
-    low_any = 1'b0;
-    low_idx = '0;
+    low_any  = 1'b0;
+    low_idx  = '0;
+    high_any = 1'b0;
+    high_idx = '0;
     for (int e = DEPTH - 1; e >= 0; e--) begin
       if (usable_vec[e]) begin
         low_any = 1'b1;
@@ -178,76 +178,47 @@ module dcb_filter_snoop
       end
     end
     for (int e = 0; e < DEPTH; e++) begin
-      usable_rev[e] = usable_vec[DEPTH-1-e];
-      high_first[e] = high_rev[DEPTH-1-e];
+      if (usable_vec[e]) begin
+        high_any = 1'b1;
+        high_idx = snoop_idx_t'(e);
+      end
     end
   end
-
-  dcb_pick_first #(
-      .WIDTH(DEPTH)
-  ) u_first_high (
-      .i_bits (usable_rev),
-      .o_valid(high_any),
-      .o_first(high_rev)
-  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) new_valid_r <= 1'b0;
     else new_valid_r <= i_new_valid;
   end
 
-  // written in every cycle and used only behind new_valid_r, so the decision drives no enable
   always_ff @(posedge i_clk) begin
-    new_r     <= i_new;
-    new_idx_r <= low_idx;
-  end
-
-  // Free, spare and the fabric's ready leave from registers. Each is kept for both outcomes
-  // of the pipeline's allocation in the cycle before, and new_valid_r selects, so the
-  // decision reaches only new_valid_r. The count leaves out the fabric snoop taken in that
-  // cycle, and entries freed in it count a cycle later.
-  logic               fsnp_fire;
-  logic [COUNT_W-1:0] free_base;
-  logic [        1:0] room_r;
-  logic [        1:0] spare_r;
-  logic [        1:0] any_r;
-
-  assign free_base = free_count - COUNT_W'(fsnp_fire);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      room_r  <= '0;
-      spare_r <= '0;
-      any_r   <= '0;
-    end else begin
-      room_r  <= {32'(free_base) >= SNOOP_FREE_MIN + 1, 32'(free_base) >= SNOOP_FREE_MIN};
-      spare_r <= {32'(free_base) > FLOOR + 1, 32'(free_base) > FLOOR};
-      any_r   <= {32'(free_base) > 1, free_base != '0};
+    if (i_new_valid) begin
+      new_r     <= i_new;
+      new_idx_r <= low_idx;
     end
   end
 
-  assign o_free       = any_r[new_valid_r];
-  assign o_spare      = spare_r[new_valid_r];
-  assign o_fsnp_ready = i_rst_n && room_r[new_valid_r];
-  assign fsnp_fire    = i_fsnp_valid && o_fsnp_ready;
+  assign o_free  = low_any;
+  assign o_spare = 32'(free_count) > FLOOR;
 
-  logic       [DEPTH-1:0] fsnp_take;
-  snoop_idx_t             high_idx;
+  // The fabric's ready leaves from a register. It counts the entries that stay usable
+  // whatever frees in this cycle, so it never admits a snoop into the reserved entries.
+  logic fsnp_fire;
+  logic fsnp_room_r;
 
-  assign fsnp_take = fsnp_fire ? high_first : '0;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fsnp_room_r <= 1'b0;
+    end else begin
+      fsnp_room_r <= 32'(free_count) >= SNOOP_FREE_MIN + 32'(fsnp_fire) + 32'(i_new_valid);
+    end
+  end
 
-  dcb_pick_encode #(
-      .WIDTH(DEPTH)
-  ) u_encode_high (
-      .i_one_hot(high_first),
-      .o_idx    (high_idx)
-  );
+  assign o_fsnp_ready = i_rst_n && fsnp_room_r;
+  assign fsnp_fire = i_fsnp_valid && o_fsnp_ready;
 
   // work for the conflict unit and the filter
   logic       [DEPTH-1:0] cfl_due;
   logic       [DEPTH-1:0] op_due;
-  logic       [DEPTH-1:0] cfl_first;
-  logic       [DEPTH-1:0] op_first;
   logic                   cfl_any;
   snoop_idx_t             cfl_idx;
   logic                   op_any;
@@ -260,45 +231,28 @@ module dcb_filter_snoop
     end
   end
 
-  // the entries see the one-hot picks, and only the outputs read the encoded index
-  dcb_pick_first #(
+  dcb_pick #(
       .WIDTH(DEPTH)
-  ) u_first_cfl (
+  ) u_pick_cfl (
       .i_bits (cfl_due),
       .o_valid(cfl_any),
-      .o_first(cfl_first)
+      .o_idx  (cfl_idx)
   );
 
-  dcb_pick_encode #(
+  dcb_pick #(
       .WIDTH(DEPTH)
-  ) u_encode_cfl (
-      .i_one_hot(cfl_first),
-      .o_idx    (cfl_idx)
-  );
-
-  dcb_pick_first #(
-      .WIDTH(DEPTH)
-  ) u_first_op (
+  ) u_pick_op (
       .i_bits (op_due),
       .o_valid(op_any),
-      .o_first(op_first)
-  );
-
-  dcb_pick_encode #(
-      .WIDTH(DEPTH)
-  ) u_encode_op (
-      .i_one_hot(op_first),
-      .o_idx    (op_idx)
+      .o_idx  (op_idx)
   );
 
   // conflict lookups
-  logic                  cfl_room;
-  logic                  cfl_take;
-  logic      [DEPTH-1:0] cfl_take_vec;
-  cfl_kind_e             cfl_kind;
+  logic      cfl_room;
+  logic      cfl_take;
+  cfl_kind_e cfl_kind;
 
-  assign cfl_take     = cfl_any && cfl_room;
-  assign cfl_take_vec = cfl_room ? cfl_first : '0;
+  assign cfl_take = cfl_any && cfl_room;
 
   always_comb begin
     case (ent_r[cfl_idx].kind)
@@ -322,17 +276,13 @@ module dcb_filter_snoop
   );
 
   // filter operations
-  logic                  op_valid_r;
-  snoop_op_t             op_r;
-  logic                  op_room;
-  logic                  op_take;
-  logic      [DEPTH-1:0] op_take_vec;
-  logic                  op_update;
+  logic      op_valid_r;
+  snoop_op_t op_r;
+  logic      op_take;
+  logic      op_update;
 
-  assign op_room     = !op_valid_r || i_op_ready;
-  assign op_take     = op_any && op_room;
-  assign op_take_vec = op_room ? op_first : '0;
-  assign op_update   = ent_r[op_idx].state == ST_UPD_Q;
+  assign op_take   = op_any && (!op_valid_r || i_op_ready);
+  assign op_update = ent_r[op_idx].state == ST_UPD_Q;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) op_valid_r <= 1'b0;
@@ -360,21 +310,22 @@ module dcb_filter_snoop
   assign o_op       = op_r;
 
   // far side: snoops, cancels and their answers
-  logic       [DEPTH-1:0] tx_send;
-  logic       [DEPTH-1:0] tx_cancel;
+  logic                   tx_send;
+  snoop_idx_t             send_idx;
+  logic                   tx_cancel;
+  snoop_idx_t             can_idx;
+  gen_t                   can_gen;
   rx_msg_t                lrsp_msg;
   logic                   lrsp_take;
   logic                   lrsp_ack;
   logic                   lrsp_late;
   snoop_idx_t             lrsp_idx;
-  logic       [DEPTH-1:0] lrsp_here;
   logic                   lrsp_shared;
   logic                   ldat_take;
   logic                   ldat_late;
   logic                   lrsp_done;
   logic                   ldat_done;
   snoop_idx_t             ldat_idx;
-  logic       [DEPTH-1:0] ldat_here;
   logic                   ldat_shared;
   poison_t                ldat_poison;
   logic                   buf_take;
@@ -403,7 +354,10 @@ module dcb_filter_snoop
       .i_expire_idx   (i_expire_idx),
       .i_stale_clear  (i_stale_clear),
       .o_send         (tx_send),
+      .o_send_idx     (send_idx),
       .o_cancel       (tx_cancel),
+      .o_cancel_idx   (can_idx),
+      .o_cancel_gen   (can_gen),
       .o_tx_snp_valid (o_tx_snp_valid),
       .i_tx_snp_ready (i_tx_snp_ready),
       .o_tx_snp       (o_tx_snp),
@@ -417,14 +371,12 @@ module dcb_filter_snoop
       .o_rsp_take     (lrsp_take),
       .o_rsp_ack      (lrsp_ack),
       .o_rsp_late     (lrsp_late),
-      .o_rsp_here     (lrsp_here),
       .o_rsp_idx      (lrsp_idx),
       .o_rsp_shared   (lrsp_shared),
       .o_dat_take     (ldat_take),
       .o_dat_late     (ldat_late),
       .o_rsp_done     (lrsp_done),
       .o_dat_done     (ldat_done),
-      .o_dat_here     (ldat_here),
       .o_dat_idx      (ldat_idx),
       .o_dat_shared   (ldat_shared),
       .o_dat_poison   (ldat_poison),
@@ -443,15 +395,19 @@ module dcb_filter_snoop
   );
 
   // home side: answers, writes and data to the local home
-  logic       [DEPTH-1:0] freq_take;
-  logic       [DEPTH-1:0] frsp_take;
-  logic       [DEPTH-1:0] dat_take;
-  logic       [DEPTH-1:0] go_take;
-  logic                   hrsp_take;
-  snoop_idx_t             hrsp_idx;
-  logic                   hrsp_dbid;
-  fab_id_t                hrsp_index;
-  logic                   home_idle;
+  logic       freq_take;
+  snoop_idx_t wb_idx;
+  logic       frsp_take;
+  snoop_idx_t rsp_idx;
+  logic       dat_take;
+  snoop_idx_t dat_idx;
+  logic       go_any;
+  snoop_idx_t go_idx;
+  logic       hrsp_take;
+  snoop_idx_t hrsp_idx;
+  logic       hrsp_dbid;
+  fab_id_t    hrsp_index;
+  logic       home_idle;
 
   dcb_filter_snoop_home #(
       .DEPTH(DEPTH)
@@ -469,9 +425,13 @@ module dcb_filter_snoop
       .i_far_dat_line  (buf_line),
       .o_far_dat_direct(ldat_direct),
       .o_wb_take       (freq_take),
+      .o_wb_idx        (wb_idx),
       .o_rsp_take      (frsp_take),
+      .o_rsp_idx       (rsp_idx),
       .o_dat_take      (dat_take),
-      .o_go_take       (go_take),
+      .o_dat_idx       (dat_idx),
+      .o_go_take       (go_any),
+      .o_go_idx        (go_idx),
       .o_freq_valid    (o_freq_valid),
       .i_freq_ready    (i_freq_ready),
       .o_freq          (o_freq),
@@ -504,47 +464,42 @@ module dcb_filter_snoop
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) alloc_count_r <= '0;
     else begin
-      for (int e = 0; e < DEPTH; e++) begin
-        if (fsnp_take[e] || (new_valid_r && (32'(new_idx_r) == e))) begin
-          alloc_count_r[e] <= alloc_count_r[e] + 1'b1;
-        end
-      end
+      if (fsnp_fire) alloc_count_r[high_idx] <= alloc_count_r[high_idx] + 1'b1;
+      if (new_valid_r) alloc_count_r[new_idx_r] <= alloc_count_r[new_idx_r] + 1'b1;
     end
   end
 
   assign o_timer_count = alloc_count_r;
 
-  // Every entry decodes the expiry from the registered index and judges it on its own state,
-  // so that no table read through the index lies before the next state.
-  logic [DEPTH-1:0] exp_valid_vec;
-  logic [DEPTH-1:0] exp_resend_vec;
-  logic [DEPTH-1:0] exp_final_vec;
-  gen_t [DEPTH-1:0] exp_gen_vec;
-  logic             exp_valid;
-  logic             exp_resend;
-  logic             exp_final;
+  // expiry
+  logic exp_valid;
+  logic exp_sent;
+  logic exp_answered;
+  logic exp_resend;
+  logic exp_final;
+  logic exp_gen_ok;
+  gen_t exp_gen;
+  assign exp_sent = ent_r[i_expire_idx].state == ST_SENT;
+  assign exp_answered = ((lrsp_take || lrsp_done) && (lrsp_idx == i_expire_idx))
+                        || ((ldat_take || ldat_done) && (ldat_idx == i_expire_idx));
+  assign exp_valid    = i_expire_valid && (ent_r[i_expire_idx].state != ST_FREE) && !i_drain && !exp_answered
+                        && (i_expire_count == alloc_count_r[i_expire_idx]);
+  assign {exp_gen_ok, exp_gen} = gen_after(
+      gen_r[i_expire_idx], stale_r[i_expire_idx] | (NUM_GEN'(1) << gen_r[i_expire_idx])
+  );
+  assign exp_resend = exp_valid && exp_sent && !ent_r[i_expire_idx].expired && exp_gen_ok;
+  assign exp_final    = exp_valid && ((exp_sent && !exp_resend)
+                                      || ((ent_r[i_expire_idx].state == ST_SEND) && ent_r[i_expire_idx].expired)
+                                      || ent_r[i_expire_idx].late);
 
-  always_comb begin
-    for (int e = 0; e < DEPTH; e++) begin
-      logic answered;
-      logic sent;
-      logic gen_ok;
-      answered = ((lrsp_take || lrsp_done) && lrsp_here[e])
-          || ((ldat_take || ldat_done) && ldat_here[e]);
-      sent = ent_r[e].state == ST_SENT;
-      {gen_ok, exp_gen_vec[e]} = gen_after(gen_r[e], stale_r[e] | (NUM_GEN'(1) << gen_r[e]));
-      exp_valid_vec[e] = i_expire_valid && (32'(i_expire_idx) == e)
-          && (ent_r[e].state != ST_FREE) && !i_drain && !answered
-          && (i_expire_count == alloc_count_r[e]);
-      exp_resend_vec[e] = exp_valid_vec[e] && sent && !ent_r[e].expired && gen_ok;
-      exp_final_vec[e] = exp_valid_vec[e] && ((sent && (ent_r[e].expired || !gen_ok))
-          || ((ent_r[e].state == ST_SEND) && ent_r[e].expired) || ent_r[e].late);
-    end
-  end
+  // allocation generations
+  logic fsnp_gen_ok;
+  gen_t fsnp_gen;
+  logic new_gen_ok;
+  gen_t new_gen;
 
-  assign exp_valid  = exp_valid_vec != '0;
-  assign exp_resend = exp_resend_vec != '0;
-  assign exp_final  = exp_final_vec != '0;
+  assign {fsnp_gen_ok, fsnp_gen} = gen_after(gen_r[high_idx], stale_r[high_idx]);
+  assign {new_gen_ok, new_gen}   = gen_after(gen_r[new_idx_r], stale_r[new_idx_r]);
 
   // entry updates
   logic [DEPTH-1:0] restart;
@@ -561,19 +516,32 @@ module dcb_filter_snoop
       .i_stale        (stale_r),
       .i_cancel       (cancel_r),
       .i_free         (free_vec),
-      .i_fsnp_take    (fsnp_take),
+      .i_fsnp_fire    (fsnp_fire),
+      .i_fsnp_idx     (high_idx),
       .i_fsnp         (i_fsnp),
+      .i_fsnp_gen     (fsnp_gen),
       .i_new_valid    (new_valid_r),
       .i_new_idx      (new_idx_r),
       .i_new          (new_r),
-      .i_cfl_take     (cfl_take_vec),
-      .i_op_take      (op_take_vec),
+      .i_new_gen      (new_gen),
+      .i_cfl_take     (cfl_take),
+      .i_cfl_idx      (cfl_idx),
+      .i_op_take      (op_take),
+      .i_op_idx       (op_idx),
+      .i_op_update    (op_update),
       .i_send         (tx_send),
+      .i_send_idx     (send_idx),
       .i_cancel_sent  (tx_cancel),
+      .i_cancel_idx   (can_idx),
+      .i_cancel_gen   (can_gen),
       .i_wb_take      (freq_take),
+      .i_wb_idx       (wb_idx),
       .i_rsp_take     (frsp_take),
-      .i_go_take      (go_take),
+      .i_rsp_idx      (rsp_idx),
+      .i_go_take      (go_any),
+      .i_go_idx       (go_idx),
       .i_dat_take     (dat_take),
+      .i_dat_idx      (dat_idx),
       .i_res_valid    (i_res_valid),
       .i_res          (i_res),
       .i_writing      (writing),
@@ -584,7 +552,6 @@ module dcb_filter_snoop
       .i_lrsp_take    (lrsp_take),
       .i_lrsp_ack     (lrsp_ack),
       .i_lrsp_late    (lrsp_late),
-      .i_lrsp_here    (lrsp_here),
       .i_lrsp_idx     (lrsp_idx),
       .i_lrsp_shared  (lrsp_shared),
       .i_lrsp         (lrsp_msg),
@@ -593,7 +560,6 @@ module dcb_filter_snoop
       .i_ldat_direct  (ldat_direct),
       .i_lrsp_done    (lrsp_done),
       .i_ldat_done    (ldat_done),
-      .i_ldat_here    (ldat_here),
       .i_ldat_idx     (ldat_idx),
       .i_ldat_shared  (ldat_shared),
       .i_ldat_poison  (ldat_poison),
@@ -603,11 +569,11 @@ module dcb_filter_snoop
       .i_hrsp_idx     (hrsp_idx),
       .i_hrsp_dbid    (hrsp_dbid),
       .i_expire_idx   (i_expire_idx),
-      .i_exp_valid    (exp_valid_vec),
-      .i_exp_resend   (exp_resend_vec),
-      .i_exp_final    (exp_final_vec),
-      .i_exp_any_final(exp_final),
-      .i_exp_gen      (exp_gen_vec),
+      .i_exp_valid    (exp_valid),
+      .i_exp_sent     (exp_sent),
+      .i_exp_resend   (exp_resend),
+      .i_exp_final    (exp_final),
+      .i_exp_gen      (exp_gen),
       .i_drain        (i_drain),
       .i_stale_clear  (i_stale_clear),
       .o_ent          (ent_nxt),
@@ -637,11 +603,9 @@ module dcb_filter_snoop
 
   // fields written once per allocation or answer
   always_ff @(posedge i_clk) begin
-    for (int e = 0; e < DEPTH; e++) begin
-      if (fsnp_take[e]) begin
-        line_r[e] <= line_addr_t'(i_fsnp.addr);
-        home_r[e] <= i_fsnp.id;
-      end
+    if (fsnp_fire) begin
+      line_r[high_idx] <= line_addr_t'(i_fsnp.addr);
+      home_r[high_idx] <= i_fsnp.id;
     end
     if (new_valid_r) begin
       line_r[new_idx_r]     <= new_r.addr;
@@ -700,10 +664,9 @@ module dcb_filter_snoop
   // frees and containment hooks
   logic [DEPTH-1:0] freed_vec;
   logic [DEPTH-1:0] cfl_freed;
-  logic [DEPTH-1:0] busy_last_r;
-  logic [DEPTH-1:0] cfl_last_r;
-  logic [DEPTH-1:0] freed_last;
+  logic [DEPTH-1:0] cfl_freed_r;
   logic [DEPTH-1:0] restart_r;
+  logic             wake_r;
   logic             lost_r;
 
   // the timer runs until the far answer of the entry's current generation is decoded
@@ -727,28 +690,26 @@ module dcb_filter_snoop
     end
   end
 
-  // Frees are found in the cycle the entry first reads free, from the registered table and
-  // the busy and lookup flags of the cycle before, so that no output waits on the next state.
-  // Port B, the wake-up and the take-down for exhausted generations see a free in that cycle.
+  // Frees, timer starts, the take-down and the wake-up leave from registers, because they
+  // depend on link input. Port B hears of a free in the cycle after the entry reads free.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      busy_last_r <= '0;
-      cfl_last_r  <= '0;
+      wake_r      <= 1'b0;
+      cfl_freed_r <= '0;
       restart_r   <= '0;
       lost_r      <= 1'b0;
     end else begin
-      busy_last_r <= ~free_vec;
-      for (int e = 0; e < DEPTH; e++) cfl_last_r[e] <= ent_r[e].cfl;
-      restart_r <= restart;
-      lost_r    <= lost;
+      wake_r      <= freed_vec != '0;
+      cfl_freed_r <= cfl_freed;
+      restart_r   <= restart;
+      lost_r      <= lost || (exhausted != '0);
     end
   end
 
-  assign freed_last = busy_last_r & free_vec;
-  assign o_wake = freed_last != '0;
-  assign o_freed = cfl_last_r & free_vec;
+  assign o_wake = wake_r;
+  assign o_freed = cfl_freed_r;
   assign o_timer_start = restart_r;
-  assign o_lost = lost_r || (exhausted != '0);
+  assign o_lost = lost_r;
   assign o_idle = (free_vec == '1) && !new_valid_r && !o_cfl_req_valid && !op_valid_r
                   && !o_tx_snp_valid && home_idle;
 
@@ -765,7 +726,7 @@ module dcb_filter_snoop
 
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
-      exhausted[e] = freed_last[e] && (stale_r[e] == '1);
+      exhausted[e] = freed_vec[e] && (stale_nxt[e] == '1);
     end
   end
 
@@ -800,6 +761,11 @@ module dcb_filter_snoop
   property p_reserve;
     @(posedge i_clk) disable iff (!i_rst_n)
       i_new_valid && (i_new.kind == NEW_BEFORE_READ) |-> o_spare;
+  endproperty
+
+  property p_gen_left;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (fsnp_fire |-> fsnp_gen_ok) and (new_valid_r |-> new_gen_ok);
   endproperty
 
   property p_joiner_waits;
@@ -913,6 +879,8 @@ module dcb_filter_snoop
   assert property (p_fsnp_room);
   a_reserve :
   assert property (p_reserve);
+  a_gen_left :
+  assert property (p_gen_left);
   a_joiner_waits :
   assert property (p_joiner_waits);
   a_cfl_join_same_line :

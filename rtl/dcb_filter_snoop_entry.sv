@@ -16,26 +16,39 @@ module dcb_filter_snoop_entry
     input logic         [DEPTH-1:0]              i_free,
 
     // allocations
-    input logic       [DEPTH-1:0] i_fsnp_take,
+    input logic       i_fsnp_fire,
+    input snoop_idx_t i_fsnp_idx,
     // the update reads only some fields of these records
     /* verilator lint_off UNUSEDSIGNAL */
-    input fab_snp_t               i_fsnp,
+    input fab_snp_t   i_fsnp,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                   i_new_valid,
-    input snoop_idx_t             i_new_idx,
+    input gen_t       i_fsnp_gen,
+    input logic       i_new_valid,
+    input snoop_idx_t i_new_idx,
     /* verilator lint_off UNUSEDSIGNAL */
-    input snoop_new_t             i_new,
+    input snoop_new_t i_new,
     /* verilator lint_on UNUSEDSIGNAL */
+    input gen_t       i_new_gen,
 
-    // outputs taken, one bit per entry
-    input logic [DEPTH-1:0] i_cfl_take,
-    input logic [DEPTH-1:0] i_op_take,
-    input logic [DEPTH-1:0] i_send,
-    input logic [DEPTH-1:0] i_cancel_sent,
-    input logic [DEPTH-1:0] i_wb_take,
-    input logic [DEPTH-1:0] i_rsp_take,
-    input logic [DEPTH-1:0] i_go_take,
-    input logic [DEPTH-1:0] i_dat_take,
+    // outputs taken
+    input logic       i_cfl_take,
+    input snoop_idx_t i_cfl_idx,
+    input logic       i_op_take,
+    input snoop_idx_t i_op_idx,
+    input logic       i_op_update,
+    input logic       i_send,
+    input snoop_idx_t i_send_idx,
+    input logic       i_cancel_sent,
+    input snoop_idx_t i_cancel_idx,
+    input gen_t       i_cancel_gen,
+    input logic       i_wb_take,
+    input snoop_idx_t i_wb_idx,
+    input logic       i_rsp_take,
+    input snoop_idx_t i_rsp_idx,
+    input logic       i_go_take,
+    input snoop_idx_t i_go_idx,
+    input logic       i_dat_take,
+    input snoop_idx_t i_dat_idx,
 
     // filter results and line matches
     input logic                   i_res_valid,
@@ -49,24 +62,22 @@ module dcb_filter_snoop_entry
     input logic       [DEPTH-1:0] i_inval_waiting,
 
     // far answers
-    input logic                   i_lrsp_take,
-    input logic                   i_lrsp_ack,
-    input logic                   i_lrsp_late,
-    input logic       [DEPTH-1:0] i_lrsp_here,
-    input snoop_idx_t             i_lrsp_idx,
-    input logic                   i_lrsp_shared,
+    input logic       i_lrsp_take,
+    input logic       i_lrsp_ack,
+    input logic       i_lrsp_late,
+    input snoop_idx_t i_lrsp_idx,
+    input logic       i_lrsp_shared,
     /* verilator lint_off UNUSEDSIGNAL */
-    input rx_msg_t                i_lrsp,
+    input rx_msg_t    i_lrsp,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                   i_ldat_take,
-    input logic                   i_ldat_late,
-    input logic                   i_ldat_direct,
-    input logic       [DEPTH-1:0] i_ldat_here,
-    input snoop_idx_t             i_ldat_idx,
-    input logic                   i_ldat_shared,
-    input poison_t                i_ldat_poison,
-    input logic                   i_lrsp_done,
-    input logic                   i_ldat_done,
+    input logic       i_ldat_take,
+    input logic       i_ldat_late,
+    input logic       i_ldat_direct,
+    input snoop_idx_t i_ldat_idx,
+    input logic       i_ldat_shared,
+    input poison_t    i_ldat_poison,
+    input logic       i_lrsp_done,
+    input logic       i_ldat_done,
 
     // conflict and home results
     input logic       i_cfl_res_valid,
@@ -76,14 +87,14 @@ module dcb_filter_snoop_entry
     input logic       i_hrsp_dbid,
 
     // expiry, drain and link down
-    input snoop_idx_t             i_expire_idx,
-    input logic       [DEPTH-1:0] i_exp_valid,
-    input logic       [DEPTH-1:0] i_exp_resend,
-    input logic       [DEPTH-1:0] i_exp_final,
-    input logic                   i_exp_any_final,
-    input gen_t       [DEPTH-1:0] i_exp_gen,
-    input logic                   i_drain,
-    input logic                   i_stale_clear,
+    input snoop_idx_t i_expire_idx,
+    input logic       i_exp_valid,
+    input logic       i_exp_sent,
+    input logic       i_exp_resend,
+    input logic       i_exp_final,
+    input gen_t       i_exp_gen,
+    input logic       i_drain,
+    input logic       i_stale_clear,
 
     // next state
     output snoop_entry_t [DEPTH-1:0]              o_ent,
@@ -97,6 +108,8 @@ module dcb_filter_snoop_entry
 
   // entries named by events, read from the registered table, of which only some fields are used
   /* verilator lint_off UNUSEDSIGNAL */
+  snoop_entry_t rsp_ent;
+  snoop_entry_t dat_ent;
   snoop_entry_t res_ent;
   snoop_entry_t join_ent;
   snoop_entry_t cfl_ent;
@@ -106,6 +119,8 @@ module dcb_filter_snoop_entry
   snoop_entry_t exp_ent;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  assign rsp_ent      = i_ent[i_rsp_idx];
+  assign dat_ent      = i_ent[i_dat_idx];
   assign res_ent      = i_ent[i_res.entry];
   assign join_ent     = i_ent[i_res.join_idx];
   assign cfl_ent      = i_ent[i_cfl_res.entry];
@@ -114,46 +129,12 @@ module dcb_filter_snoop_entry
   assign ldat_ent     = i_ent[i_ldat_idx];
   assign exp_ent      = i_ent[i_expire_idx];
 
-  // A joined snoop that has been answered releases the entry it joined. The release is
-  // registered with the index of that entry and applied in the next cycle, which keeps the
-  // picks of the fabric outputs out of the other entries' next state. The held entry cannot
-  // free or be joined again meanwhile, so the registered index still names it.
-  logic       rsp_release;
-  snoop_idx_t rsp_release_idx;
-  logic       dat_release;
-  snoop_idx_t dat_release_idx;
-  logic       rsp_release_r;
-  snoop_idx_t rsp_release_idx_r;
-  logic       dat_release_r;
-  snoop_idx_t dat_release_idx_r;
+  // a joined snoop that has been answered releases the entry it joined
+  logic rsp_release;
+  logic dat_release;
 
-  always_comb begin
-    rsp_release     = 1'b0;
-    rsp_release_idx = '0;
-    dat_release     = 1'b0;
-    dat_release_idx = '0;
-    for (int e = 0; e < DEPTH; e++) begin
-      if (i_rsp_take[e] && (32'(i_ent[e].src) != e)) rsp_release = 1'b1;
-      if (i_dat_take[e] && (32'(i_ent[e].src) != e)) dat_release = 1'b1;
-      rsp_release_idx = rsp_release_idx | (i_rsp_take[e] ? i_ent[e].src : '0);
-      dat_release_idx = dat_release_idx | (i_dat_take[e] ? i_ent[e].src : '0);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rsp_release_r <= 1'b0;
-      dat_release_r <= 1'b0;
-    end else begin
-      rsp_release_r <= rsp_release;
-      dat_release_r <= dat_release;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    rsp_release_idx_r <= rsp_release_idx;
-    dat_release_idx_r <= dat_release_idx;
-  end
+  assign rsp_release = i_rsp_take && (rsp_ent.src != i_rsp_idx);
+  assign dat_release = i_dat_take && (dat_ent.src != i_dat_idx);
 
   // filter result
   // The result was decided a cycle earlier. A join still needs its entry joinable, and a
@@ -196,8 +177,8 @@ module dcb_filter_snoop_entry
   join_mode_e cfl_join_mode;
 
   assign cfl_join_before_read = cfl_join_ent.kind == KIND_BEFORE_READ;
-  assign cfl_join_go_now = i_go_take[i_cfl_res.join_entry];
-  assign cfl_join_dat_now = i_dat_take[i_cfl_res.join_entry];
+  assign cfl_join_go_now = i_go_take && (i_go_idx == i_cfl_res.join_entry);
+  assign cfl_join_dat_now = i_dat_take && (i_dat_idx == i_cfl_res.join_entry);
   assign cfl_join_try = i_cfl_res_valid && (cfl_ent.state == ST_CFL_WAIT)
       && (cfl_ent.kind == KIND_HOME) && (i_cfl_res.outcome == CRES_JOIN)
       && (cfl_join_ent.state != ST_FREE)
@@ -290,7 +271,7 @@ module dcb_filter_snoop_entry
       i_res.entry,
       i_cfl_res.entry
   );
-  assign exp_pass = i_exp_any_final && (exp_ent.kind != KIND_HOME) && !exp_ent.late
+  assign exp_pass = i_exp_final && (exp_ent.kind != KIND_HOME) && !exp_ent.late
       && (exp_ent.has_joiner || join_now[i_expire_idx]);
   assign exp_pass_idx = joiner_of(
       exp_ent.has_joiner,
@@ -310,8 +291,8 @@ module dcb_filter_snoop_entry
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
       drain_lost[e] = i_drain && ((i_ent[e].state == ST_SEND) || (i_ent[e].state == ST_SENT))
-          && !i_judging[e] && !(lrsp_go && i_lrsp_here[e]) && !(i_ldat_take && i_ldat_here[e])
-          && !(((i_lrsp_done && i_lrsp_here[e]) || (i_ldat_done && i_ldat_here[e]))
+          && !i_judging[e] && !(lrsp_go && (32'(i_lrsp_idx) == e)) && !(i_ldat_take && (32'(i_ldat_idx) == e))
+          && !(((i_lrsp_done && (32'(i_lrsp_idx) == e)) || (i_ldat_done && (32'(i_ldat_idx) == e)))
                && (i_ent[e].state == ST_SENT));
       drain_to_joiner[e] = drain_lost[e] && (i_ent[e].kind != KIND_HOME) && !i_ent[e].late;
     end
@@ -351,23 +332,36 @@ module dcb_filter_snoop_entry
         .i_stale               (i_stale[e]),
         .i_cancel              (i_cancel[e]),
         .i_free                (i_free),
-        .i_fsnp_take           (i_fsnp_take[e]),
+        .i_fsnp_fire           (i_fsnp_fire),
+        .i_fsnp_idx            (i_fsnp_idx),
         .i_fsnp_unique         (i_fsnp.opcode == FSNP_UNIQUE),
+        .i_fsnp_gen            (i_fsnp_gen),
         .i_new_valid           (i_new_valid),
         .i_new_idx             (i_new_idx),
         .i_new                 (i_new),
-        .i_cfl_take            (i_cfl_take[e]),
-        .i_op_take             (i_op_take[e]),
-        .i_send                (i_send[e]),
-        .i_cancel_sent         (i_cancel_sent[e]),
-        .i_wb_take             (i_wb_take[e]),
-        .i_rsp_take            (i_rsp_take[e]),
-        .i_go_take             (i_go_take[e]),
-        .i_dat_take            (i_dat_take[e]),
-        .i_rsp_release         (rsp_release_r),
-        .i_rsp_release_idx     (rsp_release_idx_r),
-        .i_dat_release         (dat_release_r),
-        .i_dat_release_idx     (dat_release_idx_r),
+        .i_new_gen             (i_new_gen),
+        .i_cfl_take            (i_cfl_take),
+        .i_cfl_idx             (i_cfl_idx),
+        .i_op_take             (i_op_take),
+        .i_op_idx              (i_op_idx),
+        .i_op_update           (i_op_update),
+        .i_send                (i_send),
+        .i_send_idx            (i_send_idx),
+        .i_cancel_sent         (i_cancel_sent),
+        .i_cancel_idx          (i_cancel_idx),
+        .i_cancel_gen          (i_cancel_gen),
+        .i_wb_take             (i_wb_take),
+        .i_wb_idx              (i_wb_idx),
+        .i_rsp_take            (i_rsp_take),
+        .i_rsp_idx             (i_rsp_idx),
+        .i_go_take             (i_go_take),
+        .i_go_idx              (i_go_idx),
+        .i_dat_take            (i_dat_take),
+        .i_dat_idx             (i_dat_idx),
+        .i_rsp_release         (rsp_release),
+        .i_rsp_release_idx     (rsp_ent.src),
+        .i_dat_release         (dat_release),
+        .i_dat_release_idx     (dat_ent.src),
         .i_res_valid           (i_res_valid),
         .i_res                 (i_res),
         .i_res_join_before_read(res_join_before_read),
@@ -389,7 +383,6 @@ module dcb_filter_snoop_entry
         .i_lrsp_ack            (i_lrsp_ack),
         .i_lrsp_late           (i_lrsp_late),
         .i_lrsp_done           (i_lrsp_done),
-        .i_lrsp_here           (i_lrsp_here[e]),
         .i_lrsp_idx            (i_lrsp_idx),
         .i_lrsp_gen            (i_lrsp.hdr.gen),
         .i_lrsp_shared         (i_lrsp_shared),
@@ -398,7 +391,6 @@ module dcb_filter_snoop_entry
         .i_ldat_late           (i_ldat_late),
         .i_ldat_direct         (i_ldat_direct),
         .i_ldat_done           (i_ldat_done),
-        .i_ldat_here           (i_ldat_here[e]),
         .i_ldat_idx            (i_ldat_idx),
         .i_ldat_shared         (i_ldat_shared),
         .i_ldat_poison         (i_ldat_poison),
@@ -415,10 +407,12 @@ module dcb_filter_snoop_entry
         .i_hrsp_take           (i_hrsp_take),
         .i_hrsp_idx            (i_hrsp_idx),
         .i_hrsp_dbid           (i_hrsp_dbid),
-        .i_exp_valid           (i_exp_valid[e]),
-        .i_exp_resend          (i_exp_resend[e]),
-        .i_exp_final           (i_exp_final[e]),
-        .i_exp_gen             (i_exp_gen[e]),
+        .i_expire_idx          (i_expire_idx),
+        .i_exp_valid           (i_exp_valid),
+        .i_exp_sent            (i_exp_sent),
+        .i_exp_resend          (i_exp_resend),
+        .i_exp_final           (i_exp_final),
+        .i_exp_gen             (i_exp_gen),
         .i_drain_lost          (drain_lost[e]),
         .i_stale_clear         (i_stale_clear),
         .o_ent                 (o_ent[e]),
@@ -429,7 +423,7 @@ module dcb_filter_snoop_entry
     );
   end
 
-  assign o_lost = i_exp_any_final;
+  assign o_lost = i_exp_final;
 
   // assertions
   property p_one_join_target;
@@ -441,13 +435,6 @@ module dcb_filter_snoop_entry
     @(posedge i_clk) disable iff (!i_rst_n)
       lrsp_pass && ldat_pass |-> (lrsp_pass_idx != ldat_pass_idx) && (i_lrsp_idx != i_ldat_idx);
   endproperty
-
-  // a registered release still names an entry held for its joiner
-  a_release_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (rsp_release_r |-> i_ent[rsp_release_idx_r].hold && (i_ent[rsp_release_idx_r].state != ST_FREE))
-    and (dat_release_r |-> i_ent[dat_release_idx_r].hold
-                           && (i_ent[dat_release_idx_r].state != ST_FREE)));
 
   a_one_join_target :
   assert property (p_one_join_target);

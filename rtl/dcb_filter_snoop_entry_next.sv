@@ -17,24 +17,37 @@ module dcb_filter_snoop_entry_next
     input logic         [  DEPTH-1:0] i_free,
 
     // allocations
-    input logic       i_fsnp_take,
+    input logic       i_fsnp_fire,
+    input snoop_idx_t i_fsnp_idx,
     input logic       i_fsnp_unique,
+    input gen_t       i_fsnp_gen,
     input logic       i_new_valid,
     input snoop_idx_t i_new_idx,
     // the update reads only some fields of this record
     /* verilator lint_off UNUSEDSIGNAL */
     input snoop_new_t i_new,
     /* verilator lint_on UNUSEDSIGNAL */
+    input gen_t       i_new_gen,
 
     // outputs taken
     input logic       i_cfl_take,
+    input snoop_idx_t i_cfl_idx,
     input logic       i_op_take,
+    input snoop_idx_t i_op_idx,
+    input logic       i_op_update,
     input logic       i_send,
+    input snoop_idx_t i_send_idx,
     input logic       i_cancel_sent,
+    input snoop_idx_t i_cancel_idx,
+    input gen_t       i_cancel_gen,
     input logic       i_wb_take,
+    input snoop_idx_t i_wb_idx,
     input logic       i_rsp_take,
+    input snoop_idx_t i_rsp_idx,
     input logic       i_go_take,
+    input snoop_idx_t i_go_idx,
     input logic       i_dat_take,
+    input snoop_idx_t i_dat_idx,
     input logic       i_rsp_release,
     input snoop_idx_t i_rsp_release_idx,
     input logic       i_dat_release,
@@ -70,7 +83,6 @@ module dcb_filter_snoop_entry_next
     input logic       i_lrsp_ack,
     input logic       i_lrsp_late,
     input logic       i_lrsp_done,
-    input logic       i_lrsp_here,
     input snoop_idx_t i_lrsp_idx,
     input gen_t       i_lrsp_gen,
     input logic       i_lrsp_shared,
@@ -79,7 +91,6 @@ module dcb_filter_snoop_entry_next
     input logic       i_ldat_late,
     input logic       i_ldat_direct,
     input logic       i_ldat_done,
-    input logic       i_ldat_here,
     input snoop_idx_t i_ldat_idx,
     input logic       i_ldat_shared,
     input poison_t    i_ldat_poison,
@@ -102,12 +113,14 @@ module dcb_filter_snoop_entry_next
     input logic       i_hrsp_dbid,
 
     // expiry, drain and link down
-    input logic i_exp_valid,
-    input logic i_exp_resend,
-    input logic i_exp_final,
-    input gen_t i_exp_gen,
-    input logic i_drain_lost,
-    input logic i_stale_clear,
+    input snoop_idx_t i_expire_idx,
+    input logic       i_exp_valid,
+    input logic       i_exp_sent,
+    input logic       i_exp_resend,
+    input logic       i_exp_final,
+    input gen_t       i_exp_gen,
+    input logic       i_drain_lost,
+    input logic       i_stale_clear,
 
     // next state
     output snoop_entry_t               o_ent,
@@ -129,38 +142,24 @@ module dcb_filter_snoop_entry_next
   logic cfl_join_here;
   logic lrsp_here;
   logic ldat_here;
+  logic exp_here;
   logic joined_now;
   logic has_joiner;
   logic marked;
 
-  assign fsnp_here = i_fsnp_take;
+  assign fsnp_here = i_fsnp_fire && (i_fsnp_idx == SELF);
   assign new_here = i_new_valid && (i_new_idx == SELF);
   assign res_here = i_res_valid && (i_res.entry == SELF) && (i_ent.state == ST_FLT_WAIT);
   assign update_here = i_res_valid && (i_res.entry == SELF) && (i_ent.state == ST_UPD_WAIT);
   assign res_join_here = (i_res_join_mode != JOIN_NONE) && (i_res.join_idx == SELF);
   assign cfl_here = i_cfl_res_valid && (i_cfl_res.entry == SELF) && (i_ent.state == ST_CFL_WAIT);
   assign cfl_join_here = (i_cfl_join_mode != JOIN_NONE) && (i_cfl_res.join_entry == SELF);
-  assign lrsp_here = i_lrsp_here;
-  assign ldat_here = i_ldat_here;
+  assign lrsp_here = i_lrsp_idx == SELF;
+  assign ldat_here = i_ldat_idx == SELF;
+  assign exp_here = i_expire_idx == SELF;
   assign joined_now = res_join_here || cfl_join_here;
   assign has_joiner = i_ent.has_joiner || joined_now;
   assign marked = i_res_inval && i_line_match && i_inval_waiting;
-
-  // the SnpCancel leaving names the lowest generation still to cancel
-  gen_t cancel_gen;
-
-  always_comb begin
-    cancel_gen = '0;
-    for (int g = NUM_GEN - 1; g >= 0; g--) begin
-      if (i_cancel[g]) cancel_gen = gen_t'(g);
-    end
-  end
-
-  // the generation of a new allocation, which skips the stale ones
-  logic alloc_gen_ok;
-  gen_t alloc_gen;
-
-  assign {alloc_gen_ok, alloc_gen} = gen_after(i_gen, i_stale);
 
   // timed states before the snoop leaves
   logic unsent;
@@ -188,7 +187,7 @@ module dcb_filter_snoop_entry_next
           src: SELF,
           default: '0
       };
-      o_gen = alloc_gen;
+      o_gen = i_fsnp_gen;
       o_restart = 1'b1;
     end
     if (new_here) begin
@@ -204,23 +203,23 @@ module dcb_filter_snoop_entry_next
       endcase
       o_ent.unique_snoop = i_new.unique_snoop;
       o_ent.held_e = i_new.held_e;
-      o_gen = alloc_gen;
+      o_gen = i_new_gen;
       o_restart = i_new.kind != NEW_SWEEP;
     end
 
     // outputs taken
-    if (i_cfl_take) begin
+    if (i_cfl_take && (i_cfl_idx == SELF)) begin
       o_ent.state = ST_CFL_WAIT;
       o_ent.cfl   = 1'b1;
     end
-    if (i_op_take) o_ent.state = (i_ent.state == ST_UPD_Q) ? ST_UPD_WAIT : ST_FLT_WAIT;
-    if (i_send) o_ent.state = ST_SENT;
-    if (i_cancel_sent) o_cancel[cancel_gen] = 1'b0;
-    if (i_wb_take) o_ent.state = ST_WB_WAIT;
-    if (i_rsp_take) o_ent.state = ST_FREE;
+    if (i_op_take && (i_op_idx == SELF)) o_ent.state = i_op_update ? ST_UPD_WAIT : ST_FLT_WAIT;
+    if (i_send && (i_send_idx == SELF)) o_ent.state = ST_SENT;
+    if (i_cancel_sent && (i_cancel_idx == SELF)) o_cancel[i_cancel_gen] = 1'b0;
+    if (i_wb_take && (i_wb_idx == SELF)) o_ent.state = ST_WB_WAIT;
+    if (i_rsp_take && (i_rsp_idx == SELF)) o_ent.state = ST_FREE;
     if (i_rsp_release && (i_rsp_release_idx == SELF)) o_ent.hold = 1'b0;
-    if (i_go_take) o_ent.state = ST_FREE;
-    if (i_dat_take) begin
+    if (i_go_take && (i_go_idx == SELF)) o_ent.state = ST_FREE;
+    if (i_dat_take && (i_dat_idx == SELF)) begin
       o_ent.state = (i_ent.kind == KIND_BEFORE_READ) ? ST_GO_DUE : ST_FREE;
       if (i_ent.update_after) o_ent.state = ST_UPD_Q;
     end
@@ -335,7 +334,8 @@ module dcb_filter_snoop_entry_next
       // Late data of the first snoop answers now, and the entry then waits for the resent one,
       // also when it leaves in this cycle. A resent snoop already answered is not waited for.
       if (i_ldat_late) begin
-        o_ent.late = ((i_ent.state == ST_SENT) || i_send) && !i_ent.answered;
+        o_ent.late = ((i_ent.state == ST_SENT) || (i_send && (i_send_idx == SELF)))
+                     && !i_ent.answered;
       end
       o_ent.answered = 1'b0;
       // the home is answered first, and the pinned line keeps others off it until the update
@@ -416,7 +416,7 @@ module dcb_filter_snoop_entry_next
     end
 
     // timeouts: resend once, then answer for the line and give up on the link
-    if (i_exp_resend) begin
+    if (i_exp_resend && exp_here) begin
       o_stale[i_gen]  = 1'b1;
       o_cancel[i_gen] = 1'b1;
       o_gen           = i_exp_gen;
@@ -424,13 +424,13 @@ module dcb_filter_snoop_entry_next
       o_ent.expired   = 1'b1;
       o_ent.state     = ST_SEND;
       o_restart       = 1'b1;
-    end else if (i_exp_final) begin
-      if ((i_ent.state == ST_SENT) || i_ent.late) begin
+    end else if (i_exp_final && exp_here) begin
+      if (i_exp_sent || i_ent.late) begin
         o_stale[i_gen]  = 1'b1;
         o_cancel[i_gen] = 1'b1;
       end
       o_ent = lost_self(o_ent, SELF);
-    end else if (i_exp_valid) begin
+    end else if (i_exp_valid && exp_here) begin
       o_ent.expired = 1'b1;
       // A snoop that has not left needs no SnpCancel. The timer restarts and this counts as
       // the first expiry, so the snoop is never sent with its timer stopped.
@@ -497,10 +497,6 @@ module dcb_filter_snoop_entry_next
     @(posedge i_clk) disable iff (!i_rst_n)
       joined_now |-> !i_ent.has_joiner && !(res_join_here && cfl_join_here);
   endproperty
-
-  // an allocation always finds a generation that is not stale
-  a_gen_left :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fsnp_here || new_here |-> alloc_gen_ok);
 
   a_pass_to_joiner :
   assert property (p_pass_to_joiner);

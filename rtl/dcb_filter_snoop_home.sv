@@ -22,11 +22,15 @@ module dcb_filter_snoop_home
     input  line_data_t i_far_dat_line,
     output logic       o_far_dat_direct,
 
-    // work taken from the table, one bit per entry
-    output logic [DEPTH-1:0] o_wb_take,
-    output logic [DEPTH-1:0] o_rsp_take,
-    output logic [DEPTH-1:0] o_dat_take,
-    output logic [DEPTH-1:0] o_go_take,
+    // work taken from the table
+    output logic       o_wb_take,
+    output snoop_idx_t o_wb_idx,
+    output logic       o_rsp_take,
+    output snoop_idx_t o_rsp_idx,
+    output logic       o_dat_take,
+    output snoop_idx_t o_dat_idx,
+    output logic       o_go_take,
+    output snoop_idx_t o_go_idx,
 
     // local fabric
     output logic       o_freq_valid,
@@ -59,108 +63,74 @@ module dcb_filter_snoop_home
   localparam int unsigned FDAT_DEPTH = 2;
   localparam int unsigned FDAT_CNT_W = $clog2(FDAT_DEPTH + 1);
 
-  // The picks are split over two cycles. Each offers the entry it found in the cycle before
-  // and takes it when that entry is still due and its output has room, so the entries see a
-  // take decoded from registers. The next offer leaves out the entry taken now.
-  localparam int unsigned NUM_PICKS = 4;
-  localparam int unsigned PICK_WB = 0;
-  localparam int unsigned PICK_RSP = 1;
-  localparam int unsigned PICK_DAT = 2;
-  localparam int unsigned PICK_GO = 3;
-
-  logic       [NUM_PICKS-1:0][DEPTH-1:0] due;
-  logic       [NUM_PICKS-1:0][DEPTH-1:0] hit;
-  logic       [NUM_PICKS-1:0][DEPTH-1:0] take;
-  logic       [NUM_PICKS-1:0][DEPTH-1:0] offer_nxt;
-  logic       [NUM_PICKS-1:0][DEPTH-1:0] offer_r;
-  snoop_idx_t [NUM_PICKS-1:0]            offer_idx;
-  snoop_idx_t [NUM_PICKS-1:0]            offer_idx_r;
-  logic       [NUM_PICKS-1:0]            found;
-  logic       [NUM_PICKS-1:0]            room;
-  logic       [NUM_PICKS-1:0]            go;
-  snoop_idx_t                            wb_idx;
-  snoop_idx_t                            rsp_idx;
-  snoop_idx_t                            dat_idx;
-  snoop_idx_t                            go_idx;
-  logic                                  wb_go;
-  logic                                  rsp_go;
-  logic                                  dat_go;
-  logic                                  go_any;
-  logic                                  freq_room;
-  logic                                  frsp_room;
-  logic                                  fd_room;
+  // picks
+  logic [DEPTH-1:0] wb_due;
+  logic [DEPTH-1:0] rsp_due;
+  logic [DEPTH-1:0] dat_due;
+  logic [DEPTH-1:0] go_due;
+  logic             wb_any;
+  logic             rsp_any;
+  logic             dat_any;
 
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
-      due[PICK_WB][e]  = (i_ent[e].state == ST_WB_REQ) && !i_ent[e].hold;
-      due[PICK_RSP][e] = i_ent[e].state == ST_RSP_DUE;
-      due[PICK_DAT][e] = (i_ent[e].state == ST_DAT_DUE) || (i_ent[e].state == ST_WD_DUE);
-      due[PICK_GO][e]  = (i_ent[e].state == ST_GO_DUE) && !i_ent[e].hold;
+      wb_due[e]  = (i_ent[e].state == ST_WB_REQ) && !i_ent[e].hold;
+      rsp_due[e] = i_ent[e].state == ST_RSP_DUE;
+      dat_due[e] = (i_ent[e].state == ST_DAT_DUE) || (i_ent[e].state == ST_WD_DUE);
+      go_due[e]  = (i_ent[e].state == ST_GO_DUE) && !i_ent[e].hold;
     end
   end
 
-  assign room[PICK_WB]  = freq_room;
-  assign room[PICK_RSP] = frsp_room;
-  assign room[PICK_DAT] = fd_room;
-  assign room[PICK_GO]  = 1'b1;
+  dcb_pick #(
+      .WIDTH(DEPTH)
+  ) u_pick_wb (
+      .i_bits (wb_due),
+      .o_valid(wb_any),
+      .o_idx  (o_wb_idx)
+  );
 
-  for (genvar k = 0; k < NUM_PICKS; k++) begin : g_pick
-    logic unused_any;
+  dcb_pick #(
+      .WIDTH(DEPTH)
+  ) u_pick_rsp (
+      .i_bits (rsp_due),
+      .o_valid(rsp_any),
+      .o_idx  (o_rsp_idx)
+  );
 
-    assign hit[k]   = offer_r[k] & due[k];
-    assign found[k] = hit[k] != '0;
-    assign go[k]    = found[k] && room[k];
-    assign take[k]  = go[k] ? hit[k] : '0;
+  dcb_pick #(
+      .WIDTH(DEPTH)
+  ) u_pick_dat (
+      .i_bits (dat_due),
+      .o_valid(dat_any),
+      .o_idx  (o_dat_idx)
+  );
 
-    dcb_pick_first #(
-        .WIDTH(DEPTH)
-    ) u_first (
-        .i_bits (due[k] & ~take[k]),
-        .o_valid(unused_any),
-        .o_first(offer_nxt[k])
-    );
-
-    dcb_pick_encode #(
-        .WIDTH(DEPTH)
-    ) u_encode (
-        .i_one_hot(offer_nxt[k]),
-        .o_idx    (offer_idx[k])
-    );
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) offer_r <= '0;
-    else offer_r <= offer_nxt;
-  end
-
-  always_ff @(posedge i_clk) begin
-    offer_idx_r <= offer_idx;
-  end
-
-  assign wb_idx     = offer_idx_r[PICK_WB];
-  assign rsp_idx    = offer_idx_r[PICK_RSP];
-  assign dat_idx    = offer_idx_r[PICK_DAT];
-  assign go_idx     = offer_idx_r[PICK_GO];
-  assign wb_go      = go[PICK_WB];
-  assign rsp_go     = go[PICK_RSP];
-  assign dat_go     = go[PICK_DAT];
-  assign go_any     = go[PICK_GO];
-  assign o_wb_take  = take[PICK_WB];
-  assign o_rsp_take = take[PICK_RSP];
-  assign o_dat_take = take[PICK_DAT];
-  assign o_go_take  = take[PICK_GO];
+  dcb_pick #(
+      .WIDTH(DEPTH)
+  ) u_pick_go (
+      .i_bits (go_due),
+      .o_valid(o_go_take),
+      .o_idx  (o_go_idx)
+  );
 
   // WriteBack requests
+  logic freq_room;
+
+  assign o_wb_take = wb_any && freq_room;
 
   dcb_skid #(
       .WIDTH($bits(fab_req_t))
   ) u_freq_out (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(wb_go),
+      .i_valid(o_wb_take),
       .o_ready(freq_room),
       .i_data(fab_req_t
-'{opcode: FREQ_WRITE_BACK, id: bridge_id(BID_SNP, BID_ENTRY_W'(wb_idx)), addr: i_line[wb_idx]}
+'{
+          opcode: FREQ_WRITE_BACK,
+          id: bridge_id(BID_SNP, BID_ENTRY_W'(o_wb_idx)),
+          addr: i_line[o_wb_idx]
+      }
       ),
       .o_valid(o_freq_valid),
       .i_ready(i_freq_ready),
@@ -168,18 +138,21 @@ module dcb_filter_snoop_home
   );
 
   // snoop responses without data
+  logic frsp_room;
+
+  assign o_rsp_take = rsp_any && frsp_room;
 
   dcb_skid #(
       .WIDTH($bits(fab_rsp_t))
   ) u_frsp_out (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(rsp_go),
+      .i_valid(o_rsp_take),
       .o_ready(frsp_room),
       .i_data(fab_rsp_t
 '{
-          opcode: i_ent[rsp_idx].res_shared ? FRSP_SNP_RESP_S : FRSP_SNP_RESP_I,
-          id: i_home[rsp_idx],
+          opcode: i_ent[o_rsp_idx].res_shared ? FRSP_SNP_RESP_S : FRSP_SNP_RESP_I,
+          id: i_home[o_rsp_idx],
           idx: '0
       }
       ),
@@ -194,6 +167,7 @@ module dcb_filter_snoop_home
   logic                        fd_zero_r;
   logic                        fd_direct_r;
   line_data_t                  direct_line_r;
+  logic                        fd_room;
   logic                        direct_take;
   logic                        fdat_full;
   logic                        fdat_empty;
@@ -205,24 +179,25 @@ module dcb_filter_snoop_home
   fab_dat_t                    fd_out;
 
   assign fd_room = (32'(fdat_count) + 32'(fd_valid_r)) < FDAT_DEPTH;
-  assign dat_write = i_ent[dat_idx].state == ST_WD_DUE;
+  assign o_dat_take = dat_any && fd_room;
+  assign dat_write = i_ent[o_dat_idx].state == ST_WD_DUE;
 
-  // Far data taken by a local-home snoop goes to the home in the cycle it is judged, unless
-  // the pick takes the slot. The entry then skips ST_DAT_DUE, which saves the cycles of the
-  // table update and the pick on the link data to fabric data path.
+  // Far data taken by a local-home snoop is loaded into the data register in the cycle it is
+  // judged, unless the pick takes the register. The entry then skips ST_DAT_DUE, which saves
+  // the cycles of the table update and the pick on the link data to fabric data path.
   assign direct_take = i_far_dat_take && (i_ent[i_far_dat_idx].kind == KIND_HOME) && fd_room
-      && !dat_go;
+      && !o_dat_take;
 
   always_comb begin
     dat_hdr = '{
         opcode: DAT_WRITE_DATA,
-        id: i_home[dat_idx],
+        id: i_home[o_dat_idx],
         idx: '0,
-        poison: i_ent[dat_idx].zero ? '1 : i_ent[dat_idx].res_poison,
+        poison: i_ent[o_dat_idx].zero ? '1 : i_ent[o_dat_idx].res_poison,
         data: '0
     };
     if (!dat_write) begin
-      dat_hdr.opcode = i_ent[dat_idx].res_shared ? DAT_SNP_DATA_S : DAT_SNP_DATA_I;
+      dat_hdr.opcode = i_ent[o_dat_idx].res_shared ? DAT_SNP_DATA_S : DAT_SNP_DATA_I;
     end
   end
 
@@ -231,7 +206,7 @@ module dcb_filter_snoop_home
       fd_valid_r  <= 1'b0;
       fd_direct_r <= 1'b0;
     end else begin
-      fd_valid_r  <= dat_go || direct_take;
+      fd_valid_r  <= o_dat_take || direct_take;
       fd_direct_r <= direct_take;
     end
   end
@@ -246,9 +221,9 @@ module dcb_filter_snoop_home
           data: '0
       };
       fd_zero_r <= 1'b0;
-    end else if (dat_go) begin
+    end else if (o_dat_take) begin
       fd_hdr_r  <= dat_hdr;
-      fd_zero_r <= i_ent[dat_idx].zero;
+      fd_zero_r <= i_ent[o_dat_idx].zero;
     end
   end
 
@@ -270,8 +245,8 @@ module dcb_filter_snoop_home
       .i_wr_en  (i_far_dat_take),
       .i_wr_addr(buf_wr_idx),
       .i_wr_data(i_far_dat_line),
-      .i_rd_en  (dat_go),
-      .i_rd_addr(i_ent[dat_idx].src),
+      .i_rd_en  (o_dat_take),
+      .i_rd_addr(i_ent[o_dat_idx].src),
       .o_rd_data(buf_rd)
   );
 
@@ -303,13 +278,12 @@ module dcb_filter_snoop_home
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) go_valid_r <= 1'b0;
-    else go_valid_r <= go_any;
+    else go_valid_r <= o_go_take;
   end
 
   always_ff @(posedge i_clk) begin
-    if (go_any) o_go_entry <= i_in_entry[go_idx];
+    if (o_go_take) o_go_entry <= i_in_entry[o_go_idx];
   end
-
 
   assign o_go_valid = go_valid_r;
 

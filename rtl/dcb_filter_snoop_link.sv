@@ -20,11 +20,14 @@ module dcb_filter_snoop_link
     input logic                                  i_stale_clear,
 
     // far snoops and cancels
-    output logic     [DEPTH-1:0] o_send,
-    output logic     [DEPTH-1:0] o_cancel,
-    output logic                 o_tx_snp_valid,
-    input  logic                 i_tx_snp_ready,
-    output msg_hdr_t             o_tx_snp,
+    output logic       o_send,
+    output snoop_idx_t o_send_idx,
+    output logic       o_cancel,
+    output snoop_idx_t o_cancel_idx,
+    output gen_t       o_cancel_gen,
+    output logic       o_tx_snp_valid,
+    input  logic       i_tx_snp_ready,
+    output msg_hdr_t   o_tx_snp,
 
     // far answers, judged in one cycle and applied in the next
     input  logic                   i_lrsp_valid,
@@ -38,13 +41,11 @@ module dcb_filter_snoop_link
     output logic                   o_rsp_ack,
     output logic                   o_rsp_late,
     output logic                   o_rsp_done,
-    output logic       [DEPTH-1:0] o_rsp_here,
     output snoop_idx_t             o_rsp_idx,
     output logic                   o_rsp_shared,
     output logic                   o_dat_take,
     output logic                   o_dat_late,
     output logic                   o_dat_done,
-    output logic       [DEPTH-1:0] o_dat_here,
     output snoop_idx_t             o_dat_idx,
     output logic                   o_dat_shared,
     output poison_t                o_dat_poison,
@@ -69,15 +70,10 @@ module dcb_filter_snoop_link
   localparam int unsigned NUM_ERR_SRC = 4;
 
   // picks
-  logic       [DEPTH-1:0] send_due;
-  logic       [DEPTH-1:0] cancel_due;
-  logic       [DEPTH-1:0] send_first;
-  logic       [DEPTH-1:0] cancel_first;
-  logic                   send_any;
-  logic                   cancel_any;
-  snoop_idx_t             send_idx;
-  snoop_idx_t             cancel_idx;
-  gen_t                   cancel_gen;
+  logic [DEPTH-1:0] send_due;
+  logic [DEPTH-1:0] cancel_due;
+  logic             send_any;
+  logic             cancel_any;
 
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
@@ -87,78 +83,59 @@ module dcb_filter_snoop_link
     end
   end
 
-  // The entries see the one-hot picks, and only the message reads the encoded index.
-  dcb_pick_first #(
+  dcb_pick #(
       .WIDTH(DEPTH)
-  ) u_first_send (
+  ) u_pick_send (
       .i_bits (send_due),
       .o_valid(send_any),
-      .o_first(send_first)
+      .o_idx  (o_send_idx)
   );
 
-  dcb_pick_encode #(
+  dcb_pick #(
       .WIDTH(DEPTH)
-  ) u_encode_send (
-      .i_one_hot(send_first),
-      .o_idx    (send_idx)
-  );
-
-  dcb_pick_first #(
-      .WIDTH(DEPTH)
-  ) u_first_cancel (
+  ) u_pick_cancel (
       .i_bits (cancel_due),
       .o_valid(cancel_any),
-      .o_first(cancel_first)
-  );
-
-  dcb_pick_encode #(
-      .WIDTH(DEPTH)
-  ) u_encode_cancel (
-      .i_one_hot(cancel_first),
-      .o_idx    (cancel_idx)
+      .o_idx  (o_cancel_idx)
   );
 
   always_comb begin
-    cancel_gen = '0;
+    o_cancel_gen = '0;
     for (int g = NUM_GEN - 1; g >= 0; g--) begin
-      if (i_cancel[cancel_idx][g]) cancel_gen = gen_t'(g);
+      if (i_cancel[o_cancel_idx][g]) o_cancel_gen = gen_t'(g);
     end
   end
 
   // snoops and cancels in turn
   logic     tx_room;
   logic     cancel_turn_r;
-  logic     cancel_go;
-  logic     send_go;
   msg_hdr_t tx_msg;
 
-  assign cancel_go = tx_room && cancel_any && (cancel_turn_r || !send_any);
-  assign send_go   = tx_room && send_any && !cancel_go;
-  assign o_cancel  = cancel_go ? cancel_first : '0;
-  assign o_send    = send_go ? send_first : '0;
+  assign o_cancel = tx_room && cancel_any && (cancel_turn_r || !send_any);
+  assign o_send   = tx_room && send_any && !o_cancel;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) cancel_turn_r <= 1'b0;
-    else if (send_go) cancel_turn_r <= 1'b1;
-    else if (cancel_go) cancel_turn_r <= 1'b0;
+    else if (o_send) cancel_turn_r <= 1'b1;
+    else if (o_cancel) cancel_turn_r <= 1'b0;
   end
 
   always_comb begin
-    if (cancel_go) begin
+    if (o_cancel) begin
       tx_msg = '{
           opcode: LOP_SNP_CANCEL,
           shared: 1'b0,
-          tag: ltag_t'(cancel_idx),
-          gen: cancel_gen,
+          tag: ltag_t'(o_cancel_idx),
+          gen: o_cancel_gen,
           addr: '0
       };
     end else begin
       tx_msg = '{
-          opcode: i_ent[send_idx].unique_snoop ? LOP_SNP_UNIQUE : LOP_SNP_SHARED,
+          opcode: i_ent[o_send_idx].unique_snoop ? LOP_SNP_UNIQUE : LOP_SNP_SHARED,
           shared: 1'b0,
-          tag: ltag_t'(send_idx),
-          gen: i_gen[send_idx],
-          addr: i_line[send_idx]
+          tag: ltag_t'(o_send_idx),
+          gen: i_gen[o_send_idx],
+          addr: i_line[o_send_idx]
       };
     end
   end
@@ -168,7 +145,7 @@ module dcb_filter_snoop_link
   ) u_tx_out (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(send_go || cancel_go),
+      .i_valid(o_send || o_cancel),
       .o_ready(tx_room),
       .i_data (tx_msg),
       .o_valid(o_tx_snp_valid),
@@ -380,14 +357,6 @@ module dcb_filter_snoop_link
     end
   end
 
-  // one-hot copies of the judged index, so that no entry decodes the shared register
-  always_ff @(posedge i_clk) begin
-    for (int e = 0; e < DEPTH; e++) begin
-      o_rsp_here[e] <= 32'(rsp_idx) == e;
-      o_dat_here[e] <= 32'(dat_idx) == e;
-    end
-  end
-
   always_ff @(posedge i_clk) begin
     o_rsp        <= lrsp;
     o_rsp_idx    <= rsp_idx;
@@ -399,7 +368,6 @@ module dcb_filter_snoop_link
 
   // fault records, one queue per source
   logic       [      DEPTH-1:0] exhausted_r;
-  logic       [      DEPTH-1:0] exhausted_all;
   logic                         exh_any;
   snoop_idx_t                   exh_idx;
   logic       [NUM_ERR_SRC-1:0] err_push;
@@ -409,13 +377,10 @@ module dcb_filter_snoop_link
   err_rec_t   [NUM_ERR_SRC-1:0] err_head;
   logic       [NUM_ERR_SRC-1:0] err_pop;
 
-  // an entry is reported in the cycle it reads free, and waits here while its queue is full
-  assign exhausted_all = exhausted_r | i_exhausted;
-
   dcb_pick #(
       .WIDTH(DEPTH)
   ) u_pick_exh (
-      .i_bits (exhausted_all),
+      .i_bits (exhausted_r),
       .o_valid(exh_any),
       .o_idx  (exh_idx)
   );
@@ -424,7 +389,9 @@ module dcb_filter_snoop_link
     if (!i_rst_n) begin
       exhausted_r <= '0;
     end else begin
-      exhausted_r <= exhausted_all;
+      for (int e = 0; e < DEPTH; e++) begin
+        if (i_exhausted[e]) exhausted_r[e] <= 1'b1;
+      end
       if (exh_any && !err_full[3]) exhausted_r[exh_idx] <= 1'b0;
     end
   end
