@@ -234,6 +234,11 @@ split over two stages, and RAM outputs are registered before use.
      - 1
      - output register
 
+Far snoop data for a local-home snoop takes the same link receive cycles and
+then three in ``dcb_filter_snoop``: the input register, the judgement, which
+loads the line straight into the data register, and the data queue. It
+reaches the fabric data output in 8 cycles.
+
 The read throughput target leaves 15 cycles for both paths and the
 requester's turnaround together, as stated in the interface specification
 (Latency and throughput). The spare cycle of the request path is kept in
@@ -957,6 +962,16 @@ does not answer for its line in that drain cycle. A response and data of one
 entry present together are judged response first. No response is taken from
 the link while snoop data waits in its register, which keeps their arrival
 order.
+
+Far data taken by a local-home snoop, including late data of its first
+snoop, is loaded into the home side's data register in the cycle it is
+judged, with the entry's home id and the far poison bits. The entry then
+skips ``ST_DAT_DUE`` when the judgement is applied and goes on to its filter
+update, or frees when it keeps the filter entry. When the data pick takes the
+data register in that cycle or the data queue is full, the entry takes the
+usual path through ``ST_DAT_DUE`` and the data pick. Data for
+back-invalidations, snoops before read and their joiners always takes the
+usual path.
 
 A local-home snoop joins a back-invalidation only after the
 back-invalidation has sent its snoop. If the back-invalidation's write is

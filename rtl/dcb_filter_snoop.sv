@@ -78,20 +78,20 @@ module dcb_filter_snoop
     output in_idx_t o_go_entry,
 
     // containment
-    input  logic                     i_expire_valid,
-    input  snoop_idx_t               i_expire_idx,
-    input  gen_t                     i_expire_count,
-    output logic       [  DEPTH-1:0] o_timer_start,
-    output gen_t       [  DEPTH-1:0] o_timer_count,
-    output logic       [  DEPTH-1:0] o_timed,
-    output logic                     o_lost,
-    input  logic                     i_drain,
-    input  logic                     i_stale_clear,
-    output logic                     o_idle,
-    output logic       [COUNT_W-1:0] o_busy,
-    output logic                     o_err_valid,
-    output err_rec_t                 o_err,
-    output logic [FILTER_LOST_W-1:0] o_err_lost
+    input  logic                           i_expire_valid,
+    input  snoop_idx_t                     i_expire_idx,
+    input  gen_t                           i_expire_count,
+    output logic       [        DEPTH-1:0] o_timer_start,
+    output gen_t       [        DEPTH-1:0] o_timer_count,
+    output logic       [        DEPTH-1:0] o_timed,
+    output logic                           o_lost,
+    input  logic                           i_drain,
+    input  logic                           i_stale_clear,
+    output logic                           o_idle,
+    output logic       [      COUNT_W-1:0] o_busy,
+    output logic                           o_err_valid,
+    output err_rec_t                       o_err,
+    output logic       [FILTER_LOST_W-1:0] o_err_lost
 );
 
   localparam int unsigned SNOOP_FREE_MIN = FLOOR + 2;
@@ -330,7 +330,10 @@ module dcb_filter_snoop
   poison_t                ldat_poison;
   logic                   buf_take;
   snoop_idx_t             buf_idx;
+  logic                   buf_shared;
+  poison_t                buf_poison;
   line_data_t             buf_line;
+  logic                   ldat_direct;
   logic       [DEPTH-1:0] judging;
   logic                   exp_err_valid;
   err_rec_t               exp_err;
@@ -379,6 +382,8 @@ module dcb_filter_snoop
       .o_dat_poison   (ldat_poison),
       .o_buf_take     (buf_take),
       .o_buf_idx      (buf_idx),
+      .o_buf_shared   (buf_shared),
+      .o_buf_poison   (buf_poison),
       .o_buf_line     (buf_line),
       .o_judging      (judging),
       .i_exp_err_valid(exp_err_valid),
@@ -407,45 +412,48 @@ module dcb_filter_snoop
   dcb_filter_snoop_home #(
       .DEPTH(DEPTH)
   ) u_home (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_ent         (ent_r),
-      .i_line        (line_r),
-      .i_home        (home_r),
-      .i_in_entry    (in_entry_r),
-      .i_far_dat_take(buf_take),
-      .i_far_dat_idx (buf_idx),
-      .i_far_dat_line(buf_line),
-      .o_wb_take     (freq_take),
-      .o_wb_idx      (wb_idx),
-      .o_rsp_take    (frsp_take),
-      .o_rsp_idx     (rsp_idx),
-      .o_dat_take    (dat_take),
-      .o_dat_idx     (dat_idx),
-      .o_go_take     (go_any),
-      .o_go_idx      (go_idx),
-      .o_freq_valid  (o_freq_valid),
-      .i_freq_ready  (i_freq_ready),
-      .o_freq        (o_freq),
-      .o_frsp_valid  (o_frsp_valid),
-      .i_frsp_ready  (i_frsp_ready),
-      .o_frsp        (o_frsp),
-      .o_fdat_valid  (o_fdat_valid),
-      .i_fdat_ready  (i_fdat_ready),
-      .o_fdat        (o_fdat),
-      .i_hrsp_valid  (i_hrsp_valid),
-      .o_hrsp_ready  (o_hrsp_ready),
-      .i_hrsp        (i_hrsp),
-      .i_hdat_valid  (i_hdat_valid),
-      .o_hdat_ready  (o_hdat_ready),
-      .i_hdat        (i_hdat),
-      .o_hrsp_take   (hrsp_take),
-      .o_hrsp_idx    (hrsp_idx),
-      .o_hrsp_dbid   (hrsp_dbid),
-      .o_hrsp_index  (hrsp_index),
-      .o_go_valid    (o_go_valid),
-      .o_go_entry    (o_go_entry),
-      .o_idle        (home_idle)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_ent           (ent_r),
+      .i_line          (line_r),
+      .i_home          (home_r),
+      .i_in_entry      (in_entry_r),
+      .i_far_dat_take  (buf_take),
+      .i_far_dat_idx   (buf_idx),
+      .i_far_dat_shared(buf_shared),
+      .i_far_dat_poison(buf_poison),
+      .i_far_dat_line  (buf_line),
+      .o_far_dat_direct(ldat_direct),
+      .o_wb_take       (freq_take),
+      .o_wb_idx        (wb_idx),
+      .o_rsp_take      (frsp_take),
+      .o_rsp_idx       (rsp_idx),
+      .o_dat_take      (dat_take),
+      .o_dat_idx       (dat_idx),
+      .o_go_take       (go_any),
+      .o_go_idx        (go_idx),
+      .o_freq_valid    (o_freq_valid),
+      .i_freq_ready    (i_freq_ready),
+      .o_freq          (o_freq),
+      .o_frsp_valid    (o_frsp_valid),
+      .i_frsp_ready    (i_frsp_ready),
+      .o_frsp          (o_frsp),
+      .o_fdat_valid    (o_fdat_valid),
+      .i_fdat_ready    (i_fdat_ready),
+      .o_fdat          (o_fdat),
+      .i_hrsp_valid    (i_hrsp_valid),
+      .o_hrsp_ready    (o_hrsp_ready),
+      .i_hrsp          (i_hrsp),
+      .i_hdat_valid    (i_hdat_valid),
+      .o_hdat_ready    (o_hdat_ready),
+      .i_hdat          (i_hdat),
+      .o_hrsp_take     (hrsp_take),
+      .o_hrsp_idx      (hrsp_idx),
+      .o_hrsp_dbid     (hrsp_dbid),
+      .o_hrsp_index    (hrsp_index),
+      .o_go_valid      (o_go_valid),
+      .o_go_entry      (o_go_entry),
+      .o_idle          (home_idle)
   );
 
   // Every allocation advances the entry's count, which goes out with each timer start and
@@ -549,6 +557,7 @@ module dcb_filter_snoop
       .i_lrsp         (lrsp_msg),
       .i_ldat_take    (ldat_take),
       .i_ldat_late    (ldat_late),
+      .i_ldat_direct  (ldat_direct),
       .i_lrsp_done    (lrsp_done),
       .i_ldat_done    (ldat_done),
       .i_ldat_idx     (ldat_idx),

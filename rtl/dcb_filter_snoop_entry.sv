@@ -72,6 +72,7 @@ module dcb_filter_snoop_entry
     /* verilator lint_on UNUSEDSIGNAL */
     input logic       i_ldat_take,
     input logic       i_ldat_late,
+    input logic       i_ldat_direct,
     input snoop_idx_t i_ldat_idx,
     input logic       i_ldat_shared,
     input poison_t    i_ldat_poison,
@@ -388,6 +389,7 @@ module dcb_filter_snoop_entry
         .i_lrsp_result_shared  (lrsp_result_shared),
         .i_ldat_take           (i_ldat_take),
         .i_ldat_late           (i_ldat_late),
+        .i_ldat_direct         (i_ldat_direct),
         .i_ldat_done           (i_ldat_done),
         .i_ldat_idx            (i_ldat_idx),
         .i_ldat_shared         (i_ldat_shared),

@@ -89,6 +89,7 @@ module dcb_filter_snoop_entry_next
     input logic       i_lrsp_result_shared,
     input logic       i_ldat_take,
     input logic       i_ldat_late,
+    input logic       i_ldat_direct,
     input logic       i_ldat_done,
     input snoop_idx_t i_ldat_idx,
     input logic       i_ldat_shared,
@@ -341,6 +342,8 @@ module dcb_filter_snoop_entry_next
       if (i_ent.kind == KIND_HOME) begin
         o_ent.state        = ST_DAT_DUE;
         o_ent.update_after = !i_ent.keep;
+        // the data went to the home when it was judged
+        if (i_ldat_direct) o_ent.state = i_ent.keep ? ST_FREE : ST_UPD_Q;
       end else if (!has_joiner) begin
         o_ent.state = ST_WB_REQ;
       end else begin

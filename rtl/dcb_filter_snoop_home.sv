@@ -15,9 +15,12 @@ module dcb_filter_snoop_home
     input in_idx_t      [DEPTH-1:0] i_in_entry,
 
     // far snoop data taken by an entry
-    input logic       i_far_dat_take,
-    input snoop_idx_t i_far_dat_idx,
-    input line_data_t i_far_dat_line,
+    input  logic       i_far_dat_take,
+    input  snoop_idx_t i_far_dat_idx,
+    input  logic       i_far_dat_shared,
+    input  poison_t    i_far_dat_poison,
+    input  line_data_t i_far_dat_line,
+    output logic       o_far_dat_direct,
 
     // work taken from the table
     output logic       o_wb_take,
@@ -162,6 +165,10 @@ module dcb_filter_snoop_home
   logic                        fd_valid_r;
   fab_dat_t                    fd_hdr_r;
   logic                        fd_zero_r;
+  logic                        fd_direct_r;
+  line_data_t                  direct_line_r;
+  logic                        fd_room;
+  logic                        direct_take;
   logic                        fdat_full;
   logic                        fdat_empty;
   logic       [FDAT_CNT_W-1:0] fdat_count;
@@ -171,8 +178,15 @@ module dcb_filter_snoop_home
   snoop_idx_t                  buf_wr_idx;
   fab_dat_t                    fd_out;
 
-  assign o_dat_take = dat_any && ((32'(fdat_count) + 32'(fd_valid_r)) < FDAT_DEPTH);
-  assign dat_write  = i_ent[o_dat_idx].state == ST_WD_DUE;
+  assign fd_room = (32'(fdat_count) + 32'(fd_valid_r)) < FDAT_DEPTH;
+  assign o_dat_take = dat_any && fd_room;
+  assign dat_write = i_ent[o_dat_idx].state == ST_WD_DUE;
+
+  // Far data taken by a local-home snoop is loaded into the data register in the cycle it is
+  // judged, unless the pick takes the register. The entry then skips ST_DAT_DUE, which saves
+  // the cycles of the table update and the pick on the link data to fabric data path.
+  assign direct_take = i_far_dat_take && (i_ent[i_far_dat_idx].kind == KIND_HOME) && fd_room
+      && !o_dat_take;
 
   always_comb begin
     dat_hdr = '{
@@ -188,16 +202,37 @@ module dcb_filter_snoop_home
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) fd_valid_r <= 1'b0;
-    else fd_valid_r <= o_dat_take;
+    if (!i_rst_n) begin
+      fd_valid_r  <= 1'b0;
+      fd_direct_r <= 1'b0;
+    end else begin
+      fd_valid_r  <= o_dat_take || direct_take;
+      fd_direct_r <= direct_take;
+    end
   end
 
   always_ff @(posedge i_clk) begin
-    if (o_dat_take) begin
+    if (direct_take) begin
+      fd_hdr_r <= '{
+          opcode: i_far_dat_shared ? DAT_SNP_DATA_S : DAT_SNP_DATA_I,
+          id: i_home[i_far_dat_idx],
+          idx: '0,
+          poison: i_far_dat_poison,
+          data: '0
+      };
+      fd_zero_r <= 1'b0;
+    end else if (o_dat_take) begin
       fd_hdr_r  <= dat_hdr;
       fd_zero_r <= i_ent[o_dat_idx].zero;
     end
   end
+
+  // loaded in every cycle, so the line needs no enable from the judgement
+  always_ff @(posedge i_clk) begin
+    direct_line_r <= i_far_dat_line;
+  end
+
+  assign o_far_dat_direct = fd_direct_r;
 
   // far data stays in the slot of the entry that took it, and a joiner reads it from there
   assign buf_wr_idx = i_far_dat_idx;
@@ -217,7 +252,8 @@ module dcb_filter_snoop_home
 
   always_comb begin
     fd_out = fd_hdr_r;
-    if (!fd_zero_r) fd_out.data = buf_rd;
+    if (fd_direct_r) fd_out.data = direct_line_r;
+    else if (!fd_zero_r) fd_out.data = buf_rd;
   end
 
   dcb_fifo #(
@@ -296,5 +332,10 @@ module dcb_filter_snoop_home
   assert property (p_frsp_stable);
   a_fdat_room :
   assert property (p_fdat_room);
+
+  // a local-home snoop in flight answers from its own slot and has no zero line
+  a_direct_own :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    direct_take |-> (i_ent[i_far_dat_idx].src == i_far_dat_idx) && !i_ent[i_far_dat_idx].zero);
 
 endmodule

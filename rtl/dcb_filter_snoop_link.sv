@@ -51,16 +51,18 @@ module dcb_filter_snoop_link
     output poison_t                o_dat_poison,
     output logic                   o_buf_take,
     output snoop_idx_t             o_buf_idx,
+    output logic                   o_buf_shared,
+    output poison_t                o_buf_poison,
     output line_data_t             o_buf_line,
     output logic       [DEPTH-1:0] o_judging,
 
     // fault records
-    input  logic                 i_exp_err_valid,
-    input  err_rec_t             i_exp_err,
-    input  logic     [DEPTH-1:0] i_exhausted,
-    output logic                 o_err_valid,
-    output err_rec_t             o_err,
-    output logic [FILTER_LOST_W-1:0] o_err_lost
+    input  logic                         i_exp_err_valid,
+    input  err_rec_t                     i_exp_err,
+    input  logic     [        DEPTH-1:0] i_exhausted,
+    output logic                         o_err_valid,
+    output err_rec_t                     o_err,
+    output logic     [FILTER_LOST_W-1:0] o_err_lost
 );
 
   localparam int unsigned ERR_DEPTH = 2;
@@ -329,8 +331,10 @@ module dcb_filter_snoop_link
   // the data is written to the entry's buffer slot when judged, and nothing reads that slot
   // before the take reaches the entry
   assign o_buf_take = ldat_fire && (ldat_take || ldat_late);
-  assign o_buf_idx  = dat_idx;
-  assign o_buf_line = ldat.data;
+  assign o_buf_idx    = dat_idx;
+  assign o_buf_shared = ldat_shared;
+  assign o_buf_poison = ldat.hdr.poison;
+  assign o_buf_line   = ldat.data;
 
   // judgements, applied to the table in the next cycle
   always_ff @(posedge i_clk) begin
@@ -485,7 +489,9 @@ module dcb_filter_snoop_link
   endproperty
 
   property p_err_lost;
-    @(posedge i_clk) disable iff (!i_rst_n) (err_drops != '0) |=> (o_err_lost == $past(err_drops));
+    @(posedge i_clk) disable iff (!i_rst_n) (err_drops != '0) |=> (o_err_lost == $past(
+        err_drops
+    ));
   endproperty
 
   a_tx_stable :
