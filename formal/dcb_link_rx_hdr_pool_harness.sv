@@ -76,8 +76,8 @@ module dcb_link_rx_hdr_pool_harness
     o_admit = u_dut.o_admit;
     o_slot_idx = u_dut.slot_idx;
     o_accept = u_dut.accept;
-    o_out_idx = u_dut.out_idx_r;
-    for (int q = 0; q < NUM_QUEUES; q++) o_out_shared[q] = u_dut.out_r[q].hdr.shared;
+    o_out_idx = u_dut.out_head_idx;
+    for (int q = 0; q < NUM_QUEUES; q++) o_out_shared[q] = u_dut.out_head[q].hdr.shared;
     o_room = u_dut.free_r;
     o_free_count = u_dut.free_count;
     o_init = u_dut.init;

@@ -7,8 +7,9 @@ module dcb_link_rx_dat_pool
     localparam int unsigned CNT_W      = $clog2(DEPTH + 1),
     localparam int unsigned KIDX_W     = 5,
     localparam int unsigned LINE_IDX_W = 3,
-    localparam int unsigned OUT_DEPTH  = 2,
-    localparam int unsigned OUT_CNT_W  = $clog2(OUT_DEPTH + 1)
+    localparam int unsigned OUT_DEPTH  = 3,
+    localparam int unsigned OUT_CNT_W  = $clog2(OUT_DEPTH + 1),
+    localparam int unsigned OUT_PTR_W  = $clog2(OUT_DEPTH)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -195,10 +196,11 @@ module dcb_link_rx_dat_pool
 
   // output queues, one per consumer
   logic [NUM_QUEUES-1:0][OUT_CNT_W-1:0] out_count_r;
-  logic [NUM_QUEUES-1:0] out_rd_r;
-  logic [NUM_QUEUES-1:0] out_wr_r;
+  logic [NUM_QUEUES-1:0][OUT_PTR_W-1:0] out_rd_r;
+  logic [NUM_QUEUES-1:0][OUT_PTR_W-1:0] out_wr_r;
   rx_dat_t out_r[NUM_QUEUES][OUT_DEPTH];
   seq_t [NUM_QUEUES-1:0][OUT_DEPTH-1:0] out_seq_r;
+  logic [NUM_QUEUES-1:0] out_valid;
   logic [NUM_QUEUES-1:0] out_pop;
   logic [NUM_QUEUES-1:0] out_room;
   logic [NUM_QUEUES-1:0] out_push;
@@ -216,6 +218,16 @@ module dcb_link_rx_dat_pool
   line_data_t rd_data;
   logic init;
 
+  // The lists and the read port see the link state a cycle late, which keeps
+  // the flush off the entry writes. A line that leaves in that cycle is not
+  // pushed into its output queue.
+  logic link_up_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) link_up_r <= 1'b0;
+    else link_up_r <= i_link_up;
+  end
+
   // lanes that go straight to an idle consumer
   logic [LANES-1:0] lane_bypass;
   logic [LANES-1:0] lane_take;
@@ -227,13 +239,13 @@ module dcb_link_rx_dat_pool
 
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      out_room[q] = (32'(out_count_r[q]) - 32'(out_pop[q]) + 32'(inflight_r[q])) < OUT_DEPTH;
+      out_room[q] = (32'(out_count_r[q]) + 32'(inflight_r[q])) < OUT_DEPTH;
       bypass[q] = 1'b0;
       bypass_lane[q] = 1'b0;
     end
     take_count = '0;
     for (int l = 0; l < LANES; l++) begin
-      lane_bypass[l] = lane_valid[l] && i_link_up && !bypass[lane_queue[l]]
+      lane_bypass[l] = lane_valid[l] && link_up_r && !bypass[lane_queue[l]]
           && (count_r[lane_queue[l]] == '0) && !inflight_r[lane_queue[l]]
           && out_room[lane_queue[l]];
       if (lane_bypass[l]) begin
@@ -255,7 +267,7 @@ module dcb_link_rx_dat_pool
 
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      rd_want[q] = i_link_up && (count_r[q] != '0) && out_room[q];
+      rd_want[q] = link_up_r && (count_r[q] != '0) && out_room[q];
     end
   end
 
@@ -351,7 +363,7 @@ module dcb_link_rx_dat_pool
       .o_rd_data(rd_data)
   );
 
-  assign init = !i_link_up && (out_count_r == '0) && (inflight_r == '0);
+  assign init = !link_up_r && (out_count_r == '0) && (inflight_r == '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || init) begin
@@ -374,7 +386,7 @@ module dcb_link_rx_dat_pool
   // output queue writes
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      out_push[q] = inflight_r[q] || bypass[q];
+      out_push[q] = (inflight_r[q] || bypass[q]) && i_link_up;
       if (inflight_r[q]) begin
         out_push_data[q] = '{
             hdr: rd_meta_r.hdr,
@@ -393,6 +405,25 @@ module dcb_link_rx_dat_pool
     end
   end
 
+  // Output queues. A queue takes a line whenever it and the read in flight
+  // leave a place, so the consumers' readies reach only the counts. While the
+  // link is down a consumer keeps only the line it is offered.
+  function automatic logic [OUT_PTR_W-1:0] out_step(input logic [OUT_PTR_W-1:0] ptr);
+    return (32'(ptr) == OUT_DEPTH - 1) ? '0 : ptr + 1'b1;
+  endfunction
+
+  logic [NUM_QUEUES-1:0] out_write;
+  logic [NUM_QUEUES-1:0] out_keep;
+  logic [NUM_QUEUES-1:0][OUT_PTR_W-1:0] out_rd_nxt;
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      out_write[q] = inflight_r[q] || bypass[q];
+      out_keep[q] = out_valid[q] && !out_pop[q];
+      out_rd_nxt[q] = out_pop[q] ? out_step(out_rd_r[q]) : out_rd_r[q];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       out_count_r <= '0;
@@ -400,16 +431,21 @@ module dcb_link_rx_dat_pool
       out_wr_r    <= '0;
     end else begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        out_count_r[q] <= out_count_r[q] + OUT_CNT_W'(out_push[q]) - OUT_CNT_W'(out_pop[q]);
-        if (out_push[q]) out_wr_r[q] <= !out_wr_r[q];
-        if (out_pop[q]) out_rd_r[q] <= !out_rd_r[q];
+        out_rd_r[q] <= out_rd_nxt[q];
+        if (!i_link_up) begin
+          out_count_r[q] <= OUT_CNT_W'(out_keep[q]);
+          out_wr_r[q]    <= out_keep[q] ? out_step(out_rd_nxt[q]) : out_rd_nxt[q];
+        end else begin
+          out_count_r[q] <= out_count_r[q] + OUT_CNT_W'(out_push[q]) - OUT_CNT_W'(out_pop[q]);
+          if (out_push[q]) out_wr_r[q] <= out_step(out_wr_r[q]);
+        end
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      if (out_push[q]) begin
+      if (out_write[q]) begin
         out_r[q][out_wr_r[q]]     <= out_push_data[q];
         out_seq_r[q][out_wr_r[q]] <= out_push_seq[q];
       end
@@ -417,7 +453,6 @@ module dcb_link_rx_dat_pool
   end
 
   // consumers
-  logic [NUM_QUEUES-1:0] out_valid;
   logic [NUM_QUEUES-1:0] out_ready;
   rx_dat_t [NUM_QUEUES-1:0] out_head;
 

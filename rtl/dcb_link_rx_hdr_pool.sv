@@ -158,18 +158,39 @@ module dcb_link_rx_hdr_pool
     end
   end
 
-  // consumer queues: the head message sits in the output register, the rest are linked
-  logic [NUM_QUEUES-1:0] out_valid_r;
-  rx_msg_t [NUM_QUEUES-1:0] out_r;
-  logic [1:0][STAMP_W-1:0] rsp_stamp_r;
-  logic [NUM_QUEUES-1:0][IDX_W-1:0] out_idx_r;
+  // The lists see the link state a cycle late, which keeps the flush off the
+  // entry writes. A message that leaves a list in that cycle is not pushed into
+  // its output queue and stays out of the free list until the pool is reset.
+  logic link_up_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) link_up_r <= 1'b0;
+    else link_up_r <= i_link_up;
+  end
+
+  // Each consumer has an output queue two messages deep. A list pops whenever
+  // that queue holds at most one message, so no pop waits on the consumer's
+  // ready and a consumer that takes one message per cycle is never starved.
+  localparam int unsigned OUT_DEPTH = 2;
+  localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
+
+  rx_msg_t [NUM_QUEUES-1:0][OUT_DEPTH-1:0] out_r;
+  logic [NUM_QUEUES-1:0][OUT_DEPTH-1:0][IDX_W-1:0] out_idx_r;
+  logic [1:0][OUT_DEPTH-1:0][STAMP_W-1:0] out_stamp_r;
+  logic [NUM_QUEUES-1:0][OUT_CNT_W-1:0] out_count_r;
+  logic [NUM_QUEUES-1:0] out_rd_r;
+  logic [NUM_QUEUES-1:0] out_wr_r;
+  logic [NUM_QUEUES-1:0] out_valid;
+  rx_msg_t [NUM_QUEUES-1:0] out_head;
+  logic [NUM_QUEUES-1:0][IDX_W-1:0] out_head_idx;
+  logic [NUM_QUEUES-1:0] out_push;
   logic [NUM_QUEUES-1:0][IDX_W-1:0] head_r;
   logic [NUM_QUEUES-1:0][IDX_W-1:0] head_nxt;
   logic [NUM_QUEUES-1:0][DEPTH-1:0] head_sel_r;
   logic [NUM_QUEUES-1:0][IDX_W-1:0] tail_r;
   logic [NUM_QUEUES-1:0][CNT_W-1:0] count_r;
   logic [NUM_QUEUES-1:0] accept;
-  logic [NUM_QUEUES-1:0] out_free;
+  logic [NUM_QUEUES-1:0] out_room;
   logic [NUM_QUEUES-1:0] list_pop;
   logic [NUM_QUEUES-1:0] bypass;
   logic [NUM_QUEUES-1:0][RANK_W-2:0] first_slot;
@@ -184,8 +205,8 @@ module dcb_link_rx_hdr_pool
   always_comb begin
     logic [NUM_QUEUES-1:0] any_new;
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      out_free[q] = !out_valid_r[q] || accept[q];
-      list_pop[q] = i_link_up && out_free[q] && (count_r[q] != '0);
+      out_room[q] = out_count_r[q] < OUT_CNT_W'(OUT_DEPTH);
+      list_pop[q] = link_up_r && out_room[q] && (count_r[q] != '0);
       any_new[q] = 1'b0;
       first_slot[q] = '0;
       for (int k = NUM_SLOTS - 1; k >= 0; k--) begin
@@ -194,7 +215,8 @@ module dcb_link_rx_hdr_pool
           first_slot[q] = (RANK_W - 1)'(k);
         end
       end
-      bypass[q] = i_link_up && out_free[q] && (count_r[q] == '0) && any_new[q];
+      bypass[q] = link_up_r && out_room[q] && (count_r[q] == '0) && any_new[q];
+      out_push[q] = (list_pop[q] || bypass[q]) && i_link_up;
     end
 
     // chain appended slots behind the queue tail
@@ -273,7 +295,7 @@ module dcb_link_rx_hdr_pool
     );
   end
 
-  assign init = !i_link_up && (out_valid_r == '0);
+  assign init = !link_up_r && (out_count_r == '0);
 
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -285,16 +307,12 @@ module dcb_link_rx_hdr_pool
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      out_valid_r <= '0;
-      head_r      <= '0;
-      tail_r      <= '0;
-      count_r     <= '0;
+      head_r  <= '0;
+      tail_r  <= '0;
+      count_r <= '0;
       for (int q = 0; q < NUM_QUEUES; q++) head_sel_r[q] <= DEPTH'(1);
     end else begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        if (list_pop[q] || bypass[q]) out_valid_r[q] <= 1'b1;
-        else if (accept[q]) out_valid_r[q] <= 1'b0;
-
         head_r[q] <= head_nxt[q];
         for (int e = 0; e < DEPTH; e++) head_sel_r[q][e] <= head_nxt[q] == IDX_W'(e);
 
@@ -305,33 +323,66 @@ module dcb_link_rx_hdr_pool
     end
   end
 
+  // output queues: while the link is down a consumer keeps only the message it is offered
+  logic [NUM_QUEUES-1:0] out_keep;
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      out_valid[q] = out_count_r[q] != '0;
+      out_head[q] = out_r[q][out_rd_r[q]];
+      out_head_idx[q] = out_idx_r[q][out_rd_r[q]];
+      out_keep[q] = out_valid[q] && !accept[q];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_count_r <= '0;
+      out_rd_r    <= '0;
+      out_wr_r    <= '0;
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        out_rd_r[q] <= out_rd_r[q] ^ accept[q];
+        if (!i_link_up) begin
+          out_count_r[q] <= OUT_CNT_W'(out_keep[q]);
+          out_wr_r[q]    <= out_rd_r[q] ^ accept[q] ^ out_keep[q];
+        end else begin
+          out_count_r[q] <= out_count_r[q] + OUT_CNT_W'(out_push[q]) - OUT_CNT_W'(accept[q]);
+          out_wr_r[q]    <= out_wr_r[q] ^ out_push[q];
+        end
+      end
+    end
+  end
+
+  // The slot behind the head is written whenever a list pops, so the flush
+  // reaches only the counts.
   always_ff @(posedge i_clk) begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       if (list_pop[q]) begin
-        out_r[q]     <= head_msg[q];
-        out_idx_r[q] <= head_r[q];
+        out_r[q][out_wr_r[q]]     <= head_msg[q];
+        out_idx_r[q][out_wr_r[q]] <= head_r[q];
       end else if (bypass[q]) begin
-        out_r[q]     <= '{hdr: i_msg[first_slot[q]], flit_num: i_flit_num};
-        out_idx_r[q] <= slot_idx[first_slot[q]];
+        out_r[q][out_wr_r[q]]     <= '{hdr: i_msg[first_slot[q]], flit_num: i_flit_num};
+        out_idx_r[q][out_wr_r[q]] <= slot_idx[first_slot[q]];
       end
     end
     for (int r = 0; r < 2; r++) begin
-      if (list_pop[Q_RSP_OUT+r]) rsp_stamp_r[r] <= head_stamp[r];
-      else if (bypass[Q_RSP_OUT+r]) rsp_stamp_r[r] <= i_stamp;
+      if (list_pop[Q_RSP_OUT+r]) out_stamp_r[r][out_wr_r[Q_RSP_OUT+r]] <= head_stamp[r];
+      else if (bypass[Q_RSP_OUT+r]) out_stamp_r[r][out_wr_r[Q_RSP_OUT+r]] <= i_stamp;
     end
   end
 
   // consumers
-  assign o_req_valid = out_valid_r[Q_REQ];
-  assign o_req = out_r[Q_REQ];
-  assign o_snp_valid = out_valid_r[Q_SNP];
-  assign o_snp = out_r[Q_SNP];
-  assign o_rsp_out_valid = out_valid_r[Q_RSP_OUT];
-  assign o_rsp_out = out_r[Q_RSP_OUT];
-  assign o_rsp_out_stamp = rsp_stamp_r[0];
-  assign o_rsp_snp_valid = out_valid_r[Q_RSP_SNP];
-  assign o_rsp_snp = out_r[Q_RSP_SNP];
-  assign o_rsp_snp_stamp = rsp_stamp_r[1];
+  assign o_req_valid = out_valid[Q_REQ];
+  assign o_req = out_head[Q_REQ];
+  assign o_snp_valid = out_valid[Q_SNP];
+  assign o_snp = out_head[Q_SNP];
+  assign o_rsp_out_valid = out_valid[Q_RSP_OUT];
+  assign o_rsp_out = out_head[Q_RSP_OUT];
+  assign o_rsp_out_stamp = out_stamp_r[0][out_rd_r[Q_RSP_OUT]];
+  assign o_rsp_snp_valid = out_valid[Q_RSP_SNP];
+  assign o_rsp_snp = out_head[Q_RSP_SNP];
+  assign o_rsp_snp_stamp = out_stamp_r[1][out_rd_r[Q_RSP_SNP]];
 
   assign accept[Q_REQ] = o_req_valid && i_req_ready;
   assign accept[Q_SNP] = o_snp_valid && i_snp_ready;
@@ -343,9 +394,9 @@ module dcb_link_rx_hdr_pool
     o_release = '0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       release_valid[q] = accept[q];
-      release_idx[q]   = out_idx_r[q];
+      release_idx[q]   = out_head_idx[q];
       if (accept[q]) begin
-        if (out_r[q].hdr.shared) o_release[CRD_SHARED] = o_release[CRD_SHARED] + 1'b1;
+        if (out_head[q].hdr.shared) o_release[CRD_SHARED] = o_release[CRD_SHARED] + 1'b1;
         else o_release[queue_class(q)] = o_release[queue_class(q)] + 1'b1;
       end
     end
@@ -363,7 +414,7 @@ module dcb_link_rx_hdr_pool
   end
 
   assign o_free  = free_r;
-  assign o_empty = (out_valid_r == '0) && (count_r == '0);
+  assign o_empty = (out_count_r == '0) && (count_r == '0);
 
   // assertions
   logic [NUM_TYPES-1:0] free_in_range;
@@ -407,7 +458,7 @@ module dcb_link_rx_hdr_pool
   endproperty
 
   property p_ready_low_in_reset;
-    @(posedge i_clk) !i_rst_n |=> !i_rst_n || (out_valid_r == '0);
+    @(posedge i_clk) !i_rst_n |=> !i_rst_n || (out_valid == '0);
   endproperty
 
   logic [NUM_QUEUES-1:0] head_sel_match;
