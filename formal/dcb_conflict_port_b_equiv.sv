@@ -85,9 +85,8 @@ module dcb_conflict_port_b_equiv
     logic                mark;
     logic [1:0]          mark_tbl;
     logic [ENTRY_W-1:0]  mark_idx;
-    logic                commit;
-    logic [1:0]          commit_tbl;
-    logic [ENTRY_W-1:0]  commit_entry;
+    logic [DEPTH-1:0]    commit_in_sel;
+    logic [ST_DEPTH-1:0] commit_st_sel;
     logic                commit_wait;
     logic [1:0]          commit_blk_tbl;
     logic [ENTRY_W-1:0]  commit_blk_idx;
@@ -164,9 +163,8 @@ module dcb_conflict_port_b_equiv
       .o_mark            (gold.mark),
       .o_mark_tbl        (gold.mark_tbl),
       .o_mark_idx        (gold.mark_idx),
-      .o_commit          (gold.commit),
-      .o_commit_tbl      (gold.commit_tbl),
-      .o_commit_entry    (gold.commit_entry),
+      .o_commit_in_sel   (gold.commit_in_sel),
+      .o_commit_st_sel   (gold.commit_st_sel),
       .o_commit_wait     (gold.commit_wait),
       .o_commit_blk_tbl  (gold.commit_blk_tbl),
       .o_commit_blk_idx  (gold.commit_blk_idx),
@@ -240,9 +238,8 @@ module dcb_conflict_port_b_equiv
       .o_mark            (gate.mark),
       .o_mark_tbl        (gate.mark_tbl),
       .o_mark_idx        (gate.mark_idx),
-      .o_commit          (gate.commit),
-      .o_commit_tbl      (gate.commit_tbl),
-      .o_commit_entry    (gate.commit_entry),
+      .o_commit_in_sel   (gate.commit_in_sel),
+      .o_commit_st_sel   (gate.commit_st_sel),
       .o_commit_wait     (gate.commit_wait),
       .o_commit_blk_tbl  (gate.commit_blk_tbl),
       .o_commit_blk_idx  (gate.commit_blk_idx),
@@ -286,7 +283,8 @@ module dcb_conflict_port_b_equiv
         && (gold.bf_alloc == gate.bf_alloc) && (gold.retry_in_take == gate.retry_in_take)
         && (gold.retry_st_take == gate.retry_st_take)
         && (gold.retry_return == gate.retry_return) && (gold.mark == gate.mark)
-        && (gold.commit == gate.commit) && (gold.in_link == gate.in_link)
+        && (gold.commit_in_sel == gate.commit_in_sel)
+        && (gold.commit_st_sel == gate.commit_st_sel) && (gold.in_link == gate.in_link)
         && (gold.st_link == gate.st_link);
     if (gold.res_valid) begin
       same = same && (gold.res_kind == gate.res_kind) && (gold.res_entry == gate.res_entry)
@@ -297,14 +295,13 @@ module dcb_conflict_port_b_equiv
       same = same && (gold.retry_return_tbl == gate.retry_return_tbl)
           && (gold.retry_return_idx == gate.retry_return_idx);
     end
-    if (gold.commit) begin
-      same = same && (gold.commit_tbl == gate.commit_tbl)
-          && (gold.commit_entry == gate.commit_entry) && (gold.commit_wait == gate.commit_wait);
+    if ((gold.commit_in_sel != '0) || (gold.commit_st_sel != '0)) begin
+      same = same && (gold.commit_wait == gate.commit_wait);
     end
     if (gold.mark) begin
       same = same && (gold.mark_tbl == gate.mark_tbl) && (gold.mark_idx == gate.mark_idx);
     end
-    if (gold.commit && gold.commit_wait) begin
+    if (((gold.commit_in_sel != '0) || (gold.commit_st_sel != '0)) && gold.commit_wait) begin
       same = same && (gold.commit_blk_tbl == gate.commit_blk_tbl)
           && (gold.commit_blk_idx == gate.commit_blk_idx);
     end

@@ -132,8 +132,7 @@ module dcb_conflict
   logic     [DEPTH-1:0] a_retry_take;
   logic                 a_mark;
   blocker_t             a_blocker;
-  logic                 a_commit;
-  entry_t               a_commit_entry;
+  logic     [DEPTH-1:0] a_commit_sel;
   logic                 a_commit_wait;
   blocker_t             a_commit_blk;
   logic     [DEPTH-1:0] out_link;
@@ -170,8 +169,7 @@ module dcb_conflict
       .o_mark           (a_mark),
       .o_mark_tbl       (a_blocker.tbl),
       .o_mark_idx       (a_blocker.idx),
-      .o_commit         (a_commit),
-      .o_commit_entry   (a_commit_entry),
+      .o_commit_sel     (a_commit_sel),
       .o_commit_wait    (a_commit_wait),
       .o_commit_blk_tbl (a_commit_blk.tbl),
       .o_commit_blk_idx (a_commit_blk.idx),
@@ -205,9 +203,8 @@ module dcb_conflict
   entry_t                  b_retry_return_idx;
   logic                    b_mark;
   blocker_t                b_blocker;
-  logic                    b_commit;
-  table_e                  b_commit_tbl;
-  entry_t                  b_commit_entry;
+  logic     [   DEPTH-1:0] b_commit_in_sel;
+  logic     [ST_DEPTH-1:0] b_commit_st_sel;
   logic                    b_commit_wait;
   blocker_t                b_commit_blk;
   logic     [   DEPTH-1:0] in_link;
@@ -282,9 +279,8 @@ module dcb_conflict
       .o_mark            (b_mark),
       .o_mark_tbl        (b_blocker.tbl),
       .o_mark_idx        (b_blocker.idx),
-      .o_commit          (b_commit),
-      .o_commit_tbl      (b_commit_tbl),
-      .o_commit_entry    (b_commit_entry),
+      .o_commit_in_sel   (b_commit_in_sel),
+      .o_commit_st_sel   (b_commit_st_sel),
       .o_commit_wait     (b_commit_wait),
       .o_commit_blk_tbl  (b_commit_blk.tbl),
       .o_commit_blk_idx  (b_commit_blk.idx),
@@ -393,8 +389,7 @@ module dcb_conflict
       .i_retry_take      (a_retry_take),
       .i_retry_return    (1'b0),
       .i_retry_return_idx('0),
-      .i_commit          (a_commit),
-      .i_commit_idx      (a_commit_entry),
+      .i_commit_sel      (a_commit_sel),
       .i_commit_wait     (a_commit_wait),
       .i_commit_blk_tbl  (a_commit_blk.tbl),
       .i_commit_blk_idx  (a_commit_blk.idx),
@@ -419,12 +414,6 @@ module dcb_conflict
   end
 
   // inbound table
-  logic b_commit_in;
-  logic b_commit_st;
-
-  assign b_commit_in = b_commit && (b_commit_tbl == TBL_IN);
-  assign b_commit_st = b_commit && (b_commit_tbl == TBL_ST);
-
   dcb_conflict_table #(
       .DEPTH(DEPTH),
       .BLK_W(ENTRY_W)
@@ -438,8 +427,7 @@ module dcb_conflict
       .i_retry_take      (b_retry_in_take),
       .i_retry_return    (b_retry_return && (b_retry_return_tbl == TBL_IN)),
       .i_retry_return_idx(b_retry_return_idx),
-      .i_commit          (b_commit_in),
-      .i_commit_idx      (b_commit_entry),
+      .i_commit_sel      (b_commit_in_sel),
       .i_commit_wait     (b_commit_wait),
       .i_commit_blk_tbl  (b_commit_blk.tbl),
       .i_commit_blk_idx  (b_commit_blk.idx),
@@ -474,8 +462,7 @@ module dcb_conflict
       .i_retry_take      (b_retry_st_take),
       .i_retry_return    (b_retry_return && (b_retry_return_tbl == TBL_ST)),
       .i_retry_return_idx(ST_W'(b_retry_return_idx)),
-      .i_commit          (b_commit_st),
-      .i_commit_idx      (ST_W'(b_commit_entry)),
+      .i_commit_sel      (b_commit_st_sel),
       .i_commit_wait     (b_commit_wait),
       .i_commit_blk_tbl  (b_commit_blk.tbl),
       .i_commit_blk_idx  (b_commit_blk.idx),

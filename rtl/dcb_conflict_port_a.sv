@@ -48,8 +48,7 @@ module dcb_conflict_port_a
     output logic   [ENTRY_W-1:0] o_mark_idx,
 
     // results and successor links, one cycle after the result
-    output logic                 o_commit,
-    output logic   [ENTRY_W-1:0] o_commit_entry,
+    output logic   [  DEPTH-1:0] o_commit_sel,
     output logic                 o_commit_wait,
     output table_e               o_commit_blk_tbl,
     output logic   [ENTRY_W-1:0] o_commit_blk_idx,
@@ -327,9 +326,8 @@ module dcb_conflict_port_a
   assign o_mark_tbl = wait_tbl;
   assign o_mark_idx = wait_idx;
 
-  // the table update, a cycle after the result as on port B
-  logic               commit_r;
-  entry_t             commit_entry_r;
+  // the table update, a cycle after the result as on port B, with the entry one-hot
+  logic   [DEPTH-1:0] commit_sel_r;
   logic               commit_wait_r;
   table_e             commit_blk_tbl_r;
   entry_t             commit_blk_idx_r;
@@ -337,25 +335,23 @@ module dcb_conflict_port_a
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      commit_r <= 1'b0;
-      link_r   <= '0;
+      commit_sel_r <= '0;
+      link_r       <= '0;
     end else begin
-      commit_r <= commit;
-      link_r   <= (commit && tail_any) ? (s2_tail_hit_first & ~i_out_free) : '0;
+      for (int k = 0; k < DEPTH; k++) commit_sel_r[k] <= commit && (s2_entry_r == entry_t'(k));
+      link_r <= (commit && tail_any) ? (s2_tail_hit_first & ~i_out_free) : '0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (commit) begin
-      commit_entry_r   <= s2_entry_r;
       commit_wait_r    <= blocked;
       commit_blk_tbl_r <= wait_tbl;
       commit_blk_idx_r <= wait_idx;
     end
   end
 
-  assign o_commit         = commit_r;
-  assign o_commit_entry   = commit_entry_r;
+  assign o_commit_sel     = commit_sel_r;
   assign o_commit_wait    = commit_wait_r;
   assign o_commit_blk_tbl = commit_blk_tbl_r;
   assign o_commit_blk_idx = commit_blk_idx_r;

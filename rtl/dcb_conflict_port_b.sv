@@ -95,9 +95,8 @@ module dcb_conflict_port_b
     output logic   [ENTRY_W-1:0] o_mark_idx,
 
     // results and successor links, one cycle after the result
-    output logic                  o_commit,
-    output table_e                o_commit_tbl,
-    output logic   [ ENTRY_W-1:0] o_commit_entry,
+    output logic   [   DEPTH-1:0] o_commit_in_sel,
+    output logic   [ST_DEPTH-1:0] o_commit_st_sel,
     output logic                  o_commit_wait,
     output table_e                o_commit_blk_tbl,
     output logic   [ ENTRY_W-1:0] o_commit_blk_idx,
@@ -671,10 +670,10 @@ module dcb_conflict_port_b
 
   // The table update is registered after the result, to keep the picks out of
   // the per-entry decode. The tables show it to the next lookup in the same
-  // cycle. A tail freed in the cycle of the result takes no successor.
-  logic                  commit_r;
-  table_e                commit_tbl_r;
-  entry_t                commit_entry_r;
+  // cycle, so the entry is registered one-hot. A tail freed in the cycle of the
+  // result takes no successor.
+  logic   [   DEPTH-1:0] commit_in_sel_r;
+  logic   [ST_DEPTH-1:0] commit_st_sel_r;
   logic                  commit_wait_r;
   table_e                commit_blk_tbl_r;
   entry_t                commit_blk_idx_r;
@@ -686,11 +685,17 @@ module dcb_conflict_port_b
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      commit_r  <= 1'b0;
-      in_link_r <= '0;
-      st_link_r <= '0;
+      commit_in_sel_r <= '0;
+      commit_st_sel_r <= '0;
+      in_link_r       <= '0;
+      st_link_r       <= '0;
     end else begin
-      commit_r  <= commit;
+      for (int k = 0; k < DEPTH; k++) begin
+        commit_in_sel_r[k] <= commit && (s2_tbl_r == TBL_IN) && (s2_entry_r == entry_t'(k));
+      end
+      for (int j = 0; j < ST_DEPTH; j++) begin
+        commit_st_sel_r[j] <= commit && (s2_tbl_r == TBL_ST) && (ST_W'(s2_entry_r) == ST_W'(j));
+      end
       in_link_r <= (link && in_tail_any) ? (in_tail_hit_first & ~i_in_free) : '0;
       st_link_r <= (link && !in_tail_any) ? (st_tail_hit_first & ~i_st_free) : '0;
     end
@@ -698,17 +703,14 @@ module dcb_conflict_port_b
 
   always_ff @(posedge i_clk) begin
     if (commit) begin
-      commit_tbl_r     <= s2_tbl_r;
-      commit_entry_r   <= s2_entry_r;
       commit_wait_r    <= outcome == OUTCOME_WAIT;
       commit_blk_tbl_r <= wait_tbl;
       commit_blk_idx_r <= wait_idx;
     end
   end
 
-  assign o_commit         = commit_r;
-  assign o_commit_tbl     = commit_tbl_r;
-  assign o_commit_entry   = commit_entry_r;
+  assign o_commit_in_sel  = commit_in_sel_r;
+  assign o_commit_st_sel  = commit_st_sel_r;
   assign o_commit_wait    = commit_wait_r;
   assign o_commit_blk_tbl = commit_blk_tbl_r;
   assign o_commit_blk_idx = commit_blk_idx_r;

@@ -20,8 +20,7 @@ module dcb_conflict_table
     input logic [IDX_W-1:0] i_retry_return_idx,
 
     // registered lookup results
-    input logic               i_commit,
-    input logic   [IDX_W-1:0] i_commit_idx,
+    input logic   [DEPTH-1:0] i_commit_sel,
     input logic               i_commit_wait,
     input table_e             i_commit_blk_tbl,
     input logic   [BLK_W-1:0] i_commit_blk_idx,
@@ -63,7 +62,7 @@ module dcb_conflict_table
     for (int k = 0; k < DEPTH; k++) begin
       wake_hit[k] = wait_r[k] && i_wake_valid[blk_tbl_r[k]]
                     && (i_wake_idx[blk_tbl_r[k]] == blk_idx_r[k]);
-      commit_hit[k] = i_commit && (i_commit_idx == IDX_W'(k));
+      commit_hit[k] = i_commit_sel[k];
 
       valid_nxt[k] = valid_r[k];
       done_nxt[k] = done_r[k];
@@ -148,7 +147,7 @@ module dcb_conflict_table
 
   property p_commit_pending;
     @(posedge i_clk) disable iff (!i_rst_n)
-      i_commit |-> valid_r[i_commit_idx] && !done_r[i_commit_idx] && !wait_r[i_commit_idx];
+      $onehot0(i_commit_sel) && ((i_commit_sel & ~(valid_r & ~done_r & ~wait_r)) == '0);
   endproperty
 
   property p_link_queued;
