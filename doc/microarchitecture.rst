@@ -298,7 +298,7 @@ the queues built as linked lists over a free list. Each queue has a head
 pointer, a tail pointer and a count, and each entry has a next pointer. An
 enqueue links the new entry behind the tail, and a dequeue moves the head to
 its next entry. Both can happen in one cycle on the same queue, and a message
-that arrives at an empty queue whose consumer has room bypasses the list.
+that arrives at an empty queue whose output queue has room bypasses the list.
 
 The header pool has 128 entries in registers, each holding a decoded
 ``msg_hdr_t`` and its flit number. Its depth is the parameter ``HDR_DEPTH`` of
@@ -313,9 +313,12 @@ arrival into one queue to the outbound tracker and one to the snoop tracker.
 Occupancy is counted per credit type, so a message marked shared counts
 against the shared part and any other against its class floor, whichever
 queue it joins. A message that finds its part full is dropped and logged as
-pool overrun before it takes an index. The head of each queue sits in an
-output register that drives the consumer's valid. An entry is released, and
-its credit counted for return, in the cycle its consumer accepts it.
+pool overrun before it takes an index. Each consumer has an output queue of
+two registers, and its head drives the consumer's valid. A list pops whenever
+its output queue holds at most one message, so the consumer's ready reaches
+only the output queue's pointers and count, and a consumer that accepts every
+cycle is never starved. An entry is released, and its credit counted for
+return, in the cycle its consumer accepts it.
 
 The store has no write-port multiplexers. Each entry decodes the four slot
 indices and loads the message of the one slot that took it, and the flit
@@ -336,12 +339,15 @@ the free list and joins the queue of its opcode: CompData to the outbound
 tracker, WriteData and WriteDataCancel to the inbound tracker and SnpRespData
 to the snoop tracker. A poisoned line of a burst cut short can arrive in the same cycle,
 so the free list hands out two indices per cycle. Each consumer has an output
-queue two lines deep. One RAM read per cycle is given round-robin among the
-queues whose output queue has room, and the index goes back to the free list
-in the cycle after the read is issued, which keeps the consumers' readies off
-the free list's write path. The credit is returned only when the consumer
-accepts the line. A line whose queue and output queue are empty goes straight into the
-output queue, which keeps the data flit within five cycles of the link.
+queue three lines deep. One RAM read per cycle is given round-robin among the
+queues whose output queue, with the read in flight, has room. That room is
+judged from registers alone, which keeps the consumers' readies off the read
+choice, and the third line lets a consumer that accepts every cycle keep its
+rate. The index goes back to the free list in the cycle after the read is
+issued, which keeps the readies off the free list's write path. The credit is
+returned only when the consumer accepts the line. A line whose list is empty,
+with no read in flight for its consumer, goes straight into the output queue
+when it has room, which keeps the data flit within five cycles of the link.
 
 .. list-table:: Data pool state
    :header-rows: 1
@@ -361,6 +367,13 @@ output queue, which keeps the data flit within five cycles of the link.
      - output queue of each consumer
    * - ``free_r``
      - DAT credit room
+
+Both pools see the link state a cycle late, which keeps the flush off the
+entry writes. A message that leaves its list in the cycle the link goes down,
+or a line whose read is in flight then, is not pushed into its output queue,
+and its index comes back only when the pool is reset. While the link is down
+each output queue keeps only the message that its consumer is offered, and the
+pool is reset once every output queue is empty.
 
 Credit return adds up releases per credit type and sends at most 7 per type
 per cycle on ``o_link_crd_ret``, keeping the remainder for later cycles. At
@@ -408,21 +421,30 @@ accepted, and its data flit 6 cycles after.
 The packer decides every count in one cycle, and the credit counters take
 its spend in the same cycle. To keep that loop short, every later choice is
 formed for each possible count of the earlier slots, responses and groups
-alike, and the real counts select among them, the group count first and the
-response count last. The spendable credit of each type (at most four for a
-header type and 24 for DAT) is registered beside its counter, with the result
-for every possible spend formed ahead, and the packer gives each spend as a
-one-hot code as well as a count, so the counters select without a decode. The
-send queues register their head valids, formed for every possible take. Whether an older response holds back a
-data group is judged one cycle ahead, for the window that each possible
-response take leaves. That judgement is only used where a group can be
+alike, and the real counts select among them in one and-or. Slot counts and
+credits are carried as thermometer codes (bit *i* set when the count exceeds
+*i*). A minimum is then an and, and a sum or a difference is an and-or of a
+few terms, so the serial choice of responses, snoops and requests stays
+shallow. The spendable credit of each type (at most four for a header type
+and 20 for DAT) is registered beside its counter as a thermometer code, with
+the result for every possible spend formed ahead, and the packer gives each
+spend as a one-hot code as well as a count, so the counters select without a
+decode. The data buffer gives each group's lines as a thermometer code too,
+and a group fits when its code lies within the DAT code. The send queues
+register their head valids, formed for every possible take, and the REQ queue
+registers its head window the same way. Whether an older response holds back
+a data group is judged one cycle ahead, for the window that each possible
+response take leaves, and a group is held when one of its lines lies at or
+beyond the response's stamp. That judgement is only used where a group can be
 announced, which is never the cycle after an announcement, so it can ignore
 that cycle's announcement. Each data source's line check is formed before the
 write port is chosen.
 
 The link state reaches the packer only as the final gate on the flit. The
 drain is registered at the input and takes effect one cycle after
-containment raises it and ends one cycle after it falls.
+containment raises it and ends one cycle after it falls. The credit unit
+registers full spendable credits with the same copy of the drain, because a
+drain takes every message without credits.
 
 Credit returns on ``i_link_crd_ret`` are registered at the port, which adds
 one cycle to the credit loop.
@@ -756,7 +778,8 @@ the woken entries if that room has gone by the time it reaches stage 1.
 The results leave the unit from the stage-2 registers through the compare and
 the candidate reduction. The table update of a result (done or waiting, the
 blocker recorded, and the successor bit of the tail it queues behind) is
-registered and applied in the next cycle. In that cycle the tables present
+registered, with the entry as a one-hot vector so that the tables need no
+decode, and applied in the next cycle. In that cycle the tables present
 done and tail with the pending update already applied, so the lookup then in
 stage 2 sees the same state as if the update had been made with the result.
 The blocker mark goes to the wake modules in the cycle of the result, so a

@@ -181,7 +181,8 @@ module dcb_link_tx
   logic [NUM_SLOTS-1:0] group_valid;
   slot_t [NUM_SLOTS-1:0] group_slot;
   logic [NUM_SLOTS-1:0][DCOUNT_W-1:0] group_end;
-  logic [NUM_SLOTS-1:0][DCOUNT_W-1:0] group_end_next;
+  logic [NUM_SLOTS-1:0][MAX_DATA_PER_HDR-1:0] group_fill;
+  logic [NUM_SLOTS-1:0][MAX_DATA_PER_HDR-1:0] group_fill_next;
   logic [DCOUNT_W-1:0] announce;
   logic rd_live;
   line_data_t rd_data;
@@ -204,7 +205,8 @@ module dcb_link_tx
       .o_group_valid   (group_valid),
       .o_group_slot    (group_slot),
       .o_group_end     (group_end),
-      .o_group_end_next(group_end_next),
+      .o_group_fill    (group_fill),
+      .o_group_fill_next(group_fill_next),
       .i_live          (live),
       .i_announce      (announce),
       .i_hdr_next      (hdr_valid),
@@ -220,7 +222,7 @@ module dcb_link_tx
   // credits
   logic [NUM_CREDIT_TYPES-1:0][DCOUNT_W-1:0] used;
   logic [NUM_CREDIT_TYPES-1:0][MAX_DATA_PER_HDR:0] spend;
-  logic [NUM_CREDIT_TYPES-1:0][DCOUNT_W-1:0] avail;
+  logic [NUM_CREDIT_TYPES-1:0][MAX_DATA_PER_HDR-1:0] avail_therm;
   logic [NUM_CREDIT_TYPES-1:0] excess;
   logic [NUM_CLASSES-1:0] credit_wait;
   logic [NUM_CLASSES-1:0] credit_timeout;
@@ -231,13 +233,14 @@ module dcb_link_tx
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_link_up   (link_up),
+      .i_drain     (i_drain),
       .i_tick      (i_tick),
       .i_tick_count(i_tick_count),
       .i_crd_ret   (i_crd_ret),
       .i_pool_cfg  (i_pool_cfg),
       .i_used      (used),
       .i_spend     (spend),
-      .o_avail     (avail),
+      .o_avail_therm(avail_therm),
       .o_excess    (excess),
       .o_group_max (group_max),
       .i_wait      (credit_wait),
@@ -275,12 +278,13 @@ module dcb_link_tx
       .i_group_valid    (group_valid),
       .i_group_slot     (group_slot),
       .i_group_end      (group_end),
-      .i_group_end_next (group_end_next),
+      .i_group_fill     (group_fill),
+      .i_group_fill_next(group_fill_next),
       .i_ann_seq        (ann_seq),
       .i_pending_zero   (pending_zero),
       .i_pending_one    (pending_one),
       .o_announce       (announce),
-      .i_avail          (avail),
+      .i_avail_therm    (avail_therm),
       .o_used           (used),
       .o_spend          (spend),
       .o_wait           (credit_wait),

@@ -8,6 +8,7 @@ module dcb_link_tx_credit
     input logic i_clk,
     input logic i_rst_n,
     input logic i_link_up,
+    input logic i_drain,
 
     // timebase shared with the entry timers
     input logic             i_tick,
@@ -21,7 +22,7 @@ module dcb_link_tx_credit
 
     input  logic [NUM_CREDIT_TYPES-1:0][      DCOUNT_W-1:0] i_used,
     input  logic [NUM_CREDIT_TYPES-1:0][MAX_DATA_PER_HDR:0] i_spend,
-    output logic [NUM_CREDIT_TYPES-1:0][      DCOUNT_W-1:0] o_avail,
+    output logic [NUM_CREDIT_TYPES-1:0][MAX_DATA_PER_HDR-1:0] o_avail_therm,
     output logic [NUM_CREDIT_TYPES-1:0]                     o_excess,
     output logic [           RUN_W-1:0]                     o_group_max,
 
@@ -70,10 +71,25 @@ module dcb_link_tx_credit
 
   // The spend arrives late in the cycle and one-hot, so every possible count and
   // spendable amount is formed ahead and the spend only selects one. The spendable amount
-  // is registered beside the count, which keeps its clamp off the packing path.
+  // is registered beside the count as a thermometer code (bit i set when it exceeds i),
+  // which keeps its clamp and decode off the packing path. A drain takes every message
+  // without credits, so the amount is full while it lasts, registered with the
+  // transmitter's own copy of the drain.
+  typedef logic [MAX_DATA_PER_HDR-1:0] therm_t;
+
   logic [NUM_CREDIT_TYPES-1:0][DCOUNT_W-1:0] avail_nxt;
   logic [NUM_CREDIT_TYPES-1:0][DCOUNT_W-1:0] avail_r;
   logic [NUM_CREDIT_TYPES-1:0][MAX_DATA_PER_HDR:0][DCOUNT_W-1:0] avail_for;
+  therm_t [NUM_CREDIT_TYPES-1:0] therm_nxt;
+  therm_t [NUM_CREDIT_TYPES-1:0] therm_full;
+  therm_t [NUM_CREDIT_TYPES-1:0] therm_r;
+  therm_t [NUM_CREDIT_TYPES-1:0][MAX_DATA_PER_HDR:0] therm_for;
+
+  function automatic therm_t therm(input logic [DCOUNT_W-1:0] count);
+    therm_t code;
+    for (int i = 0; i < MAX_DATA_PER_HDR; i++) code[i] = count > DCOUNT_W'(i);
+    return code;
+  endfunction
 
   function automatic logic [DCOUNT_W-1:0] spendable(input pool_cnt_t count,
                                                     input logic [DCOUNT_W-1:0] limit);
@@ -103,25 +119,47 @@ module dcb_link_tx_credit
         end
       end
       avail_nxt[t] = '0;
+      therm_nxt[t] = '0;
       for (int u = 0; u <= MAX_DATA_PER_HDR; u++) begin
-        if (i_spend[t][u]) avail_nxt[t] = avail_nxt[t] | avail_for[t][u];
+        therm_for[t][u] = therm(avail_for[t][u]);
+        if (i_spend[t][u]) begin
+          avail_nxt[t] = avail_nxt[t] | avail_for[t][u];
+          therm_nxt[t] = therm_nxt[t] | therm_for[t][u];
+        end
       end
+      therm_full[t] = therm(DCOUNT_W'((t == int'(CRD_DAT)) ? MAX_DATA_PER_HDR : NUM_SLOTS));
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_link_up) begin
       count_r  <= '0;
-      avail_r  <= '0;
       o_excess <= '0;
     end else begin
       count_r  <= count_nxt;
-      avail_r  <= avail_nxt;
       o_excess <= excess_nxt;
     end
   end
 
-  assign o_avail = avail_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      avail_r <= '0;
+      therm_r <= '0;
+    end else if (i_drain) begin
+      for (int t = 0; t < NUM_CREDIT_TYPES; t++) begin
+        avail_r[t] <= DCOUNT_W'((t == int'(CRD_DAT)) ? MAX_DATA_PER_HDR : NUM_SLOTS);
+      end
+      therm_r <= therm_full;
+    end else if (!i_link_up) begin
+      avail_r <= '0;
+      therm_r <= '0;
+    end else begin
+      avail_r <= avail_nxt;
+      therm_r <= therm_nxt;
+    end
+  end
+
+  assign o_avail_therm = therm_r;
 
   // a group never needs more data credits than the far pool holds
   always_comb begin
@@ -158,7 +196,11 @@ module dcb_link_tx_credit
 
   // assertions
   property p_spend_covered(int t);
-    @(posedge i_clk) disable iff (!i_rst_n) i_used[t] <= o_avail[t];
+    @(posedge i_clk) disable iff (!i_rst_n) i_used[t] <= avail_r[t];
+  endproperty
+
+  property p_therm_matches(int t);
+    @(posedge i_clk) disable iff (!i_rst_n) therm_r[t] == therm(avail_r[t]);
   endproperty
 
   property p_within_size(int t);
@@ -166,7 +208,7 @@ module dcb_link_tx_credit
   endproperty
 
   property p_avail_matches(int t);
-    @(posedge i_clk) disable iff (!i_rst_n) avail_r[t] == spendable(
+    @(posedge i_clk) disable iff (!i_rst_n || !i_link_up) avail_r[t] == spendable(
         count_r[t], DCOUNT_W'((t == int'(CRD_DAT)) ? MAX_DATA_PER_HDR : NUM_SLOTS)
     );
   endproperty
@@ -174,6 +216,8 @@ module dcb_link_tx_credit
   for (genvar t = 0; t < NUM_CREDIT_TYPES; t++) begin : g_assert
     a_avail_matches :
     assert property (p_avail_matches(t));
+    a_therm_matches :
+    assert property (p_therm_matches(t));
     a_spend_covered :
     assert property (p_spend_covered(t));
     a_within_size :

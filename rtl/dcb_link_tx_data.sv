@@ -24,7 +24,8 @@ module dcb_link_tx_data
     output logic [NUM_SLOTS-1:0] o_group_valid,
     output slot_t [NUM_SLOTS-1:0] o_group_slot,
     output logic [NUM_SLOTS-1:0][DCOUNT_W-1:0] o_group_end,
-    output logic [NUM_SLOTS-1:0][DCOUNT_W-1:0] o_group_end_next,
+    output logic [NUM_SLOTS-1:0][MAX_DATA_PER_HDR-1:0] o_group_fill,
+    output logic [NUM_SLOTS-1:0][MAX_DATA_PER_HDR-1:0] o_group_fill_next,
 
     // announcement and data flits
     input  logic                      i_live,
@@ -216,6 +217,7 @@ module dcb_link_tx_data
   line_meta_t [NUM_SLOTS-1:0][COMPACT_PER_SLOT-1:0] pick;
   logic [NUM_SLOTS-1:0][COMPACT_PER_SLOT-1:0] pick_valid;
   logic [NUM_SLOTS-1:0][DCOUNT_W-1:0] group_end;
+  logic [NUM_SLOTS-1:0][WINDOW-1:0] group_fill;
   compact_slot_t [NUM_SLOTS-1:0] group_slot;
   logic [NUM_SLOTS-1:0] group_valid;
 
@@ -264,6 +266,10 @@ module dcb_link_tx_data
           group_end[g] = group_end[g] | DCOUNT_W'(i + 1);
         end
       end
+      // the same prefix as a thermometer code, bit i set when line i is in groups 0 to g
+      for (int i = 0; i < WINDOW; i++) begin
+        group_fill[g][i] = window_valid[i] && (window_group[i] <= GROUP_W'(g));
+      end
       group_valid[g] = pick_valid[g][0];
       group_slot[g] = '0;
       group_slot[g].opcode = pick[g][0].opcode;
@@ -292,11 +298,12 @@ module dcb_link_tx_data
   end
 
   always_ff @(posedge i_clk) begin
-    o_group_end <= group_end;
+    o_group_end  <= group_end;
+    o_group_fill <= group_fill;
     for (int g = 0; g < NUM_SLOTS; g++) o_group_slot[g] <= slot_t'(group_slot[g]);
   end
 
-  assign o_group_end_next = group_end;
+  assign o_group_fill_next = group_fill;
   assign o_wr_seq = wr_seq_r;
   assign o_ann_seq = ann_seq_r;
 
@@ -334,6 +341,21 @@ module dcb_link_tx_data
   assign o_empty    = (wr_seq_r == rd_seq_r) && !rd_valid_r && (hold_valid_r == '0);
 
   // assertions
+  logic [NUM_SLOTS-1:0] fill_match;
+
+  always_comb begin
+    for (int g = 0; g < NUM_SLOTS; g++) begin
+      fill_match[g] = 1'b1;
+      for (int i = 0; i < WINDOW; i++) begin
+        if (group_fill[g][i] != (group_end[g] > DCOUNT_W'(i))) fill_match[g] = 1'b0;
+      end
+    end
+  end
+
+  property p_group_fill;
+    @(posedge i_clk) disable iff (!i_rst_n) fill_match == '1;
+  endproperty
+
   property p_out_stable;
     @(posedge i_clk) disable iff (!i_rst_n) i_dat_out_valid && !o_dat_out_ready |=> i_dat_out_valid
         && $stable(
@@ -385,6 +407,8 @@ module dcb_link_tx_data
   assume property (p_in_stable);
   a_hold_granted_alone :
   assert property (p_hold_granted_alone);
+  a_group_fill :
+  assert property (p_group_fill);
   a_buffer_bound :
   assert property (p_buffer_bound);
   a_announce_bound :

@@ -30,14 +30,15 @@ module dcb_link_tx_pack
     input  logic  [NUM_SLOTS-1:0]               i_group_valid,
     input  slot_t [NUM_SLOTS-1:0]               i_group_slot,
     input  logic  [NUM_SLOTS-1:0][DCOUNT_W-1:0] i_group_end,
-    input  logic  [NUM_SLOTS-1:0][DCOUNT_W-1:0] i_group_end_next,
+    input  logic  [NUM_SLOTS-1:0][MAX_DATA_PER_HDR-1:0] i_group_fill,
+    input  logic  [NUM_SLOTS-1:0][MAX_DATA_PER_HDR-1:0] i_group_fill_next,
     input  logic  [    SEQ_W-1:0]               i_ann_seq,
     input  logic                                i_pending_zero,
     input  logic                                i_pending_one,
     output logic  [ DCOUNT_W-1:0]               o_announce,
 
     // credits
-    input  logic [NUM_CREDIT_TYPES-1:0][      DCOUNT_W-1:0] i_avail,
+    input  logic [NUM_CREDIT_TYPES-1:0][MAX_DATA_PER_HDR-1:0] i_avail_therm,
     output logic [NUM_CREDIT_TYPES-1:0][      DCOUNT_W-1:0] o_used,
     output logic [NUM_CREDIT_TYPES-1:0][MAX_DATA_PER_HDR:0] o_spend,
     output logic [     NUM_CLASSES-1:0]                     o_wait,
@@ -54,9 +55,6 @@ module dcb_link_tx_pack
 );
 
   typedef logic [TAKE_W-1:0] num_t;
-  typedef logic [TAKE_W:0] sum_t;
-
-  localparam num_t FULL = num_t'(NUM_SLOTS);
   localparam int unsigned SHARED_BIT = LINK_OP_W;
 
   // the slot check is linear, so setting the shared bit flips a fixed pattern
@@ -66,17 +64,61 @@ module dcb_link_tx_pack
       '0
   );
 
-  function automatic num_t min_num(input sum_t a, input sum_t b);
-    return (a < b) ? num_t'(a) : num_t'(b);
+  // Counts of header slots are carried as thermometer codes, bit i set when the
+  // count exceeds i. A minimum is then an and, and a sum or difference is an
+  // and-or of a few terms, which keeps the serial choice of the slots shallow.
+  typedef logic [NUM_SLOTS-1:0] therm_t;
+  typedef logic [MAX_DATA_PER_HDR:0] spend_t;
+
+  function automatic logic at_least(input therm_t count, input int n);
+    if (n <= 0) return 1'b1;
+    if (n > NUM_SLOTS) return 1'b0;
+    return count[n-1];
   endfunction
 
-  function automatic num_t prefix_count(input logic [NUM_SLOTS-1:0] valid);
-    num_t n;
-    n = '0;
+  function automatic logic exactly(input therm_t count, input int n);
+    return at_least(count, n) && !at_least(count, n + 1);
+  endfunction
+
+  function automatic therm_t therm_of(input int n);
+    therm_t code;
+    for (int i = 0; i < NUM_SLOTS; i++) code[i] = i < n;
+    return code;
+  endfunction
+
+  // sum, at most NUM_SLOTS
+  function automatic therm_t therm_add(input therm_t a, input therm_t b);
+    therm_t sum;
     for (int i = 0; i < NUM_SLOTS; i++) begin
-      if (valid[i]) n = num_t'(i + 1);
+      sum[i] = 1'b0;
+      for (int j = 0; j <= i + 1; j++) sum[i] = sum[i] | (at_least(a, j) & at_least(b, i + 1 - j));
     end
-    return n;
+    return sum;
+  endfunction
+
+  // difference, at least zero
+  function automatic therm_t therm_sub(input therm_t a, input therm_t b);
+    therm_t diff;
+    for (int i = 0; i < NUM_SLOTS; i++) begin
+      diff[i] = 1'b0;
+      for (int j = 0; j + i < NUM_SLOTS; j++) diff[i] = diff[i] | (exactly(b, j) & a[i+j]);
+    end
+    return diff;
+  endfunction
+
+  function automatic therm_t therm_less_one(input therm_t a, input logic less);
+    return less ? (a >> 1) : a;
+  endfunction
+
+  function automatic num_t count_of(input therm_t a);
+    return num_t'($countones(a));
+  endfunction
+
+  function automatic spend_t spend_of(input therm_t a);
+    spend_t code;
+    code = '0;
+    for (int u = 0; u <= NUM_SLOTS; u++) code[u] = exactly(a, u);
+    return code;
   endfunction
 
   function automatic slot_t with_shared(input slot_t body, input logic shared);
@@ -95,31 +137,30 @@ module dcb_link_tx_pack
   credit_type_e rc_type_r;
   logic [NUM_CREDIT_TYPES-1:0][RC_COUNT_W-1:0] sent_r;
 
-  // credits as seen by this flit; a link that is down holds its messages, and a drain
-  // takes them all without credits
-  num_t shared_cr;
-  num_t req_cr;
-  num_t snp_cr;
-  num_t rsp_cr;
-  logic [DCOUNT_W-1:0] dat_cr;
+  // Credits as seen by this flit. During a drain the credit unit offers full
+  // credits, because the drain takes every message without them. The link state
+  // only gates the flit at the end, so the port stays off the packing path.
+  // While the link is down and not draining nothing is emitted.
+  therm_t shared_cr;
+  therm_t req_cr;
+  therm_t snp_cr;
+  therm_t rsp_cr;
+  logic [MAX_DATA_PER_HDR-1:0] dat_cr;
 
-  // The link state only gates the flit at the end, so the port stays off the
-  // packing path. While the link is down and not draining nothing is emitted.
-  always_comb begin
-    if (i_discard) begin
-      shared_cr = FULL;
-      req_cr = FULL;
-      snp_cr = FULL;
-      rsp_cr = FULL;
-      dat_cr = DCOUNT_W'(MAX_DATA_PER_HDR);
-    end else begin
-      shared_cr = num_t'(i_avail[CRD_SHARED]);
-      req_cr = num_t'(i_avail[CRD_REQ]);
-      snp_cr = num_t'(i_avail[CRD_SNP]);
-      rsp_cr = num_t'(i_avail[CRD_RSP]);
-      dat_cr = i_avail[CRD_DAT];
-    end
-  end
+  assign shared_cr = therm_t'(i_avail_therm[CRD_SHARED]);
+  assign req_cr = therm_t'(i_avail_therm[CRD_REQ]);
+  assign snp_cr = therm_t'(i_avail_therm[CRD_SNP]);
+  assign rsp_cr = therm_t'(i_avail_therm[CRD_RSP]);
+  assign dat_cr = i_avail_therm[CRD_DAT];
+
+  // The queue heads are thermometer codes already, because a head window is a prefix.
+  therm_t rsp_n;
+  therm_t snp_n;
+  therm_t req_n;
+
+  assign rsp_n = i_rsp_valid;
+  assign snp_n = i_snp_valid;
+  assign req_n = i_req_valid;
 
   // flit spacing
   logic emit_ok;
@@ -136,59 +177,61 @@ module dcb_link_tx_pack
   logic reserve_snp;
   logic reserve_req;
   logic reserve_shared;
-  num_t reserve_cr;
+  therm_t reserve_cr;
 
   assign snp_starve = i_snp_valid[0] && (snp_wait_r >= WAIT_W'(2));
   assign req_starve = i_req_valid[0] && (req_wait_r >= WAIT_W'(2));
   assign pick_snp = snp_starve && (!req_starve || (snp_wait_r >= req_wait_r));
   assign reserve_cr = pick_snp ? snp_cr : req_cr;
-  assign reserve = (snp_starve || req_starve) && ((reserve_cr != '0) || (shared_cr != '0));
+  assign reserve = (snp_starve || req_starve) && (reserve_cr[0] || shared_cr[0]);
   assign reserve_snp = reserve && pick_snp;
   assign reserve_req = reserve && !pick_snp;
-  assign reserve_shared = reserve && (reserve_cr == '0);
+  assign reserve_shared = reserve && !reserve_cr[0];
 
   // responses
-  num_t rsp_n;
-  num_t rsp_slots;
-  num_t rsp_shared_cap;
-  num_t rsp_k;
-  num_t rsp_shared;
+  therm_t rsp_slots;
+  therm_t rsp_shared_cap;
+  therm_t rsp_k_therm;
+  therm_t rsp_shared_therm;
+  logic [NUM_SLOTS:0] rsp_sel;
 
-  assign rsp_n = prefix_count(i_rsp_valid);
-  assign rsp_slots = reserve ? FULL - 1'b1 : FULL;
-  assign rsp_shared_cap = shared_cr - num_t'(reserve_shared);
+  assign rsp_slots = reserve ? therm_of(NUM_SLOTS - 1) : therm_of(NUM_SLOTS);
+  assign rsp_shared_cap = therm_less_one(shared_cr, reserve_shared);
+  assign rsp_k_therm = rsp_n & rsp_slots & therm_add(rsp_shared_cap, rsp_cr);
+  assign rsp_shared_therm = rsp_k_therm & rsp_shared_cap;
 
   always_comb begin
-    rsp_k = min_num(sum_t'(rsp_n), sum_t'(rsp_slots));
-    rsp_k = min_num(sum_t'(rsp_k), sum_t'(rsp_shared_cap) + sum_t'(rsp_cr));
-    rsp_shared = min_num(sum_t'(rsp_k), sum_t'(rsp_shared_cap));
+    for (int r = 0; r <= NUM_SLOTS; r++) rsp_sel[r] = exactly(rsp_k_therm, r);
   end
 
   // The choice is serial (responses, then groups, then snoops, then requests), which is
   // too deep for one cycle. Every later choice is therefore formed for each possible
   // count of earlier slots, and the real counts only select among them.
-  function automatic num_t sub_sat(input num_t a, input num_t b);
-    return (a > b) ? a - b : '0;
-  endfunction
 
   // Data groups are held back by an older response still queued. Each response's
   // hold is judged a cycle ahead for the window that every possible take leaves,
   // and a response pushed meanwhile is newer than every line in the group window.
   // The hold is only used where a group can be announced, never in the cycle after
-  // an announcement, so the ahead copy can ignore that cycle's announcement.
+  // an announcement, so the ahead copy can ignore that cycle's announcement. A group
+  // ends at or before a stamp when its lines all lie below the stamp's distance.
   logic [2*NUM_SLOTS-1:0][NUM_SLOTS-1:0] ahead_clear;
+  logic [2*NUM_SLOTS-1:0][MAX_DATA_PER_HDR-1:0] stamp_below;
   logic [NUM_SLOTS-1:0][NUM_SLOTS-1:0] stamp_clear_r;
+  logic [NUM_SLOTS-1:0] dat_fit;
   logic [NUM_SLOTS:0][NUM_SLOTS-1:0] dat_ok;
-  num_t [NUM_SLOTS:0] dat_k_for;
+  therm_t [NUM_SLOTS:0] dat_k_for;
   logic [NUM_SLOTS:0][DCOUNT_W-1:0] dat_lines_for;
-  num_t dat_k;
-  logic [DCOUNT_W-1:0] dat_lines;
+  spend_t [NUM_SLOTS:0] dat_spend_for;
+  spend_t [NUM_SLOTS-1:0] group_spend;
 
   always_comb begin
     for (int p = 0; p < 2 * NUM_SLOTS; p++) begin
+      for (int i = 0; i < MAX_DATA_PER_HDR; i++) begin
+        stamp_below[p][i] = (i_rsp_stamp[p] - i_ann_seq) > SEQ_W'(i);
+      end
       for (int g = 0; g < NUM_SLOTS; g++) begin
         ahead_clear[p][g] = !i_rsp_stamp_valid[p]
-            || (SEQ_W'(i_group_end_next[g]) <= (i_rsp_stamp[p] - i_ann_seq));
+            || ((i_group_fill_next[g] & ~stamp_below[p]) == '0);
       end
     end
   end
@@ -205,173 +248,154 @@ module dcb_link_tx_pack
     end
   end
 
+  // a group fits when its lines all lie within the data credits
   always_comb begin
-    for (int r = 0; r <= NUM_SLOTS; r++) begin
-      logic prefix;
-      for (int g = 0; g < NUM_SLOTS; g++) begin
-        dat_ok[r][g] = announce_ok && i_group_valid[g] && (num_t'(r + g) < rsp_slots)
-            && (i_group_end[g] <= dat_cr);
-        if ((r < NUM_SLOTS) && i_rsp_valid[r%NUM_SLOTS] && !stamp_clear_r[r%NUM_SLOTS][g]) begin
-          dat_ok[r][g] = 1'b0;
-        end
-      end
-      dat_k_for[r] = '0;
-      dat_lines_for[r] = '0;
-      prefix = 1'b1;
-      for (int g = 0; g < NUM_SLOTS; g++) begin
-        prefix = prefix && dat_ok[r][g];
-        if (prefix) begin
-          dat_k_for[r] = num_t'(g + 1);
-          dat_lines_for[r] = i_group_end[g];
-        end
-      end
+    for (int g = 0; g < NUM_SLOTS; g++) begin
+      dat_fit[g] = (i_group_fill[g] & ~dat_cr) == '0;
+      group_spend[g] = spend_t'(1) << i_group_end[g];
     end
   end
 
   always_comb begin
-    dat_k = '0;
-    dat_lines = '0;
     for (int r = 0; r <= NUM_SLOTS; r++) begin
-      if (rsp_k == num_t'(r)) begin
-        dat_k = dat_k_for[r];
-        dat_lines = dat_lines_for[r];
+      logic prefix;
+      for (int g = 0; g < NUM_SLOTS; g++) begin
+        dat_ok[r][g] = announce_ok && i_group_valid[g] && at_least(rsp_slots, r + g + 1)
+            && dat_fit[g];
+        if ((r < NUM_SLOTS) && i_rsp_valid[r%NUM_SLOTS] && !stamp_clear_r[r%NUM_SLOTS][g]) begin
+          dat_ok[r][g] = 1'b0;
+        end
+      end
+      prefix = 1'b1;
+      for (int g = 0; g < NUM_SLOTS; g++) begin
+        prefix = prefix && dat_ok[r][g];
+        dat_k_for[r][g] = prefix;
+      end
+      dat_lines_for[r] = '0;
+      dat_spend_for[r] = spend_t'(1);
+      for (int g = 0; g < NUM_SLOTS; g++) begin
+        if (exactly(dat_k_for[r], g + 1)) begin
+          dat_lines_for[r] = i_group_end[g];
+          dat_spend_for[r] = group_spend[g];
+        end
       end
     end
   end
 
   // snoops and requests for every split of the first slots
-  num_t snp_n;
-  num_t req_n;
-  num_t [NUM_SLOTS:0][NUM_SLOTS:0] snp_k_for;
-  num_t [NUM_SLOTS:0][NUM_SLOTS:0] snp_shared_for;
-  num_t [NUM_SLOTS:0][NUM_SLOTS:0] req_k_for;
-  num_t [NUM_SLOTS:0][NUM_SLOTS:0] req_shared_for;
-  num_t [NUM_SLOTS:0][NUM_SLOTS:0] snp_own_for;
-  num_t [NUM_SLOTS:0][NUM_SLOTS:0] req_own_for;
-  logic [NUM_SLOTS:0][NUM_SLOTS:0][DCOUNT_W-1:0] shared_used_for;
+  therm_t [NUM_SLOTS:0][NUM_SLOTS:0] snp_k_for;
+  therm_t [NUM_SLOTS:0][NUM_SLOTS:0] snp_shared_for;
+  therm_t [NUM_SLOTS:0][NUM_SLOTS:0] snp_own_for;
+  therm_t [NUM_SLOTS:0][NUM_SLOTS:0] req_k_for;
+  therm_t [NUM_SLOTS:0][NUM_SLOTS:0] req_shared_for;
+  therm_t [NUM_SLOTS:0][NUM_SLOTS:0] req_own_for;
+  therm_t [NUM_SLOTS:0][NUM_SLOTS:0] shared_used_for;
+
+  always_comb begin
+    for (int r = 0; r <= NUM_SLOTS; r++) begin
+      for (int d = 0; d <= NUM_SLOTS; d++) begin
+        therm_t rsp_taken;
+        therm_t shared_left;
+        therm_t slots_left;
+        therm_t cap;
+        therm_t k;
+        therm_t k_shared;
+        therm_t rsp_snp_shared;
+        rsp_taken = therm_of(r) & rsp_shared_cap;
+        shared_left = therm_sub(shared_cr, rsp_taken);
+        slots_left = therm_of(NUM_SLOTS - r - d);
+        cap = therm_less_one(shared_left, reserve_req && reserve_shared);
+        k = snp_n & therm_less_one(slots_left, reserve_req) & therm_add(cap, snp_cr);
+        k_shared = k & cap;
+        snp_k_for[r][d] = k;
+        snp_shared_for[r][d] = k_shared;
+        snp_own_for[r][d] = therm_sub(k, cap);
+        rsp_snp_shared = therm_add(rsp_taken, k_shared);
+        shared_left = therm_sub(shared_left, k_shared);
+        slots_left = therm_sub(slots_left, k);
+        k = req_n & slots_left & therm_add(shared_left, req_cr);
+        req_k_for[r][d] = k;
+        req_shared_for[r][d] = k & shared_left;
+        req_own_for[r][d] = therm_sub(k, shared_left);
+        // the shared credits taken never exceed those offered
+        shared_used_for[r][d] = therm_add(rsp_snp_shared, k) & shared_cr;
+      end
+    end
+  end
+
+  // The response count and each response count's group count select together,
+  // as one and-or over every split. The spend of each type is selected as a
+  // one-hot code, so the credit counters need no decode of the late count.
+  therm_t snp_k_therm;
+  therm_t snp_shared_therm;
+  therm_t snp_own_therm;
+  therm_t req_k_therm;
+  therm_t req_shared_therm;
+  therm_t req_own_therm;
+  logic [DCOUNT_W-1:0] dat_lines;
+  spend_t [NUM_CREDIT_TYPES-1:0] spend;
+  num_t snp_base;
+  num_t req_base;
+  num_t used_slots;
+
+  always_comb begin
+    snp_k_therm = '0;
+    snp_shared_therm = '0;
+    snp_own_therm = '0;
+    req_k_therm = '0;
+    req_shared_therm = '0;
+    req_own_therm = '0;
+    dat_lines = '0;
+    spend = '0;
+    snp_base = '0;
+    req_base = '0;
+    used_slots = '0;
+    for (int r = 0; r <= NUM_SLOTS; r++) begin
+      if (rsp_sel[r]) begin
+        dat_lines = dat_lines | dat_lines_for[r];
+        spend[CRD_DAT] = spend[CRD_DAT] | dat_spend_for[r];
+        spend[CRD_RSP] = spend[CRD_RSP] | spend_of(therm_sub(therm_of(r), rsp_shared_cap));
+      end
+      for (int d = 0; d <= NUM_SLOTS; d++) begin
+        if (rsp_sel[r] && exactly(dat_k_for[r], d)) begin
+          snp_k_therm = snp_k_therm | snp_k_for[r][d];
+          snp_shared_therm = snp_shared_therm | snp_shared_for[r][d];
+          snp_own_therm = snp_own_therm | snp_own_for[r][d];
+          req_k_therm = req_k_therm | req_k_for[r][d];
+          req_shared_therm = req_shared_therm | req_shared_for[r][d];
+          req_own_therm = req_own_therm | req_own_for[r][d];
+          spend[CRD_SHARED] = spend[CRD_SHARED] | spend_of(shared_used_for[r][d]);
+          spend[CRD_SNP] = spend[CRD_SNP] | spend_of(snp_own_for[r][d]);
+          spend[CRD_REQ] = spend[CRD_REQ] | spend_of(req_own_for[r][d]);
+          snp_base = snp_base | num_t'(r + d);
+          req_base = req_base | (num_t'(r + d) + count_of(snp_k_for[r][d]));
+          used_slots = used_slots
+              | (num_t'(r + d) + count_of(snp_k_for[r][d]) + count_of(req_k_for[r][d]));
+        end
+      end
+    end
+  end
+
+  // counts in binary, for the slots, the takes and the running counts
+  num_t rsp_k;
+  num_t rsp_shared;
   num_t snp_k;
   num_t snp_shared;
+  num_t snp_own;
   num_t req_k;
   num_t req_shared;
-  num_t snp_own;
   num_t req_own;
   logic [DCOUNT_W-1:0] shared_used;
 
-  assign snp_n = prefix_count(i_snp_valid);
-  assign req_n = prefix_count(i_req_valid);
-
-  always_comb begin
-    for (int r = 0; r <= NUM_SLOTS; r++) begin
-      for (int d = 0; d <= NUM_SLOTS; d++) begin
-        num_t shared_left;
-        num_t slots_left;
-        num_t cap;
-        num_t k;
-        num_t k_shared;
-        shared_left = sub_sat(shared_cr, min_num(sum_t'(r), sum_t'(rsp_shared_cap)));
-        slots_left = sub_sat(FULL, num_t'(r) + num_t'(d));
-        cap = sub_sat(shared_left, num_t'(reserve_req && reserve_shared));
-        k = min_num(sum_t'(snp_n), sum_t'(sub_sat(slots_left, num_t'(reserve_req))));
-        k = min_num(sum_t'(k), sum_t'(cap) + sum_t'(snp_cr));
-        k_shared = min_num(sum_t'(k), sum_t'(cap));
-        snp_k_for[r][d] = k;
-        snp_shared_for[r][d] = k_shared;
-        snp_own_for[r][d] = k - k_shared;
-        shared_left = sub_sat(shared_left, k_shared);
-        slots_left = sub_sat(slots_left, k);
-        k = min_num(sum_t'(req_n), sum_t'(slots_left));
-        k = min_num(sum_t'(k), sum_t'(shared_left) + sum_t'(req_cr));
-        req_k_for[r][d] = k;
-        req_shared_for[r][d] = min_num(sum_t'(k), sum_t'(shared_left));
-        req_own_for[r][d] = k - req_shared_for[r][d];
-        shared_used_for[r][d] = DCOUNT_W'(min_num(sum_t'(r), sum_t'(rsp_shared_cap))) +
-            DCOUNT_W'(k_shared) + DCOUNT_W'(req_shared_for[r][d]);
-      end
-    end
-  end
-
-  // each response count first picks by its own group count, then the response count picks
-  num_t [NUM_SLOTS:0] snp_k_at;
-  num_t [NUM_SLOTS:0] snp_shared_at;
-  num_t [NUM_SLOTS:0] req_k_at;
-  num_t [NUM_SLOTS:0] req_shared_at;
-  num_t [NUM_SLOTS:0] snp_own_at;
-  num_t [NUM_SLOTS:0] req_own_at;
-  logic [NUM_SLOTS:0][DCOUNT_W-1:0] shared_used_at;
-
-  always_comb begin
-    for (int r = 0; r <= NUM_SLOTS; r++) begin
-      snp_k_at[r] = '0;
-      snp_shared_at[r] = '0;
-      req_k_at[r] = '0;
-      req_shared_at[r] = '0;
-      snp_own_at[r] = '0;
-      req_own_at[r] = '0;
-      shared_used_at[r] = '0;
-      for (int d = 0; d <= NUM_SLOTS; d++) begin
-        if (dat_k_for[r] == num_t'(d)) begin
-          snp_k_at[r] = snp_k_for[r][d];
-          snp_shared_at[r] = snp_shared_for[r][d];
-          req_k_at[r] = req_k_for[r][d];
-          req_shared_at[r] = req_shared_for[r][d];
-          snp_own_at[r] = snp_own_for[r][d];
-          req_own_at[r] = req_own_for[r][d];
-          shared_used_at[r] = shared_used_for[r][d];
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    snp_k = '0;
-    snp_shared = '0;
-    req_k = '0;
-    req_shared = '0;
-    snp_own = '0;
-    req_own = '0;
-    shared_used = '0;
-    for (int r = 0; r <= NUM_SLOTS; r++) begin
-      if (rsp_k == num_t'(r)) begin
-        snp_own = snp_own_at[r];
-        req_own = req_own_at[r];
-        snp_k = snp_k_at[r];
-        snp_shared = snp_shared_at[r];
-        req_k = req_k_at[r];
-        req_shared = req_shared_at[r];
-        shared_used = shared_used_at[r];
-      end
-    end
-  end
-
-  // The spend of each type is also selected as a one-hot code, formed for every
-  // split of the slots, so the credit counters need no decode of the late count.
-  typedef logic [MAX_DATA_PER_HDR:0] spend_t;
-
-  function automatic spend_t spend_code(input logic [DCOUNT_W-1:0] count);
-    return spend_t'(1) << count;
-  endfunction
-
-  spend_t [NUM_SLOTS:0][NUM_CREDIT_TYPES-1:0] spend_at;
-  spend_t [NUM_CREDIT_TYPES-1:0] spend;
-
-  always_comb begin
-    for (int r = 0; r <= NUM_SLOTS; r++) begin
-      spend_at[r] = '0;
-      for (int d = 0; d <= NUM_SLOTS; d++) begin
-        if (dat_k_for[r] == num_t'(d)) begin
-          spend_at[r][CRD_SHARED] = spend_code(shared_used_for[r][d]);
-          spend_at[r][CRD_SNP] = spend_code(DCOUNT_W'(snp_own_for[r][d]));
-          spend_at[r][CRD_REQ] = spend_code(DCOUNT_W'(req_own_for[r][d]));
-        end
-      end
-      spend_at[r][CRD_RSP] = spend_code(DCOUNT_W'(sub_sat(num_t'(r), rsp_shared_cap)));
-      spend_at[r][CRD_DAT] = spend_code(dat_lines_for[r]);
-    end
-    spend = '0;
-    for (int r = 0; r <= NUM_SLOTS; r++) begin
-      if (rsp_k == num_t'(r)) spend = spend_at[r];
-    end
-  end
+  assign rsp_k = count_of(rsp_k_therm);
+  assign rsp_shared = count_of(rsp_shared_therm);
+  assign snp_k = count_of(snp_k_therm);
+  assign snp_shared = count_of(snp_shared_therm);
+  assign snp_own = count_of(snp_own_therm);
+  assign req_k = count_of(req_k_therm);
+  assign req_shared = count_of(req_shared_therm);
+  assign req_own = count_of(req_own_therm);
+  assign shared_used = DCOUNT_W'(rsp_shared) + DCOUNT_W'(snp_shared) + DCOUNT_W'(req_shared);
 
   // any class that can send one message makes a flit
   logic can_send;
@@ -393,16 +417,10 @@ module dcb_link_tx_pack
   // the flit
   logic emit;
   num_t dat_base;
-  num_t snp_base;
-  num_t req_base;
-  num_t used_slots;
   slot_t [NUM_SLOTS-1:0] slot;
   slot_fmt_e [NUM_SLOTS-1:0] fmt;
 
   assign dat_base = rsp_k;
-  assign snp_base = rsp_k + dat_k;
-  assign req_base = snp_base + snp_k;
-  assign used_slots = req_base + req_k;
   assign emit = emit_ok && (can_send || keepalive) && (i_live || i_discard);
 
   always_comb begin
@@ -411,7 +429,7 @@ module dcb_link_tx_pack
       fmt[p]  = SLOT_EMPTY;
       for (int i = 0; i <= p; i++) begin
         if ((num_t'(p) < rsp_k) && (i == p)) begin
-          slot[p] = with_shared(i_rsp_slot[i], num_t'(i) < rsp_shared);
+          slot[p] = with_shared(i_rsp_slot[i], rsp_shared_therm[i]);
           fmt[p]  = SLOT_FULL;
         end
         if ((num_t'(p) >= dat_base) && (num_t'(p) < snp_base) && (num_t'(p) - dat_base == num_t'(i)))
@@ -421,12 +439,12 @@ module dcb_link_tx_pack
         end
         if ((num_t'(p) >= snp_base) && (num_t'(p) < req_base) && (num_t'(p) - snp_base == num_t'(i)))
         begin
-          slot[p] = with_shared(i_snp_slot[i], num_t'(i) < snp_shared);
+          slot[p] = with_shared(i_snp_slot[i], snp_shared_therm[i]);
           fmt[p]  = SLOT_FULL;
         end
         if ((num_t'(p) >= req_base) && (num_t'(p) < used_slots)
             && (num_t'(p) - req_base == num_t'(i))) begin
-          slot[p] = with_shared(i_req_slot[i], num_t'(i) < req_shared);
+          slot[p] = with_shared(i_req_slot[i], req_shared_therm[i]);
           fmt[p]  = SLOT_FULL;
         end
       end
@@ -459,7 +477,7 @@ module dcb_link_tx_pack
   assign o_wait[CLS_REQ] = i_live && i_req_valid[0] && (shared_cr == '0) && (req_cr == '0);
   assign o_wait[CLS_SNP] = i_live && i_snp_valid[0] && (shared_cr == '0) && (snp_cr == '0);
   assign o_wait[CLS_RSP] = i_live && i_rsp_valid[0] && (shared_cr == '0) && (rsp_cr == '0);
-  assign o_wait[CLS_DAT] = i_live && i_group_valid[0] && (i_group_end[0] > dat_cr);
+  assign o_wait[CLS_DAT] = i_live && i_group_valid[0] && !dat_fit[0];
 
   // cycles since the last header flit on the link
   always_ff @(posedge i_clk) begin
@@ -583,7 +601,7 @@ module dcb_link_tx_pack
   logic [NUM_CREDIT_TYPES-1:0] spend_match;
 
   always_comb begin
-    for (int t = 0; t < NUM_CREDIT_TYPES; t++) spend_match[t] = o_spend[t] == spend_code(o_used[t]);
+    for (int t = 0; t < NUM_CREDIT_TYPES; t++) spend_match[t] = o_spend[t] == (spend_t'(1) << o_used[t]);
   end
 
   property p_spend_code;

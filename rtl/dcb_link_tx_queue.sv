@@ -132,8 +132,8 @@ module dcb_link_tx_queue
     logic [DEPTH-1:0] dead_r;
     logic [DEPTH-1:0] held;
     logic [DEPTH-1:0] kill;
-    logic [NUM_SLOTS-1:0] head_dead;
     logic [NUM_SLOTS-1:0] head_cancel;
+    logic [NUM_SLOTS-1:0] head_open_r;
     logic [NUM_SLOTS-1:0] head_sent;
     full_slot_t [NUM_SLOTS-1:0] head;
     tag_event_t withdraw;
@@ -153,21 +153,13 @@ module dcb_link_tx_queue
     endfunction
 
     always_comb begin
-      logic open;
       for (int i = 0; i < NUM_SLOTS; i++) begin
         head[i] = full_slot_t'(mem_r[rd_ptr_r+PTR_W'(i)].slot);
-        head_dead[i] = dead_r[rd_ptr_r+PTR_W'(i)];
         head_cancel[i] = head[i].opcode == LOP_CANCEL;
-      end
-      open = !head_dead[0];
-      head_open[0] = open;
-      for (int i = 1; i < NUM_SLOTS; i++) begin
-        open = open && !head_dead[i] && !head_cancel[i-1];
-        head_open[i] = open;
       end
     end
 
-    assign drop = head_valid_r[0] && head_dead[0] && !i_discard;
+    assign drop = head_valid_r[0] && !head_open_r[0] && !i_discard;
 
     // a dropped request withdraws its Cancels until the tracker's mark has cleared
     always_comb begin
@@ -194,16 +186,45 @@ module dcb_link_tx_queue
           || hits(withdrawn_late_r, body.tag, body.gen));
     end
 
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        dead_r <= '0;
-      end else begin
-        for (int e = 0; e < DEPTH; e++) begin
-          if (push && (wr_ptr_r == PTR_W'(e))) dead_r[e] <= i_check.dead || push_kill;
-          else if (kill[e]) dead_r[e] <= 1'b1;
+    // The head window is registered, formed for every take from the next marks
+    // and opcodes, so that the packer starts from flops.
+    logic [DEPTH-1:0] dead_nxt;
+    logic [DEPTH-1:0] cancel_nxt;
+    logic [NUM_SLOTS:0][NUM_SLOTS-1:0] open_for;
+
+    always_comb begin
+      for (int e = 0; e < DEPTH; e++) begin
+        dead_nxt[e]   = dead_r[e] || kill[e];
+        cancel_nxt[e] = stored[e].opcode == LOP_CANCEL;
+        if (push && (wr_ptr_r == PTR_W'(e))) begin
+          dead_nxt[e]   = i_check.dead || push_kill;
+          cancel_nxt[e] = body.opcode == LOP_CANCEL;
+        end
+      end
+      for (int k = 0; k <= NUM_SLOTS; k++) begin
+        logic open;
+        open = 1'b1;
+        for (int i = 0; i < NUM_SLOTS; i++) begin
+          open = open && !dead_nxt[rd_ptr_r+PTR_W'(k+i)];
+          if (i > 0) open = open && !cancel_nxt[rd_ptr_r+PTR_W'(k+i-1)];
+          open_for[k][i] = open;
         end
       end
     end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        dead_r      <= '0;
+        head_open_r <= '1;
+      end else begin
+        dead_r <= dead_nxt;
+        for (int k = 0; k <= NUM_SLOTS; k++) begin
+          if (take == TAKE_W'(k)) head_open_r <= open_for[k];
+        end
+      end
+    end
+
+    assign head_open = head_open_r;
 
     // reports, with no drop during a drain
     always_comb begin
@@ -238,8 +259,26 @@ module dcb_link_tx_queue
       @(posedge i_clk) disable iff (!i_rst_n) (i_take != '0) |-> o_head_valid[$clog2(NUM_SLOTS)'(i_take - 1'b1)];
     endproperty
 
+    logic [NUM_SLOTS-1:0] open_ref;
+
+    always_comb begin
+      logic open;
+      open = 1'b1;
+      for (int i = 0; i < NUM_SLOTS; i++) begin
+        open = open && !dead_r[rd_ptr_r+PTR_W'(i)];
+        if (i > 0) open = open && !head_cancel[i-1];
+        open_ref[i] = open;
+      end
+    end
+
+    property p_open_registered;
+      @(posedge i_clk) disable iff (!i_rst_n) ((head_open_r ^ open_ref) & head_valid_r) == '0;
+    endproperty
+
     a_one_cancel_sent :
     assert property (p_one_cancel_sent);
+    a_open_registered :
+    assert property (p_open_registered);
     a_take_open :
     assert property (p_take_open);
   end else begin : g_no_check
