@@ -307,22 +307,35 @@ module dcb_link_tx_data
   assign o_wr_seq = wr_seq_r;
   assign o_ann_seq = ann_seq_r;
 
-  // data flits in announcement order
-  assign o_pending_zero = (ann_seq_r == rd_seq_r);
-  assign o_pending_one = (ann_seq_r == (rd_seq_r + 1'b1));
-  assign read = !o_pending_zero && !i_hdr_next;
+  // Data flits in announcement order. The lines still to send are counted
+  // ahead into two flags, because the packer starts from them. An announcement
+  // always leaves at least one line to send, since a line is read only while
+  // one is announced.
+  logic pending_zero_r;
+  logic pending_one_r;
+  logic [SEQ_W-1:0] rd_seq_nxt;
+
+  assign o_pending_zero = pending_zero_r;
+  assign o_pending_one = pending_one_r;
+  assign read = !pending_zero_r && !i_hdr_next;
+  assign rd_seq_nxt = rd_seq_r + SEQ_W'(read);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ann_seq_r  <= '0;
-      rd_seq_r   <= '0;
-      rd_valid_r <= 1'b0;
-      rd_live_r  <= 1'b0;
+      ann_seq_r      <= '0;
+      rd_seq_r       <= '0;
+      rd_valid_r     <= 1'b0;
+      rd_live_r      <= 1'b0;
+      pending_zero_r <= 1'b1;
+      pending_one_r  <= 1'b0;
     end else begin
-      ann_seq_r  <= ann_seq_r + SEQ_W'(i_announce);
-      rd_seq_r   <= rd_seq_r + SEQ_W'(read);
-      rd_valid_r <= read;
-      rd_live_r  <= read && i_live;
+      ann_seq_r      <= ann_seq_r + SEQ_W'(i_announce);
+      rd_seq_r       <= rd_seq_nxt;
+      rd_valid_r     <= read;
+      rd_live_r      <= read && i_live;
+      pending_zero_r <= (i_announce == '0) && (ann_seq_r == rd_seq_nxt);
+      pending_one_r  <= (i_announce == '0) ? (ann_seq_r == rd_seq_nxt + 1'b1)
+          : ((i_announce == DCOUNT_W'(1)) && (ann_seq_r == rd_seq_nxt));
     end
   end
 
@@ -351,6 +364,11 @@ module dcb_link_tx_data
       end
     end
   end
+
+  property p_pending;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        (pending_zero_r == (ann_seq_r == rd_seq_r)) && (pending_one_r == (ann_seq_r == rd_seq_r + 1'b1));
+  endproperty
 
   property p_group_fill;
     @(posedge i_clk) disable iff (!i_rst_n) fill_match == '1;
@@ -409,6 +427,8 @@ module dcb_link_tx_data
   assert property (p_hold_granted_alone);
   a_group_fill :
   assert property (p_group_fill);
+  a_pending :
+  assert property (p_pending);
   a_buffer_bound :
   assert property (p_buffer_bound);
   a_announce_bound :
