@@ -177,16 +177,16 @@ module dcb_link_tx_pack
   logic reserve_snp;
   logic reserve_req;
   logic reserve_shared;
-  therm_t reserve_cr;
+  logic reserve_cr;
 
   assign snp_starve = i_snp_valid[0] && (snp_wait_r >= WAIT_W'(2));
   assign req_starve = i_req_valid[0] && (req_wait_r >= WAIT_W'(2));
   assign pick_snp = snp_starve && (!req_starve || (snp_wait_r >= req_wait_r));
-  assign reserve_cr = pick_snp ? snp_cr : req_cr;
-  assign reserve = (snp_starve || req_starve) && (reserve_cr[0] || shared_cr[0]);
+  assign reserve_cr = pick_snp ? snp_cr[0] : req_cr[0];
+  assign reserve = (snp_starve || req_starve) && (reserve_cr || shared_cr[0]);
   assign reserve_snp = reserve && pick_snp;
   assign reserve_req = reserve && !pick_snp;
-  assign reserve_shared = reserve && !reserve_cr[0];
+  assign reserve_shared = reserve && !reserve_cr;
 
   // responses
   therm_t rsp_slots;
