@@ -888,8 +888,10 @@ its set is in stage 2, and starts at least three cycles after it. Lookups of
 different sets start in consecutive cycles.
 
 A far request held back only by a lookup of its own set is taken into a
-parking register and issued from there, so the ready to the inbound tracker
-never depends on the request's address. The sweep gives way to a far request
+parking register, so the ready to the inbound tracker never depends on the
+request's address. No lookup starts in that cycle, and the parked request
+starts first in the next one, when stage 1 is empty, so it keeps its place
+among the lookups. The sweep gives way to a far request
 whose turn it is even when that request is then parked, and the macros are
 read for it in that cycle, so neither the address select nor the macro
 enables wait for the far request's set compare.

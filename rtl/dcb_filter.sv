@@ -193,9 +193,10 @@ module dcb_filter
   assign sweep_room = sweep_room_r;
   assign sweep_pick = sweep_active_r && sweep_room;
 
-  // A far request held back only by a lookup of its own set is taken into a register and
-  // issued from there, so that the ready to the inbound tracker does not depend on the
-  // request's address.
+  // A far request held back only by a lookup of its own set is taken into a register, so
+  // that the ready to the inbound tracker does not depend on the request's address. Nothing
+  // else starts in that cycle, and the parked request goes first in the next one, when
+  // stage 1 is empty, so it keeps its place among the lookups.
   logic     park_valid_r;
   far_req_t park_r;
   logic     far_valid;
@@ -233,12 +234,13 @@ module dcb_filter
   // macro enables do not wait for the far request's set compare.
   assign sweep_can = sweep_pick && !sweep_same_set;
   assign sweep_first = sweep_can && sweep_turn_r;
-  assign snp_op_ready = rd_room && !snp_same_set && !sweep_first;
+  assign snp_op_ready = rd_room && !snp_same_set && !sweep_first && !park_valid_r;
   assign snp_issue = snp_op_valid && snp_op_ready;
   assign o_far_ready = i_rst_n && !park_valid_r && rd_room && !snp_op_valid && !sweep_first
                        && (!sweep_pick || far_turn_r);
-  assign far_try = far_valid && rd_room && !snp_op_valid && !sweep_first
-                   && (!sweep_pick || far_turn_r);
+  assign far_try = park_valid_r ? rd_room
+                                 : (i_far_valid && rd_room && !snp_op_valid && !sweep_first
+                                    && (!sweep_pick || far_turn_r));
   assign far_issue = far_try && !far_same_set;
   assign park_load = i_far_valid && o_far_ready && far_same_set;
   assign sweep_issue = sweep_can && rd_room && !snp_issue && !far_try;
@@ -762,8 +764,14 @@ module dcb_filter
       sweep_push && !sweep_empty |-> (sweep_in.set > sweep_last_r);
   endproperty
 
+  property p_park_next;
+    @(posedge i_clk) disable iff (!i_rst_n) park_load |-> !s0_valid ##1 (!rd_room || far_issue);
+  endproperty
+
   assume_far_stable :
   assume property (p_far_stable);
+  a_park_next :
+  assert property (p_park_next);
   a_sweep_room :
   assert property (p_sweep_room);
   a_one_source :
