@@ -891,10 +891,10 @@ A far request held back only by a lookup of its own set is taken into a
 parking register, so the ready to the inbound tracker never depends on the
 request's address. No lookup starts in that cycle, and the parked request
 starts first in the next one, when stage 1 is empty, so it keeps its place
-among the lookups. The sweep gives way to a far request
-whose turn it is even when that request is then parked, and the macros are
-read for it in that cycle, so neither the address select nor the macro
-enables wait for the far request's set compare.
+among the lookups. The sweep gives way to a far request whose turn it is even
+when that request is then parked, and the macros are read for it in that
+cycle, so neither the address select nor the macro enables wait for the far
+request's set compare.
 
 A new update to a set already queued replaces the queued word and is merged
 from that newest word. A drain and an enqueue to the same set in one cycle
@@ -910,10 +910,10 @@ the result waiting for the pins. The pinned ways come from a compare of the
 stage 1 set with the set and way recorded in every far-request and
 snoop-tracker entry. The inbound tracker registers its compare and the filter
 registers the snoop tracker's. When only ways pinned by snoop-tracker entries
-remain, the allocation retries. When every way is pinned
-by far-request entries, the retried far request is woken as its result
-leaves and repeats only the filter access until one of them has freed,
-because the filter does not see those frees. A far allocation whose victim
+remain, the allocation retries. When every way is pinned by far-request
+entries, the retried far request is woken as its result leaves and repeats
+only the filter access until one of them has freed, because the filter does
+not see those frees. A far allocation whose victim
 needs a back-invalidation while no snoop-tracker entry is free for it also
 retries. The filter passes each wake-up of the snoop tracker to the inbound
 tracker a cycle later, because a retry reaches the inbound tracker a cycle
