@@ -275,8 +275,8 @@ module dcb_out_tracker
   logic [LINE_W-1:0] send_line;
   logic send_busy;
   logic wdat_expected;
+  logic wdat_fire;
   logic wdat_forward;
-  logic wdat_drop;
   idx_t wdat_idx;
 
   assign look_take = i_look_res_valid && !o_look_hold;
@@ -358,13 +358,16 @@ module dcb_out_tracker
   // has cleared, are withdrawn in the send queue. The events leave from registers
   // loaded with the marks, so each change after the check at the push reaches the
   // message in the queue.
-  logic tx_req_stale;
-
-  assign tx_req_stale = stale_r[IDX_W'(o_tx_req.tag)][o_tx_req.gen];
+  logic tx_req_dead;
+  tag_event_t stale_set_event;
+  tag_event_t stale_clear_rsp;
+  tag_event_t stale_clear_dat_r;
+  tag_event_t withdrawn_r;
+  logic clear_stale_r;
 
   always_comb begin
     o_tx_req_check = '0;
-    o_tx_req_check.dead = (o_tx_req.opcode == LOP_CANCEL) ? !tx_req_stale : tx_req_stale;
+    o_tx_req_check.dead = tx_req_dead;
     o_tx_req_check.expired = '{valid: o_stale_set_valid, tag: LTAG_W'(o_stale_set_idx),
                                gen: o_stale_set_gen};
     o_tx_req_check.answered = '{valid: o_stale_clear_valid, tag: LTAG_W'(o_stale_clear_idx),
@@ -390,6 +393,12 @@ module dcb_out_tracker
       .o_tx_req_valid (o_tx_req_valid),
       .i_tx_req_ready (i_tx_req_ready),
       .o_tx_req       (o_tx_req),
+      .o_tx_req_dead  (tx_req_dead),
+      .i_stale_set    (stale_set_event),
+      .i_stale_clear_rsp(stale_clear_rsp),
+      .i_stale_clear_dat(stale_clear_dat_r),
+      .i_stale_clear_withdrawn(withdrawn_r),
+      .i_stale_clear_all(clear_stale_r),
       .i_wdat_valid   (i_wdat_valid),
       .o_wdat_ready   (o_wdat_ready),
       .i_wdat         (i_wdat),
@@ -397,8 +406,8 @@ module dcb_out_tracker
       .i_gen          (gen_r),
       .i_drain        (i_drain),
       .o_wdat_expected(wdat_expected),
+      .o_wdat_fire    (wdat_fire),
       .o_wdat_forward (wdat_forward),
-      .o_wdat_drop    (wdat_drop),
       .o_wdat_idx     (wdat_idx),
       .o_tx_dat_valid (o_tx_dat_valid),
       .i_tx_dat_ready (i_tx_dat_ready),
@@ -489,6 +498,26 @@ module dcb_out_tracker
       .o_busy            (recv_busy)
   );
 
+  // Changes to the stale marks in the previous cycle, for the send register. The
+  // set and the CancelAck clear are the registered events for containment.
+  assign stale_set_event = '{valid: o_stale_set_valid, tag: LTAG_W'(o_stale_set_idx),
+                             gen: o_stale_set_gen};
+  assign stale_clear_rsp = '{valid: o_stale_clear_valid, tag: LTAG_W'(o_stale_clear_idx),
+                             gen: o_stale_clear_gen};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stale_clear_dat_r <= '0;
+      withdrawn_r       <= '0;
+      clear_stale_r     <= 1'b0;
+    end else begin
+      stale_clear_dat_r <= '{valid: ldat_fire && ldat_clear_stale, tag: LTAG_W'(ldat_idx),
+                             gen: ldat_gen};
+      withdrawn_r       <= i_tx_req_withdrawn;
+      clear_stale_r     <= i_clear_stale;
+    end
+  end
+
   // A read moves into the CompAck table when its data is taken from the link,
   // which depends on the fabric output's ready, so the conflict unit is told a
   // cycle later. The outbound entry frees no earlier than that.
@@ -510,14 +539,28 @@ module dcb_out_tracker
   assign o_ack_alloc_entry = ack_alloc_entry_r;
   assign o_ack_alloc_from  = ack_alloc_from_r;
 
-  // write data left on the link, or was discarded by a drain
+  // Write data left on the link, or was discarded by a drain. The report is
+  // registered first, because it comes from logic in link transmit.
+  logic sent_valid_r;
+  idx_t sent_idx_r;
   logic sent_free;
   idx_t sent_idx;
 
-  assign sent_idx = IDX_W'(i_sent.handle);
-  assign sent_free = i_sent_valid && (i_sent.src == SRC_OUT)
-                     && (32'(i_sent.handle) < TRACKER_DEPTH)
-                     && (state_r[sent_idx] == ENT_WRITE_SEND);
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sent_valid_r <= 1'b0;
+    end else begin
+      sent_valid_r <= i_sent_valid && (i_sent.src == SRC_OUT)
+                      && (32'(i_sent.handle) < TRACKER_DEPTH);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_sent_valid) sent_idx_r <= IDX_W'(i_sent.handle);
+  end
+
+  assign sent_idx = sent_idx_r;
+  assign sent_free = sent_valid_r && (state_r[sent_idx] == ENT_WRITE_SEND);
 
   // freed entries offered straight to the allocation; a delivered read has
   // left the conflict unit already
@@ -584,7 +627,7 @@ module dcb_out_tracker
       .i_alloc_age(req_age),
       .i_req(req),
       .i_look_proceed(look_proceed),
-      .i_look_park(look_park),
+      .i_link_up(link_up_r),
       .i_look_idx(look_idx),
       .i_park_send(park_send),
       .i_park_idx(park_idx_r),
@@ -610,8 +653,7 @@ module dcb_out_tracker
       .i_answer_taken(answer_taken),
       .i_answer_idx(answer_idx),
       .i_answer_done(answer_done),
-      .i_wdat_forward(wdat_forward),
-      .i_wdat_drop(wdat_drop),
+      .i_wdat_fire(wdat_fire),
       .i_wdat_idx(wdat_idx),
       .i_sent_free(sent_free),
       .i_sent_idx(sent_idx),
@@ -756,7 +798,7 @@ module dcb_out_tracker
   endproperty
 
   property p_sent_expected;
-    @(posedge i_clk) disable iff (!i_rst_n) i_sent_valid |-> sent_free;
+    @(posedge i_clk) disable iff (!i_rst_n) sent_valid_r |-> sent_free;
   endproperty
 
   property p_look_waiting;

@@ -123,52 +123,57 @@ module dcb_out_tracker_answer
   logic [RSP_SOURCES-1:0] rsp_req;
   logic [RSP_SOURCES-1:0] rsp_arb_req;
   logic [RSP_SOURCES-1:0] rsp_grant;
-  logic [RSP_SOURCES-1:0] rsp_arb_grant;
-  logic [RSP_SOURCES-1:0] hold_grant_r;
-  logic hold_r;
   logic [$clog2(RSP_SOURCES)-1:0] rsp_arb_idx;
+  logic rsp_take;
+  fab_rsp_t rsp_pick;
+  logic spare_valid_r;
+  fab_rsp_t spare_r;
 
   assign rsp_req[SRC_AT_ONCE] = at_once_valid;
   assign rsp_req[SRC_LINK]    = i_link_valid;
   assign rsp_req[SRC_ANSWER]  = answer_valid_r;
   assign rsp_arb_req = answer_valid_r ? RSP_SOURCES'(1 << SRC_ANSWER) : rsp_req;
 
+  // A chosen response leaves its source whenever the spare is empty, and one
+  // the fabric does not take waits in the spare. The fabric's ready then moves
+  // only the spare, and the sources see a registered room.
   dcb_rr_arb #(
       .N(RSP_SOURCES)
   ) u_rsp_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_req      (rsp_arb_req),
-      .i_advance  (o_rsp_valid && i_rsp_ready),
-      .o_grant    (rsp_arb_grant),
+      .i_advance  (rsp_take),
+      .o_grant    (rsp_grant),
       .o_grant_idx(rsp_arb_idx)
   );
 
-  // a stalled response keeps its grant
-  assign rsp_grant   = hold_r ? hold_grant_r : rsp_arb_grant;
-  assign o_rsp_valid = rsp_req != '0;
+  assign rsp_take = (rsp_req != '0) && !spare_valid_r;
 
   always_comb begin
-    o_rsp = i_link;
-    if (rsp_grant[SRC_AT_ONCE]) o_rsp = at_once;
-    else if (rsp_grant[SRC_ANSWER]) o_rsp = answer_r;
+    rsp_pick = i_link;
+    if (rsp_grant[SRC_AT_ONCE]) rsp_pick = at_once;
+    else if (rsp_grant[SRC_ANSWER]) rsp_pick = answer_r;
   end
-
-  assign at_once_taken = i_rsp_ready && rsp_grant[SRC_AT_ONCE];
-  assign o_link_taken  = i_rsp_ready && rsp_grant[SRC_LINK];
-  assign answer_taken  = i_rsp_ready && rsp_grant[SRC_ANSWER];
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      hold_r       <= 1'b0;
-      hold_grant_r <= '0;
-    end else begin
-      hold_r       <= o_rsp_valid && !i_rsp_ready;
-      hold_grant_r <= rsp_grant;
-    end
+    if (!i_rst_n) spare_valid_r <= 1'b0;
+    else if (spare_valid_r) spare_valid_r <= !i_rsp_ready;
+    else spare_valid_r <= rsp_take && !i_rsp_ready;
   end
 
-  assign o_busy = at_once_valid || answer_valid_r || (flag_r != '0);
+  always_ff @(posedge i_clk) begin
+    if (!spare_valid_r) spare_r <= rsp_pick;
+  end
+
+  assign o_rsp_valid   = spare_valid_r || (rsp_req != '0);
+  assign o_rsp         = spare_valid_r ? spare_r : rsp_pick;
+
+  assign at_once_taken = rsp_take && rsp_grant[SRC_AT_ONCE];
+  assign o_link_taken  = rsp_take && rsp_grant[SRC_LINK];
+  assign answer_taken  = rsp_take && rsp_grant[SRC_ANSWER];
+
+  assign o_busy = at_once_valid || answer_valid_r || (flag_r != '0) || spare_valid_r;
 
   // assertions
   property p_set_once;
@@ -178,7 +183,7 @@ module dcb_out_tracker_answer
   property p_one_source;
     @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
         rsp_grant
-    ) && (o_rsp_valid == (rsp_grant != '0));
+    ) && ((rsp_req != '0) == (rsp_grant != '0));
   endproperty
 
   property p_rsp_stable;
@@ -188,7 +193,7 @@ module dcb_out_tracker_answer
   endproperty
 
   property p_grant_index;
-    @(posedge i_clk) disable iff (!i_rst_n) (rsp_arb_grant != '0) |-> rsp_arb_grant[rsp_arb_idx];
+    @(posedge i_clk) disable iff (!i_rst_n) (rsp_grant != '0) |-> rsp_grant[rsp_arb_idx];
   endproperty
 
   a_set_once :

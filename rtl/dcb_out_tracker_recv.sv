@@ -100,9 +100,7 @@ module dcb_out_tracker_recv
   logic [NUM_STATES-1:0] ldat_accept;
   logic ldat_check_take;
   err_cause_e ldat_cause;
-  logic dat_valid_r;
-  fab_dat_t dat_r;
-  logic [IDX_W-1:0] dat_idx_r;
+  logic dat_valid;
   logic dat_taken;
   logic ack_next_valid;
   logic [ACK_IDX_W-1:0] ack_next_idx;
@@ -230,8 +228,10 @@ module dcb_out_tracker_recv
   assign o_link_rsp_idx   = link_rsp_idx_r;
 
   // link read data
-  assign dat_taken        = dat_valid_r && i_dat_ready;
-  assign ldat_advance     = (!dat_valid_r || dat_taken) && ack_next_valid;
+  logic dat_room;
+
+  assign dat_taken        = dat_valid && i_dat_ready;
+  assign ldat_advance     = dat_room && ack_next_valid;
   assign ldat_fire        = ldat_valid && ldat_advance;
   assign ldat_idx         = IDX_W'(ldat.hdr.tag);
   assign ldat_take        = ldat_fire && ldat_check_take;
@@ -275,43 +275,78 @@ module dcb_out_tracker_recv
           flit_num: ldat.flit_num
       };
 
-  // read data to the local requester, renamed to its CompAck-table entry
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      dat_valid_r <= 1'b0;
-    end else if (!dat_valid_r || dat_taken) begin
-      dat_valid_r <= ldat_take;
-    end
+  // Read data to the local requester, renamed to its CompAck-table entry. The
+  // output register has a spare, so link data advances on a registered room and
+  // the fabric's ready reaches only the two registers. Both hold entries in
+  // delivery, and the one at the output frees when the fabric takes it.
+  typedef struct packed {
+    fab_dat_t         dat;
+    logic [IDX_W-1:0] idx;
+  } dat_slot_t;
+
+  dat_slot_t dat_in;
+  dat_slot_t dat_out;
+  logic      dat_spare_valid;
+  dat_slot_t dat_spare;
+
+  always_comb begin
+    dat_in.dat.opcode = ldat.hdr.opcode;
+    dat_in.dat.id     = i_requester[ldat_idx];
+    dat_in.dat.idx    = bridge_id(BID_ACK, BID_ENTRY_W'(ack_next_idx));
+    dat_in.dat.poison = ldat.hdr.poison;
+    dat_in.dat.data   = ldat.data;
+    dat_in.idx        = ldat_idx;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (ldat_take) begin
-      dat_r.opcode <= ldat.hdr.opcode;
-      dat_r.id     <= i_requester[ldat_idx];
-      dat_r.idx    <= bridge_id(BID_ACK, BID_ENTRY_W'(ack_next_idx));
-      dat_r.poison <= ldat.hdr.poison;
-      dat_r.data   <= ldat.data;
-      dat_idx_r    <= ldat_idx;
-    end
-  end
+  dcb_skid_spare #(
+      .WIDTH($bits(dat_slot_t))
+  ) u_dat_out (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (ldat_take),
+      .o_ready      (dat_room),
+      .i_data       (dat_in),
+      .o_valid      (dat_valid),
+      .i_ready      (i_dat_ready),
+      .o_data       (dat_out),
+      .o_spare_valid(dat_spare_valid),
+      .o_spare_data (dat_spare)
+  );
 
-  assign o_dat_valid = dat_valid_r;
-  assign o_dat       = dat_r;
+  assign o_dat_valid = dat_valid;
+  assign o_dat       = dat_out.dat;
   assign o_dat_taken = dat_taken;
-  assign o_dat_idx   = dat_idx_r;
+  assign o_dat_idx   = dat_out.idx;
 
-  // CompAck table
+  // CompAck table, freed from a register of the local CompAck so that the fabric
+  // input reaches no table state in its own cycle
+  logic ack_valid_r;
+  fab_rsp_op_e ack_op_r;
+  fab_id_t ack_id_r;
   logic ack_entry_ok;
   logic ack_free;
   logic [ACK_IDX_W-1:0] ack_idx;
 
   assign o_ack_ready = i_rst_n;
-  assign ack_idx = ACK_IDX_W'(i_ack.id[BID_ENTRY_W-1:0]);
-  assign ack_entry_ok = (i_ack.opcode == FRSP_COMP_ACK)
-                        && (i_ack.id[FAB_ID_W-1-:2] == BID_ACK)
-                        && (32'(i_ack.id[BID_ENTRY_W-1:0]) < COMPACK_DEPTH)
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) ack_valid_r <= 1'b0;
+    else ack_valid_r <= i_ack_valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_ack_valid) begin
+      ack_op_r <= i_ack.opcode;
+      ack_id_r <= i_ack.id;
+    end
+  end
+
+  assign ack_idx = ACK_IDX_W'(ack_id_r[BID_ENTRY_W-1:0]);
+  assign ack_entry_ok = (ack_op_r == FRSP_COMP_ACK)
+                        && (ack_id_r[FAB_ID_W-1-:2] == BID_ACK)
+                        && (32'(ack_id_r[BID_ENTRY_W-1:0]) < COMPACK_DEPTH)
                         && o_ack_live[ack_idx];
-  assign ack_free = i_ack_valid && o_ack_ready && ack_entry_ok;
+  assign ack_free = ack_valid_r && ack_entry_ok;
 
   dcb_out_tracker_ack #(
       .DEPTH(COMPACK_DEPTH)
@@ -332,7 +367,7 @@ module dcb_out_tracker_recv
   assign o_ack_free_valid = ack_free;
   assign o_ack_free_entry = ack_idx;
 
-  assign o_busy = link_rsp_valid_r || dat_valid_r;
+  assign o_busy = link_rsp_valid_r || dat_valid;
 
   // assertions
   property p_lrsp_routed;
@@ -344,15 +379,18 @@ module dcb_out_tracker_recv
   endproperty
 
   property p_ack_expected;
-    @(posedge i_clk) disable iff (!i_rst_n) i_ack_valid |-> ack_entry_ok;
+    @(posedge i_clk) disable iff (!i_rst_n) ack_valid_r |-> ack_entry_ok;
   endproperty
 
   property p_deliver_state;
-    @(posedge i_clk) disable iff (!i_rst_n) dat_valid_r |-> i_state[dat_idx_r] == ENT_DELIVER;
+    @(posedge i_clk) disable iff (!i_rst_n) (!dat_valid || (i_state[dat_out.idx] == ENT_DELIVER))
+        && (!dat_spare_valid || (i_state[dat_spare.idx] == ENT_DELIVER));
   endproperty
 
   property p_ack_outstanding;
-    @(posedge i_clk) disable iff (!i_rst_n) dat_valid_r |-> o_ack_live[dat_r.idx[ACK_IDX_W-1:0]];
+    @(posedge i_clk) disable iff (!i_rst_n)
+        (!dat_valid || o_ack_live[dat_out.dat.idx[ACK_IDX_W-1:0]])
+        && (!dat_spare_valid || o_ack_live[dat_spare.dat.idx[ACK_IDX_W-1:0]]);
   endproperty
 
   property p_dat_stable;

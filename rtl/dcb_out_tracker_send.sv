@@ -22,10 +22,20 @@ module dcb_out_tracker_send
     input  gen_t                          i_cancel_gen,
     input  logic [DEPTH-1:0][NUM_GEN-1:0] i_stale,
 
-    // REQ messages to link transmit
+    // REQ messages to link transmit, and whether the message at the output is
+    // withdrawn: a request whose generation is marked stale, or a Cancel whose
+    // mark has cleared
     output logic     o_tx_req_valid,
     input  logic     i_tx_req_ready,
     output msg_hdr_t o_tx_req,
+    output logic     o_tx_req_dead,
+
+    // every change to the stale marks in the previous cycle
+    input tag_event_t i_stale_set,
+    input tag_event_t i_stale_clear_rsp,
+    input tag_event_t i_stale_clear_dat,
+    input tag_event_t i_stale_clear_withdrawn,
+    input logic       i_stale_clear_all,
 
     // local write data or its cancel, taken and dropped during a drain; its
     // idx carries nothing here
@@ -38,8 +48,8 @@ module dcb_out_tracker_send
     input  logic     [DEPTH-1:0][GEN_W-1:0] i_gen,
     input  logic                            i_drain,
     output logic                            o_wdat_expected,
+    output logic                            o_wdat_fire,
     output logic                            o_wdat_forward,
-    output logic                            o_wdat_drop,
     output logic     [IDX_W-1:0]            o_wdat_idx,
 
     // WriteData lines to link transmit
@@ -58,7 +68,7 @@ module dcb_out_tracker_send
   logic                 cancel_load;
   logic                 cancel_done;
 
-  // REQ send register with a spare, so its ready is a register
+  // REQ send register
   logic                 req_ready;
   logic                 req_valid;
   msg_hdr_t             req;
@@ -110,18 +120,73 @@ module dcb_out_tracker_send
     end
   end
 
-  dcb_skid #(
-      .WIDTH($bits(msg_hdr_t))
-  ) u_req_out (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(req_valid),
-      .o_ready(req_ready),
-      .i_data (req),
-      .o_valid(o_tx_req_valid),
-      .i_ready(i_tx_req_ready),
-      .o_data (o_tx_req)
-  );
+  // The send register has a spare, so its ready is a register. Each slot keeps
+  // the stale mark that its tag and generation had in the previous cycle, and
+  // the changes of that cycle, which arrive registered, bring it up to date. The
+  // withdrawn bit is thus formed from registers alone, with no lookup in the
+  // stale masks. A request enters with its fresh generation unmarked, and a
+  // Cancel only while its mark is set.
+  function automatic logic hits(tag_event_t event_in, ltag_t tag, gen_t gen);
+    return event_in.valid && (event_in.tag == tag) && (event_in.gen == gen);
+  endfunction
+
+  function automatic logic stale_now(ltag_t tag, gen_t gen, logic stale_before);
+    logic cleared;
+    cleared = i_stale_clear_all || hits(i_stale_clear_rsp, tag, gen)
+              || hits(i_stale_clear_dat, tag, gen) || hits(i_stale_clear_withdrawn, tag, gen);
+    return !cleared && (stale_before || hits(i_stale_set, tag, gen));
+  endfunction
+
+  logic     main_valid_r;
+  msg_hdr_t main_r;
+  logic     main_stale_r;
+  logic     spare_valid_r;
+  msg_hdr_t spare_r;
+  logic     spare_stale_r;
+  logic     main_free;
+  logic     req_fire;
+  logic     main_stale;
+  logic     spare_stale;
+
+  assign req_ready   = i_rst_n && !spare_valid_r;
+  assign req_fire    = req_valid && req_ready;
+  assign main_free   = !main_valid_r || i_tx_req_ready;
+  assign main_stale  = stale_now(main_r.tag, main_r.gen, main_stale_r);
+  assign spare_stale = stale_now(spare_r.tag, spare_r.gen, spare_stale_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      main_valid_r  <= 1'b0;
+      spare_valid_r <= 1'b0;
+    end else if (main_free) begin
+      main_valid_r  <= spare_valid_r || req_fire;
+      spare_valid_r <= 1'b0;
+    end else if (req_fire) begin
+      spare_valid_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!main_free) begin
+      main_stale_r <= main_stale;
+    end else if (spare_valid_r) begin
+      main_r       <= spare_r;
+      main_stale_r <= spare_stale;
+    end else begin
+      main_r       <= req;
+      main_stale_r <= cancel_load;
+    end
+    if (!main_free && req_fire) begin
+      spare_r       <= req;
+      spare_stale_r <= cancel_load;
+    end else begin
+      spare_stale_r <= spare_stale;
+    end
+  end
+
+  assign o_tx_req_valid = main_valid_r;
+  assign o_tx_req       = main_r;
+  assign o_tx_req_dead  = (main_r.opcode == LOP_CANCEL) ? !main_stale : main_stale;
 
   // write data for an entry given CompDBID
   logic                wdat_ready;
@@ -130,14 +195,18 @@ module dcb_out_tracker_send
   logic    [IDX_W-1:0] wdat_idx;
   tx_dat_t             wdat_line;
 
+  // The entry table checks its own entry for the data, so the fire it sees
+  // leaves out the search of the entries that await data.
+  logic wdat_id_ok;
+
   assign wdat_idx = IDX_W'(i_wdat.id[BID_ENTRY_W-1:0]);
-  assign o_wdat_expected = (i_wdat.id[FAB_ID_W-1-:2] == BID_OUT)
-                           && (32'(i_wdat.id[BID_ENTRY_W-1:0]) < DEPTH)
-                           && i_wdat_due[wdat_idx];
+  assign wdat_id_ok = (i_wdat.id[FAB_ID_W-1-:2] == BID_OUT)
+                      && (32'(i_wdat.id[BID_ENTRY_W-1:0]) < DEPTH);
+  assign o_wdat_expected = wdat_id_ok && i_wdat_due[wdat_idx];
+  assign o_wdat_fire = wdat_fire && wdat_id_ok;
   assign o_wdat_ready = wdat_ready;
   assign wdat_fire = i_wdat_valid && wdat_ready;
   assign o_wdat_forward = wdat_fire && o_wdat_expected && !i_drain;
-  assign o_wdat_drop = wdat_fire && o_wdat_expected && i_drain;
   assign o_wdat_idx = wdat_idx;
   assign wdat_cancel = i_wdat.opcode == DAT_WRITE_DATA_CANCEL;
 
@@ -175,6 +244,15 @@ module dcb_out_tracker_send
     @(posedge i_clk) disable iff (!i_rst_n) i_look_send |-> req_ready;
   endproperty
 
+  property p_spare_stalled;
+    @(posedge i_clk) disable iff (!i_rst_n) spare_valid_r |-> main_valid_r;
+  endproperty
+
+  property p_main_stale;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        main_valid_r |-> main_stale == i_stale[IDX_W'(main_r.tag)][main_r.gen];
+  endproperty
+
   property p_tx_req_stable;
     @(posedge i_clk) disable iff (!i_rst_n) o_tx_req_valid && !i_tx_req_ready |=> o_tx_req_valid
         && $stable(
@@ -193,6 +271,10 @@ module dcb_out_tracker_send
   assert property (p_send_apart);
   a_send_room :
   assert property (p_send_room);
+  a_spare_stalled :
+  assert property (p_spare_stalled);
+  a_main_stale :
+  assert property (p_main_stale);
   a_tx_req_stable :
   assert property (p_tx_req_stable);
   a_tx_dat_stable :

@@ -24,7 +24,7 @@ module dcb_out_tracker_table
     input fab_req_t             i_req,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                 i_look_proceed,
-    input logic                 i_look_park,
+    input logic                 i_link_up,
     input logic     [IDX_W-1:0] i_look_idx,
     input logic                 i_park_send,
     input logic     [IDX_W-1:0] i_park_idx,
@@ -54,8 +54,7 @@ module dcb_out_tracker_table
     input  logic                     i_answer_taken,
     input  logic [        IDX_W-1:0] i_answer_idx,
     input  logic                     i_answer_done,
-    input  logic                     i_wdat_forward,
-    input  logic                     i_wdat_drop,
+    input  logic                     i_wdat_fire,
     input  logic [        IDX_W-1:0] i_wdat_idx,
     input  logic                     i_sent_free,
     input  logic [        IDX_W-1:0] i_sent_idx,
@@ -204,8 +203,8 @@ module dcb_out_tracker_table
       alloc_hit[e] = i_alloc_fire && (i_next_idx == IDX_W'(e));
       alloc_taken[e] = alloc_hit[e] && i_req_taken && (i_req.opcode == FREQ_WRITE_BACK);
       look_proceed_hit[e] = i_look_proceed && (i_look_idx == IDX_W'(e));
-      look_send_hit[e] = look_proceed_hit[e] && (state_r[e] == ENT_WAIT) && !i_look_park;
-      look_park_hit[e] = look_proceed_hit[e] && (state_r[e] == ENT_WAIT) && i_look_park;
+      look_send_hit[e] = look_proceed_hit[e] && (state_r[e] == ENT_WAIT) && i_link_up;
+      look_park_hit[e] = look_proceed_hit[e] && (state_r[e] == ENT_WAIT) && !i_link_up;
       park_send_hit[e] = i_park_send && (i_park_idx == IDX_W'(e));
       parked[e] = (state_r[e] == ENT_PARKED) || look_park_hit[e];
       lrsp_hit[e] = i_lrsp_take && (i_lrsp_idx == IDX_W'(e));
@@ -213,7 +212,7 @@ module dcb_out_tracker_table
       ldat_hit[e] = i_ldat_take && (i_ldat_idx == IDX_W'(e));
       ldat_clear_hit[e] = i_ldat_fire && i_ldat_clear_stale && (i_ldat_idx == IDX_W'(e));
       dat_hit[e] = i_dat_taken && (i_dat_idx == IDX_W'(e));
-      wdat_hit[e] = i_wdat_idx == IDX_W'(e);
+      wdat_hit[e] = i_wdat_fire && (i_wdat_idx == IDX_W'(e)) && (state_r[e] == ENT_WRITE_DATA);
       sent_hit[e] = i_sent_free && (i_sent_idx == IDX_W'(e));
       answer_hit[e] = i_answer_done && (i_answer_idx == IDX_W'(e));
 
@@ -346,11 +345,33 @@ module dcb_out_tracker_table
       end
       if (ldat_hit[e]) state_done[e] = ENT_DELIVER;
       if (dat_hit[e]) state_done[e] = ENT_FREE;
-      if (i_wdat_forward && wdat_hit[e]) state_done[e] = ENT_WRITE_SEND;
-      if (i_wdat_drop && wdat_hit[e]) state_done[e] = ENT_FREE;
+      if (wdat_hit[e]) state_done[e] = i_drain ? ENT_FREE : ENT_WRITE_SEND;
       if (sent_hit[e]) state_done[e] = ENT_FREE;
       if (answer_hit[e]) state_done[e] = ENT_FREE;
       if (state_r[e] == ENT_DROP) state_done[e] = ENT_FREE;
+    end
+  end
+
+  // Owed answers are decided from the state before this cycle's updates. Only an
+  // allocation, a far response and read data move an entry into or out of the
+  // states a drain answers, and a lookup result or a local answer never does, so
+  // the flags need not wait for the whole next state.
+  logic [TRACKER_DEPTH-1:0] open_r;
+  logic [TRACKER_DEPTH-1:0] open_next;
+  logic [TRACKER_DEPTH-1:0] drain_set;
+
+  always_comb begin
+    for (int e = 0; e < TRACKER_DEPTH; e++) begin
+      open_r[e] = (state_r[e] == ENT_WAIT) || (state_r[e] == ENT_READ) || (state_r[e] == ENT_WRITE)
+                  || (state_r[e] == ENT_PARKED);
+      open_next[e] = alloc_hit[e]
+                     || (open_r[e] && !(lrsp_hit[e] && !i_lrsp_cancel_ack) && !ldat_hit[e]);
+      drain_set[e] = i_drain && open_next[e] && !expire_hit[e] && !taken[e];
+      answer_set[e] = expire_hit[e] || taken[e] || drain_set[e];
+      // an entry allocated in this cycle has its opcode only at the request
+      answer_comp[e] = taken[e] || (drain_set[e] && (alloc_hit[e]
+                                                     ? (i_req.opcode == FREQ_WRITE_BACK)
+                                                     : (op_r[e] == FREQ_WRITE_BACK)));
     end
   end
 
@@ -361,8 +382,6 @@ module dcb_out_tracker_table
       gen_nxt[e]     = gen_r[e];
       stale_nxt[e]   = stale_r[e];
       arrived_nxt[e] = arrived_r[e] || mark_hit[e];
-      answer_set[e]  = 1'b0;
-      answer_comp[e] = 1'b0;
 
       if (alloc_hit[e]) begin
         state_nxt[e]   = ENT_WAIT;
@@ -380,24 +399,14 @@ module dcb_out_tracker_table
 
       // a parked entry has left its lookup, so it answers without waiting there
       if (expire_hit[e]) begin
-        answer_set[e] = 1'b1;
-        state_nxt[e]  = (expire_sent[e] || parked[e]) ? ENT_ANSWER : ENT_WAIT_ANSWERED;
+        state_nxt[e] = (expire_sent[e] || parked[e]) ? ENT_ANSWER : ENT_WAIT_ANSWERED;
         if (expire_sent[e]) stale_nxt[e][i_expire_gen] = 1'b1;
       end
-      if (taken[e]) begin
-        answer_set[e]  = 1'b1;
-        answer_comp[e] = 1'b1;
-        state_nxt[e]   = parked[e] ? ENT_ANSWER : ENT_WAIT_ANSWERED;
-      end
+      if (taken[e]) state_nxt[e] = parked[e] ? ENT_ANSWER : ENT_WAIT_ANSWERED;
 
       // drain: reads answer ErrResp, WriteBacks without CompDBID answer Comp
-      if (i_drain && ((state_nxt[e] == ENT_WAIT) || (state_nxt[e] == ENT_READ)
-                      || (state_nxt[e] == ENT_WRITE) || (state_nxt[e] == ENT_PARKED))) begin
-        answer_set[e]  = 1'b1;
-        // an entry allocated in this cycle has its opcode only at the request
-        answer_comp[e] = alloc_hit[e] ? (i_req.opcode == FREQ_WRITE_BACK)
-                                      : (op_r[e] == FREQ_WRITE_BACK);
-        state_nxt[e]   = (state_nxt[e] == ENT_WAIT) ? ENT_WAIT_ANSWERED : ENT_ANSWER;
+      if (drain_set[e]) begin
+        state_nxt[e] = (state_nxt[e] == ENT_WAIT) ? ENT_WAIT_ANSWERED : ENT_ANSWER;
       end
 
       if (lrsp_clear_hit[e]) stale_nxt[e][i_lrsp_gen] = 1'b0;
@@ -525,7 +534,7 @@ module dcb_out_tracker_table
     for (int e = 0; e < TRACKER_DEPTH; e++) begin
       free_count[e] = 3'(lrsp_hit[e] && (i_lrsp_opcode != LOP_COMP_DBID)
                          && (i_lrsp_opcode != LOP_CANCEL_ACK))
-                      + 3'(dat_hit[e]) + 3'(i_wdat_drop && wdat_hit[e]) + 3'(sent_hit[e])
+                      + 3'(dat_hit[e]) + 3'(i_drain && wdat_hit[e]) + 3'(sent_hit[e])
                       + 3'(answer_hit[e]) + 3'(state_r[e] == ENT_DROP);
     end
   end
