@@ -529,6 +529,10 @@ The fabric response output takes an owed answer (after a timeout, a drain or
 a taken WriteBack) whenever one is ready, and otherwise alternates between
 link responses and at-once answers. A drain owes an answer to every entry in
 one cycle, and the timeout bound holds only when these leave one per cycle.
+The owed-answer flags are set from the entry's state before the cycle's
+updates. Only an allocation, a far response and read data move an entry into
+or out of the states that a drain answers, so the flags do not wait for a
+lookup result or a local answer to settle the next state.
 
 The outbound tracker puts a register on its own side of every handshake.
 The request input, the link response and data inputs, the REQ and WriteData
@@ -537,11 +541,25 @@ by another unit is a register. A CancelAck waits while the data
 skid holds a message in its spare as well as one at its output, because both
 arrived before it. A Cancel is taken into a register before it meets the REQ
 output, and it is dropped there when its stale mark has cleared in the
-meantime. The REQ output carries the withdrawn bit for the send queue,
-formed from the stale mask and the message at the output. The events for containment (timer start and stop, stale set and
+meantime. The events for containment (timer start and stop, stale set and
 clear, WriteBack lost) leave from registers, one cycle after the update that
 caused them. A stale set in the cycle of the drain's clear is dropped, as it
 is in the entry table.
+
+The REQ send register and its spare each keep the stale mark of the tag and
+generation they hold, and the REQ output carries the withdrawn bit for the
+send queue from a register. The marks follow the same set and clear events as
+the entry table, so no message is looked up in the stale masks. A request
+enters with its fresh generation unmarked, and a Cancel enters only while its
+mark is set.
+
+The read data output register also has a spare, so link data advances on a
+registered room and the fabric's ready reaches only the two registers. Both
+hold entries in delivery, and the entry at the output frees when the fabric
+takes its data. The local CompAck and the data-flit-sent report are
+registered on entry and act one cycle later, because their senders drive
+them from logic. Write data is checked against the entry that it names by
+that entry alone, without a search of the entries that await data.
 
 The lookup request to port A is formed from registers of the tracker alone:
 the request register, the offer register, and copies of containment's hold and
@@ -562,7 +580,9 @@ generation or state does not match, and an entry allocated in the previous
 cycle ignores every expiry, because a reallocation can reuse the generation
 of an entry whose timer was never stopped. The inbound tracker's expiry input
 is gated the same way in ``dcb_trackers`` with that tracker's registered timer
-start.
+start. The inbound tracker then registers the expiry once more, and an entry
+whose timer start leaves in the cycle of that register ignores it, because
+the entry was not yet waiting when the expiry was sent.
 
 Each request register counts the ticks seen since its request was accepted,
 from the cycle after acceptance, and marks the request expired at the
@@ -652,11 +672,19 @@ are compared with the filter's stage 1 set and registered, so they reach the
 filter with stage 2. During the drain a read whose data flit was reported
 sent before the drain drops its pin once it waits for its CompAck, so the
 sweep writes its line poisoned. A sent report counts as before the drain
-unless the drain has been on for four cycles, which covers the transmitter's
-own drain register and the report's path, and in those cycles a read still
-sending its data drops its pin as well. A read that ends in the drain
+unless the drain has been on for five cycles, which covers the transmitter's
+own drain register, the report's path and its input register here, and in
+those cycles a read still sending its data drops its pin as well. A read that ends in the drain
 without such a report, or after a Cancel, moves to the removal of its line
 instead of freeing.
+
+Pins and held marks clear from the registered free state, a cycle after the
+entry frees. A free entry reads neither, and its way stays pinned for that
+cycle only. A filter result is taken for the entry it names without a search
+of the waiting entries, because the filter answers only entries that wait for
+it, and a removal told to retry returns to its own state by that entry's own
+update. The hold for quiesce is registered in the allocation, as in the
+outbound tracker.
 
 The readies of home answers and far write data are judged a cycle ahead.
 Far write data is registered on entry, and its reverse-map lookup and entry

@@ -248,6 +248,7 @@ module dcb_in_tracker
   logic                             flt_load;
   logic         [      ENTRY_W-1:0] flt_idx;
   logic                             fres_valid;
+  logic                             fres_take;
   logic         [      ENTRY_W-1:0] fres_idx;
   far_outcome_e                     fres_outcome;
   entry_state_e                     fres_next;
@@ -279,9 +280,9 @@ module dcb_in_tracker
   end
 
   // Read data reported sent before the drain reached the transmitter has left on the link.
-  // The drain is taken as old only after four cycles, to cover the transmitter's own
-  // register and the sent report's path.
-  logic [              3:0] drain_age_r;
+  // The drain is taken as old only after five cycles, to cover the transmitter's own
+  // register and the sent report's path with its input register.
+  logic [              4:0] drain_age_r;
   logic                     drain_old;
   logic [TRACKER_DEPTH-1:0] data_left_r;
   logic [TRACKER_DEPTH-1:0] unpin_vec;
@@ -309,7 +310,7 @@ module dcb_in_tracker
       .i_op            (flt_op_vec),
       .i_waiting       (flt_wait_vec),
       .i_snooping      (snoop_wait_vec),
-      .i_freeing       (freeing_vec),
+      .i_free          (free_vec),
       .i_unpin         (unpin_vec),
       .i_freed_any     (freed_any),
       .o_line_rd_entry (o_line_rd_entry[0]),
@@ -328,6 +329,7 @@ module dcb_in_tracker
       .o_load          (flt_load),
       .o_load_idx      (flt_idx),
       .o_res_valid     (fres_valid),
+      .o_res_take      (fres_take),
       .o_res_idx       (fres_idx),
       .o_res_outcome   (fres_outcome),
       .o_go_take       (go_take),
@@ -346,7 +348,7 @@ module dcb_in_tracker
       FRES_SNOOP: fres_next = ST_SNOOP_WAIT;
       FRES_NOT_E: fres_next = ST_STALE_COMP;
       FRES_REMOVED: fres_next = ST_FREE;
-      default: fres_next = (state_r[fres_idx] == ST_REMOVE_WAIT) ? ST_REMOVE : ST_RETRY;
+      default: fres_next = ST_RETRY;
     endcase
   end
 
@@ -439,7 +441,7 @@ module dcb_in_tracker
       drain_age_r <= '0;
       data_left_r <= '0;
     end else begin
-      drain_age_r <= {drain_age_r[2:0], i_drain};
+      drain_age_r <= {drain_age_r[3:0], i_drain};
       for (int e = 0; e < TRACKER_DEPTH; e++) begin
         if (alloc_valid && (free_idx == ENTRY_W'(e))) data_left_r[e] <= 1'b0;
         else if (sent_upd && (sent_idx == ENTRY_W'(e)) && !drain_old) data_left_r[e] <= 1'b1;
@@ -448,6 +450,23 @@ module dcb_in_tracker
   end
 
   assign hrsp_end = hrsp_upd && ((hrsp_next == ST_FREE) || (hrsp_next == ST_REMOVE));
+
+  // Expiries are registered at the port, because containment drives them from
+  // logic. An entry whose wait started in the port cycle ignores the expiry.
+  logic               expire_valid_r;
+  logic [ENTRY_W-1:0] expire_idx_r;
+  logic               expire_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) expire_valid_r <= 1'b0;
+    else expire_valid_r <= i_expire_valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_expire_valid) expire_idx_r <= i_expire_idx;
+  end
+
+  assign expire_valid = expire_valid_r && !(o_start_valid && (o_start_idx == expire_idx_r));
 
   // far write data, cancel work and link responses
   logic                       ldat_upd;
@@ -498,8 +517,8 @@ module dcb_in_tracker
       .o_svc_idx     (svc_idx),
       .o_svc_next    (svc_next),
       .o_svc_clear   (svc_clear),
-      .i_expire_valid(i_expire_valid),
-      .i_expire_idx  (i_expire_idx),
+      .i_expire_valid(expire_valid),
+      .i_expire_idx  (expire_idx_r),
       .o_expire_upd  (expire_upd),
       .i_hrsp_push   (hrsp_push),
       .i_hrsp_msg    (hrsp_msg),
@@ -548,7 +567,7 @@ module dcb_in_tracker
       .i_issue_far          (issue_far),
       .i_flt_load           (flt_load),
       .i_flt_idx            (flt_idx),
-      .i_fres_valid         (fres_valid),
+      .i_fres_valid         (fres_take),
       .i_fres_idx           (fres_idx),
       .i_fres_next          (fres_next),
       .i_go_take            (go_take),
@@ -591,7 +610,7 @@ module dcb_in_tracker
       .i_svc_next           (svc_end_next),
       .i_svc_clear          (svc_clear),
       .i_expire_upd         (expire_upd),
-      .i_expire_idx         (i_expire_idx),
+      .i_expire_idx         (expire_idx_r),
       .i_write_idle         (write_idle),
       .o_clear_valid        (clear_valid),
       .o_clear_entry        (clear_entry),
@@ -635,8 +654,8 @@ module dcb_in_tracker
           cause: ERR_TIMEOUT,
           cls: CLS_RSP,
           opcode: LOP_COMP_DBID,
-          tag: tag_r[i_expire_idx],
-          gen: gen_r[i_expire_idx],
+          tag: tag_r[expire_idx_r],
+          gen: gen_r[expire_idx_r],
           flit_num: '0
       };
 
@@ -678,6 +697,10 @@ module dcb_in_tracker
     ) == (i_look_res_kind == LOOK_FAR_SNP)) && (i_look_res_outcome != OUTCOME_JOIN);
   endproperty
 
+  property p_result_waited;
+    @(posedge i_clk) disable iff (!i_rst_n) fres_take |-> fres_valid;
+  endproperty
+
   property p_req_issue;
     @(posedge i_clk) disable iff (!i_rst_n) req_issue |-> (state_r[req_issue_idx] == ST_ISSUE);
   endproperty
@@ -688,6 +711,8 @@ module dcb_in_tracker
   assert property (p_issue_in_lookup);
   a_result_kind :
   assert property (p_result_kind);
+  a_result_waited :
+  assert property (p_result_waited);
   a_req_issue :
   assert property (p_req_issue);
 

@@ -230,6 +230,15 @@ module dcb_in_tracker_alloc
   logic     fsnp_empty;
   fab_snp_t fsnp_push_data;
 
+  // The quiesce hold is registered here, as in the outbound tracker, because
+  // containment drives it to both trackers. Containment allows for the cycle.
+  logic hold_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) hold_r <= 1'b0;
+    else hold_r <= i_hold;
+  end
+
   // request head
   logic     req_is_alloc;
   logic     req_is_cancel;
@@ -243,7 +252,7 @@ module dcb_in_tracker_alloc
   assign req_is_cancel = req_hdr.opcode == LOP_CANCEL;
   assign req_same = rmap_live[0] && (rmap_gen[0] == req_hdr.gen);
   assign req_other = rmap_live[0] && (rmap_gen[0] != req_hdr.gen);
-  assign req_room = i_free_valid && (i_free_count > COUNT_W'(SNOOP_FLOOR)) && look_room && !i_hold;
+  assign req_room = i_free_valid && (i_free_count > COUNT_W'(SNOOP_FLOOR)) && look_room && !hold_r;
 
   // a tag live under another generation waits for that transaction to end
   always_comb begin

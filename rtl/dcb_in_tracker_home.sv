@@ -243,17 +243,29 @@ module dcb_in_tracker_home
 
   assign o_tx_dat_valid = !dat_empty;
 
-  // data flits sent
+  // Data flits sent. The report is registered first, because link transmit
+  // drives it from logic.
+  logic        sent_valid_r;
+  handle_t     sent_handle_r;
   logic        sent_in_range;
   entry_kind_e sent_kind;
   logic        sent_cancel;
   logic        sent_read;
 
-  assign sent_in_range = 32'(i_sent.handle) < TRACKER_DEPTH;
-  assign o_sent_idx    = ENTRY_W'(i_sent.handle);
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) sent_valid_r <= 1'b0;
+    else sent_valid_r <= i_sent_valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_sent_valid) sent_handle_r <= i_sent.handle;
+  end
+
+  assign sent_in_range = 32'(sent_handle_r) < TRACKER_DEPTH;
+  assign o_sent_idx    = ENTRY_W'(sent_handle_r);
   assign sent_kind     = i_kind[o_sent_idx];
   assign sent_cancel   = i_cancel[o_sent_idx];
-  assign o_sent_upd    = i_sent_valid && sent_in_range && (i_state[o_sent_idx] == ST_SENDING);
+  assign o_sent_upd    = sent_valid_r && sent_in_range && (i_state[o_sent_idx] == ST_SENDING);
   assign sent_read     = kind_read(sent_kind);
   assign o_sent_clear  = o_sent_upd && !sent_cancel && i_mapped[o_sent_idx];
 
@@ -316,7 +328,7 @@ module dcb_in_tracker_home
 
   // faults seen on the fabric side carry the entry's far tag and no flit number
   assign o_err_valid = {
-    i_sent_valid && !o_sent_upd, hdat_fire && !hdat_take, hrsp_fire && !hrsp_take
+    sent_valid_r && !o_sent_upd, hdat_fire && !hdat_take, hrsp_fire && !hrsp_take
   };
   assign o_err[0] = '{
           cause: answer_cause(hrsp_in_range, hrsp_state),

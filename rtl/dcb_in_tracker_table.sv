@@ -179,7 +179,11 @@ module dcb_in_tracker_table
       if (i_flt_load && (i_flt_idx == ENTRY_W'(e))) begin
         state_done[e] = (state_r[e] == ST_REMOVE) ? ST_REMOVE_WAIT : ST_FILTER_WAIT;
       end
-      if (i_fres_valid && (i_fres_idx == ENTRY_W'(e))) state_done[e] = i_fres_next;
+      // a removal that must retry goes back to its own state
+      if (i_fres_valid && (i_fres_idx == ENTRY_W'(e))) begin
+        state_done[e] = ((i_fres_next == ST_RETRY) && (state_r[e] == ST_REMOVE_WAIT)) ? ST_REMOVE
+                                                                                     : i_fres_next;
+      end
       if (i_go_take && (i_go_idx == ENTRY_W'(e))) state_done[e] = ST_ISSUE;
       if (i_req_issue && (i_req_issue_idx == ENTRY_W'(e))) state_done[e] = ST_LOCAL;
     end
