@@ -684,7 +684,8 @@ cycle only. A filter result is taken for the entry it names without a search
 of the waiting entries, because the filter answers only entries that wait for
 it, and a removal told to retry returns to its own state by that entry's own
 update. The hold for quiesce is registered in the allocation, as in the
-outbound tracker.
+outbound tracker. Fault records from the six sources are registered before
+they enter the eight-record queue.
 
 The readies of home answers and far write data are judged a cycle ahead.
 Far write data is registered on entry, and its reverse-map lookup and entry

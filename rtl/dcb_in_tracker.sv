@@ -662,6 +662,20 @@ module dcb_in_tracker
   assign err_push      = {expire_upd, home_err_valid, write_err_valid, alloc_err_valid};
   assign err_push_data = {expire_err, home_err, write_err, alloc_err};
 
+  // Records are registered before their queue, because the slots of six pushes
+  // take most of a cycle after the allocation's judgement.
+  logic     [NUM_ERR_SRC-1:0] err_push_r;
+  err_rec_t [NUM_ERR_SRC-1:0] err_push_data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) err_push_r <= '0;
+    else err_push_r <= err_push;
+  end
+
+  always_ff @(posedge i_clk) begin
+    err_push_data_r <= err_push_data;
+  end
+
   dcb_in_tracker_queue #(
       .DEPTH (ERR_DEPTH),
       .WIDTH ($bits(err_rec_t)),
@@ -669,8 +683,8 @@ module dcb_in_tracker
   ) u_err (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_push     (err_push),
-      .i_push_data(err_push_data),
+      .i_push     (err_push_r),
+      .i_push_data(err_push_data_r),
       .o_drop     (err_drop),
       .i_pop      (!err_empty),
       .o_pop_data (o_err),
