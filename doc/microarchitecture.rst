@@ -680,10 +680,8 @@ instead of freeing.
 
 Pins and held marks clear from the registered free state, a cycle after the
 entry frees. A free entry reads neither, and its way stays pinned for that
-cycle only. A filter result is taken for the entry it names without a search
-of the waiting entries, because the filter answers only entries that wait for
-it, and a removal told to retry returns to its own state by that entry's own
-update. The hold for quiesce is registered in the allocation, as in the
+cycle only. A removal that the filter tells to retry returns to its own state
+by that entry's own update. The hold for quiesce is registered in the allocation, as in the
 outbound tracker. Fault records from the six sources are registered before
 they enter the eight-record queue.
 

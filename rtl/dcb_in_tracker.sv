@@ -248,7 +248,6 @@ module dcb_in_tracker
   logic                             flt_load;
   logic         [      ENTRY_W-1:0] flt_idx;
   logic                             fres_valid;
-  logic                             fres_take;
   logic         [      ENTRY_W-1:0] fres_idx;
   far_outcome_e                     fres_outcome;
   entry_state_e                     fres_next;
@@ -329,7 +328,6 @@ module dcb_in_tracker
       .o_load          (flt_load),
       .o_load_idx      (flt_idx),
       .o_res_valid     (fres_valid),
-      .o_res_take      (fres_take),
       .o_res_idx       (fres_idx),
       .o_res_outcome   (fres_outcome),
       .o_go_take       (go_take),
@@ -567,7 +565,7 @@ module dcb_in_tracker
       .i_issue_far          (issue_far),
       .i_flt_load           (flt_load),
       .i_flt_idx            (flt_idx),
-      .i_fres_valid         (fres_take),
+      .i_fres_valid         (fres_valid),
       .i_fres_idx           (fres_idx),
       .i_fres_next          (fres_next),
       .i_go_take            (go_take),
@@ -711,10 +709,6 @@ module dcb_in_tracker
     ) == (i_look_res_kind == LOOK_FAR_SNP)) && (i_look_res_outcome != OUTCOME_JOIN);
   endproperty
 
-  property p_result_waited;
-    @(posedge i_clk) disable iff (!i_rst_n) fres_take |-> fres_valid;
-  endproperty
-
   property p_req_issue;
     @(posedge i_clk) disable iff (!i_rst_n) req_issue |-> (state_r[req_issue_idx] == ST_ISSUE);
   endproperty
@@ -725,8 +719,6 @@ module dcb_in_tracker
   assert property (p_issue_in_lookup);
   a_result_kind :
   assert property (p_result_kind);
-  a_result_waited :
-  assert property (p_result_waited);
   a_req_issue :
   assert property (p_req_issue);
 

@@ -40,7 +40,6 @@ module dcb_in_tracker_filter
     output logic                             o_load,
     output logic         [      ENTRY_W-1:0] o_load_idx,
     output logic                             o_res_valid,
-    output logic                             o_res_take,
     output logic         [      ENTRY_W-1:0] o_res_idx,
     output far_outcome_e                     o_res_outcome,
     output logic                             o_go_take,
@@ -119,17 +118,13 @@ module dcb_in_tracker_filter
   logic res_issue;
 
   assign o_res_idx = ENTRY_W'(i_far_res.entry);
-  // The filter answers only entries that wait for it, so a result is taken
-  // without a search of the waiting entries. The valid with that check serves
-  // the assertions.
   assign o_res_valid   = i_far_res_valid && (32'(i_far_res.entry) < TRACKER_DEPTH)
                          && i_waiting[o_res_idx];
-  assign o_res_take    = i_far_res_valid && (32'(i_far_res.entry) < TRACKER_DEPTH);
   assign o_res_outcome = i_far_res.outcome;
-  assign res_pin       = o_res_take && ((i_far_res.outcome == FRES_GO)
+  assign res_pin       = o_res_valid && ((i_far_res.outcome == FRES_GO)
                                          || (i_far_res.outcome == FRES_SNOOP)
                                          || (i_far_res.outcome == FRES_HELD_E));
-  assign res_issue     = o_res_take && ((i_far_res.outcome == FRES_GO)
+  assign res_issue     = o_res_valid && ((i_far_res.outcome == FRES_GO)
                                          || (i_far_res.outcome == FRES_HELD_E));
 
   assign o_go_idx = ENTRY_W'(i_go_entry);
@@ -218,7 +213,7 @@ module dcb_in_tracker_filter
       pinned_r <= pinned_r & ~i_free;
       o_held   <= o_held & ~i_free;
       if (res_pin) pinned_r[o_res_idx] <= 1'b1;
-      if (o_res_take && (i_far_res.outcome == FRES_HELD_E)) o_held[o_res_idx] <= 1'b1;
+      if (o_res_valid && (i_far_res.outcome == FRES_HELD_E)) o_held[o_res_idx] <= 1'b1;
     end
   end
 
