@@ -15,7 +15,7 @@ module dcb_in_tracker_filter
     input far_op_e [TRACKER_DEPTH-1:0] i_op,
     input logic    [TRACKER_DEPTH-1:0] i_waiting,
     input logic    [TRACKER_DEPTH-1:0] i_snooping,
-    input logic    [TRACKER_DEPTH-1:0] i_freeing,
+    input logic    [TRACKER_DEPTH-1:0] i_free,
     input logic    [TRACKER_DEPTH-1:0] i_unpin,
     input logic                        i_freed_any,
 
@@ -203,13 +203,15 @@ module dcb_in_tracker_filter
     else o_pin_ways <= pin_ways;
   end
 
+  // Pins and held marks clear from the registered free state, a cycle after the
+  // entry frees. A free entry reads neither, and a way stays pinned for that cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pinned_r <= '0;
       o_held   <= '0;
     end else begin
-      pinned_r <= pinned_r & ~i_freeing;
-      o_held   <= o_held & ~i_freeing;
+      pinned_r <= pinned_r & ~i_free;
+      o_held   <= o_held & ~i_free;
       if (res_pin) pinned_r[o_res_idx] <= 1'b1;
       if (o_res_valid && (i_far_res.outcome == FRES_HELD_E)) o_held[o_res_idx] <= 1'b1;
     end
