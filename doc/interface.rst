@@ -1037,6 +1037,14 @@ cycle after that header flit, and none of them sets a response-arrived mark.
 One wrong beat count is logged, and the header flit is then handled as when
 no data is expected, or dropped whole when it is flagged.
 
+A burst cut short while the poisoned lines of earlier cut bursts are still
+being delivered waits for them, so every line of every cut burst is delivered
+once and in announcement order. A cut burst is held until its own delivery
+ends, which takes one cycle per data message it still expected, and five can
+be held at once. A burst cut short while five are held is not delivered. Its
+data credits are returned at once, and the entries waiting for its lines end
+as under `Timeouts`_.
+
 Any other flit, while data is expected, is the next data flit. It is
 descrambled and its CRC-7 is compared with the check of its compact header.
 On a match the line is delivered with the poison bits of its compact header.

@@ -268,10 +268,15 @@ control word.
 In the classification stage the header test alone decides between header
 and data. The strict test, registered with the other checks, only decides
 whether a header flit keeps a burst going, and a header flit that fails it
-while data is expected starts the flush of the lines still owed. A data line
-that the receiver poisons (flagged flit, check mismatch, or the rest of a
-burst after one) carries a zero flag into the data pool, which clears the
-data at its output as it does for flushed lines. A flagged header flit that
+while data is expected starts the flush of the lines still owed. A burst cut
+while another is being flushed waits behind it in a queue of four, which holds
+the burst's header groups so that its lines can still be named. The data pool
+keeps each cut burst's admitted count and sequence base under a three-bit
+flush id, and the classifier gives it the id of the next flushed line a cycle
+early, so the pool selects the record from registers. A data line that the
+receiver poisons (flagged flit, check mismatch, or the rest of a burst after
+one) carries a zero flag into the data pool, which clears the data at its
+output as it does for flushed lines. A flagged header flit that
 cuts a burst decodes no slot, so its wrong beat count record goes on the
 first slot's record lane beside the flagged-flit record on the flit lane.
 

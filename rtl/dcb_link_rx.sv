@@ -64,6 +64,7 @@ module dcb_link_rx
   localparam int unsigned SUM_W = 5;
   localparam int unsigned KIDX_W = 5;
   localparam int unsigned LINE_IDX_W = 3;
+  localparam int unsigned FLUSH_ID_W = 3;
   localparam int unsigned NUM_HDR_TYPES = NUM_HDR_CLASSES + 1;
   localparam int unsigned HDR_RANK_W = $clog2(NUM_SLOTS + 1);
   localparam int unsigned HDR_REL_W = 3;
@@ -157,6 +158,8 @@ module dcb_link_rx
   logic                                           new_burst;
   flit_num_t                                      hdr_flit_num;
   logic                                           cut;
+  logic                                           cut_queued;
+  logic          [FLUSH_ID_W-1:0]                 cut_id;
   credit_type_e                                   rc_type;
   logic          [RC_COUNT_W-1:0]                 rc_count;
   logic          [ NUM_SLOTS-1:0]                 msg_valid;
@@ -172,6 +175,7 @@ module dcb_link_rx
   line_data_t                                     dline_data;
   logic                                           dline_zero;
   logic                                           fline_valid;
+  logic          [FLUSH_ID_W-1:0]                 flush_id;
   logic          [    KIDX_W-1:0]                 fline_kidx;
   dat_hdr_t                                       fline_hdr;
   flit_num_t                                      fline_flit_num;
@@ -200,6 +204,8 @@ module dcb_link_rx
       .o_new_burst     (new_burst),
       .o_hdr_flit_num  (hdr_flit_num),
       .o_cut           (cut),
+      .o_cut_queued    (cut_queued),
+      .o_cut_id        (cut_id),
       .o_rc_type       (rc_type),
       .o_rc_count      (rc_count),
       .o_msg_valid     (msg_valid),
@@ -215,6 +221,7 @@ module dcb_link_rx
       .o_dline_data    (dline_data),
       .o_dline_zero    (dline_zero),
       .o_fline_valid   (fline_valid),
+      .o_flush_id      (flush_id),
       .o_fline_kidx    (fline_kidx),
       .o_fline_hdr     (fline_hdr),
       .o_fline_flit_num(fline_flit_num),
@@ -311,6 +318,8 @@ module dcb_link_rx
       .i_hdr_valid     (hdr_valid),
       .i_new_burst     (new_burst),
       .i_cut           (cut),
+      .i_cut_queued    (cut_queued),
+      .i_cut_id        (cut_id),
       .i_grp_kept      (grp_kept),
       .i_grp_count     (grp_count),
       .o_grp_overrun   (grp_overrun),
@@ -325,6 +334,7 @@ module dcb_link_rx
       .i_ack_stamp     (ack_stamp),
       .o_owed          (owed),
       .i_fline_valid   (fline_valid),
+      .i_flush_id      (flush_id),
       .i_fline_kidx    (fline_kidx),
       .i_fline_hdr     (fline_hdr),
       .i_fline_flit_num(fline_flit_num),

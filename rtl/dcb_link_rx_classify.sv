@@ -3,7 +3,8 @@ module dcb_link_rx_classify
 #(
     localparam int unsigned SUM_W = 5,
     localparam int unsigned KIDX_W = 5,
-    localparam int unsigned LINE_IDX_W = 3
+    localparam int unsigned LINE_IDX_W = 3,
+    localparam int unsigned FLUSH_ID_W = 3
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -28,6 +29,8 @@ module dcb_link_rx_classify
     output logic                                           o_new_burst,
     output flit_num_t                                      o_hdr_flit_num,
     output logic                                           o_cut,
+    output logic                                           o_cut_queued,
+    output logic          [FLUSH_ID_W-1:0]                 o_cut_id,
     output credit_type_e                                   o_rc_type,
     output logic          [RC_COUNT_W-1:0]                 o_rc_count,
     output logic          [ NUM_SLOTS-1:0]                 o_msg_valid,
@@ -46,10 +49,11 @@ module dcb_link_rx_classify
     output logic                    o_dline_zero,
 
     // line of a burst cut short, delivered poisoned with zero data
-    output logic                   o_fline_valid,
-    output logic      [KIDX_W-1:0] o_fline_kidx,
-    output dat_hdr_t               o_fline_hdr,
-    output flit_num_t              o_fline_flit_num,
+    output logic      [FLUSH_ID_W-1:0] o_flush_id,
+    output logic                       o_fline_valid,
+    output logic      [    KIDX_W-1:0] o_fline_kidx,
+    output dat_hdr_t                   o_fline_hdr,
+    output flit_num_t                  o_fline_flit_num,
 
     // error records
     output logic     [NUM_SLOTS-1:0] o_slot_err_valid,
@@ -60,6 +64,9 @@ module dcb_link_rx_classify
 
   localparam int unsigned LINE_OFFSET = LINK_OP_W + 1;
   localparam poison_t POISON_ALL = '1;
+  localparam int unsigned FLUSH_WAIT = 4;
+  localparam int unsigned WAIT_PTR_W = $clog2(FLUSH_WAIT);
+  localparam int unsigned WAIT_CNT_W = $clog2(FLUSH_WAIT + 1);
 
   typedef struct packed {
     slot_t [NUM_SLOTS-1:0]                slot;
@@ -69,6 +76,13 @@ module dcb_link_rx_classify
     logic [NUM_SLOTS-1:0][KIDX_W-1:0]     kept_start;
     flit_num_t                            flit_num;
   } burst_t;
+
+  typedef struct packed {
+    burst_t                burst;
+    logic [SUM_W-1:0]      pos;
+    logic [SUM_W-1:0]      last;
+    logic [FLUSH_ID_W-1:0] id;
+  } flush_t;
 
   typedef struct packed {
     logic              kept;
@@ -121,27 +135,28 @@ module dcb_link_rx_classify
   endfunction
 
   // state
-  logic      [DCOUNT_W-1:0] expect_r;
-  logic      [   SUM_W-1:0] pos_r;
-  logic                     poison_rest_r;
-  logic                     run_r;
-  flit_num_t                flit_num_r;
-  burst_t                   burst_r;
-  logic                     flush_active_r;
-  logic      [   SUM_W-1:0] flush_pos_r;
-  logic      [   SUM_W-1:0] flush_end_r;
-  burst_t                   flush_r;
+  logic      [  DCOUNT_W-1:0] expect_r;
+  logic      [     SUM_W-1:0] pos_r;
+  logic                       poison_rest_r;
+  logic                       run_r;
+  flit_num_t                  flit_num_r;
+  burst_t                     burst_r;
+  logic                       flush_active_r;
+  logic      [     SUM_W-1:0] flush_pos_r;
+  logic      [     SUM_W-1:0] flush_end_r;
+  logic      [FLUSH_ID_W-1:0] flush_id_r;
+  burst_t                     flush_r;
 
   // classification
-  logic                     expecting;
-  logic                     is_hdr;
-  logic                     keep;
-  logic                     take_hdr;
-  logic                     take_data;
-  logic                     new_burst;
-  logic                     cut;
-  logic                     count_bad;
-  logic                     data_count_ok;
+  logic                       expecting;
+  logic                       is_hdr;
+  logic                       keep;
+  logic                       take_hdr;
+  logic                       take_data;
+  logic                       new_burst;
+  logic                       cut;
+  logic                       count_bad;
+  logic                       data_count_ok;
 
   assign data_count_ok = (SUM_W'(i_hdr.ctrl.data_count) == i_sum);
 
@@ -300,6 +315,26 @@ module dcb_link_rx_classify
     end
   end
 
+  // Bursts cut short wait here while an older one is flushed, so their lines
+  // follow in announcement order. A cut that finds every place taken drops the
+  // rest of its burst, and the data pool returns those credits at once.
+  flush_t                  wait_r       [FLUSH_WAIT];
+  logic   [WAIT_PTR_W-1:0] wait_rd_r;
+  logic   [WAIT_PTR_W-1:0] wait_wr_r;
+  logic   [WAIT_CNT_W-1:0] wait_count_r;
+  logic   [FLUSH_ID_W-1:0] next_id_r;
+  logic                    flush_finish;
+  logic                    flush_free;
+  logic                    wait_load;
+  logic                    cut_direct;
+  logic                    cut_wait;
+
+  assign flush_finish = flush_active_r && (flush_pos_r + 1'b1 == flush_end_r);
+  assign flush_free = !flush_active_r || flush_finish;
+  assign wait_load = flush_free && (wait_count_r != '0);
+  assign cut_direct = cut && flush_free && (wait_count_r == '0);
+  assign cut_wait = cut && !cut_direct && ((32'(wait_count_r) < FLUSH_WAIT) || wait_load);
+
   // burst state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_link_up) begin
@@ -311,6 +346,11 @@ module dcb_link_rx_classify
       flush_active_r <= 1'b0;
       flush_pos_r    <= '0;
       flush_end_r    <= '0;
+      flush_id_r     <= '0;
+      wait_rd_r      <= '0;
+      wait_wr_r      <= '0;
+      wait_count_r   <= '0;
+      next_id_r      <= '0;
     end else begin
       if (i_valid) flit_num_r <= flit_num_r + 1'b1;
 
@@ -335,20 +375,40 @@ module dcb_link_rx_classify
         if (i_err || (cur_line.kept && check_bad)) poison_rest_r <= 1'b1;
       end
 
-      if (cut) begin
+      if (cut_direct) begin
         flush_active_r <= 1'b1;
         flush_pos_r    <= pos_r;
         flush_end_r    <= pos_r + SUM_W'(expect_r);
+        flush_id_r     <= next_id_r;
+      end else if (wait_load) begin
+        flush_active_r <= 1'b1;
+        flush_pos_r    <= wait_r[wait_rd_r].pos;
+        flush_end_r    <= wait_r[wait_rd_r].last;
+        flush_id_r     <= wait_r[wait_rd_r].id;
       end else if (flush_active_r) begin
         flush_pos_r <= flush_pos_r + 1'b1;
-        if (flush_pos_r + 1'b1 == flush_end_r) flush_active_r <= 1'b0;
+        if (flush_finish) flush_active_r <= 1'b0;
       end
+
+      if (cut_direct || cut_wait) next_id_r <= next_id_r + 1'b1;
+      if (cut_wait) wait_wr_r <= wait_wr_r + 1'b1;
+      if (wait_load) wait_rd_r <= wait_rd_r + 1'b1;
+      wait_count_r <= wait_count_r + WAIT_CNT_W'(cut_wait) - WAIT_CNT_W'(wait_load);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (new_burst) burst_r <= burst_new;
-    if (cut) flush_r <= burst_r;
+    if (cut_direct) flush_r <= burst_r;
+    else if (wait_load) flush_r <= wait_r[wait_rd_r].burst;
+    if (cut_wait) begin
+      wait_r[wait_wr_r] <= '{
+          burst: burst_r,
+          pos: pos_r,
+          last: pos_r + SUM_W'(expect_r),
+          id: next_id_r
+      };
+    end
   end
 
   // stage register
@@ -356,6 +416,8 @@ module dcb_link_rx_classify
   logic new_burst_r;
   flit_num_t hdr_flit_num_r;
   logic cut_r;
+  logic cut_queued_r;
+  logic [FLUSH_ID_W-1:0] cut_id_r;
   credit_type_e rc_type_r;
   logic [RC_COUNT_W-1:0] rc_count_r;
   logic [NUM_SLOTS-1:0] msg_valid_r;
@@ -384,6 +446,7 @@ module dcb_link_rx_classify
       hdr_valid_r      <= 1'b0;
       new_burst_r      <= 1'b0;
       cut_r            <= 1'b0;
+      cut_queued_r     <= 1'b0;
       msg_valid_r      <= '0;
       grp_kept_r       <= '0;
       dline_valid_r    <= 1'b0;
@@ -394,6 +457,7 @@ module dcb_link_rx_classify
       hdr_valid_r      <= take_hdr;
       new_burst_r      <= new_burst;
       cut_r            <= cut;
+      cut_queued_r     <= cut_direct || cut_wait;
       msg_valid_r      <= take_hdr ? msg_valid : '0;
       grp_kept_r       <= take_hdr ? grp_kept : '0;
       dline_valid_r    <= take_data && cur_line.kept;
@@ -430,6 +494,7 @@ module dcb_link_rx_classify
       dline_data_r <= i_data;
       dline_zero_r <= data_bad;
     end
+    cut_id_r <= next_id_r;
     if (flush_active_r) begin
       fline_kidx_r <= flush_line.kidx;
       fline_hdr_r <= '{
@@ -448,6 +513,8 @@ module dcb_link_rx_classify
   assign o_new_burst = new_burst_r && i_parse;
   assign o_hdr_flit_num = hdr_flit_num_r;
   assign o_cut = cut_r && i_parse;
+  assign o_cut_queued = cut_queued_r;
+  assign o_cut_id = cut_id_r;
   assign o_rc_type = rc_type_r;
   assign o_rc_count = rc_count_r;
   assign o_msg_valid = i_parse ? msg_valid_r : '0;
@@ -463,6 +530,7 @@ module dcb_link_rx_classify
   assign o_dline_data = dline_data_r;
   assign o_dline_zero = dline_zero_r;
   assign o_fline_valid = fline_valid_r && i_parse;
+  assign o_flush_id = flush_id_r;
   assign o_fline_kidx = fline_kidx_r;
   assign o_fline_hdr = fline_hdr_r;
   assign o_fline_flit_num = fline_flit_num_r;
@@ -488,6 +556,14 @@ module dcb_link_rx_classify
     @(posedge i_clk) disable iff (!i_rst_n) flush_active_r |-> flush_pos_r < flush_end_r;
   endproperty
 
+  property p_wait_in_range;
+    @(posedge i_clk) disable iff (!i_rst_n) 32'(wait_count_r) <= FLUSH_WAIT;
+  endproperty
+
+  property p_wait_behind_flush;
+    @(posedge i_clk) disable iff (!i_rst_n) wait_count_r != '0 |-> flush_active_r;
+  endproperty
+
   a_data_only_when_expected :
   assert property (p_data_only_when_expected);
   a_burst_in_range :
@@ -496,5 +572,9 @@ module dcb_link_rx_classify
   assert property (p_header_never_data);
   a_flush_in_range :
   assert property (p_flush_in_range);
+  a_wait_in_range :
+  assert property (p_wait_in_range);
+  a_wait_behind_flush :
+  assert property (p_wait_behind_flush);
 
 endmodule

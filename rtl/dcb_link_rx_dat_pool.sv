@@ -7,6 +7,8 @@ module dcb_link_rx_dat_pool
     localparam int unsigned CNT_W      = $clog2(DEPTH + 1),
     localparam int unsigned KIDX_W     = 5,
     localparam int unsigned LINE_IDX_W = 3,
+    localparam int unsigned FLUSH_ID_W = 3,
+    localparam int unsigned FLUSH_IDS  = 2 ** FLUSH_ID_W,
     localparam int unsigned OUT_DEPTH  = 3,
     localparam int unsigned OUT_CNT_W  = $clog2(OUT_DEPTH + 1),
     localparam int unsigned OUT_PTR_W  = $clog2(OUT_DEPTH)
@@ -17,12 +19,14 @@ module dcb_link_rx_dat_pool
     input logic i_open,
 
     // compact groups of a header flit
-    input  logic                                 i_hdr_valid,
-    input  logic                                 i_new_burst,
-    input  logic                                 i_cut,
-    input  logic [NUM_SLOTS-1:0]                 i_grp_kept,
-    input  logic [NUM_SLOTS-1:0][LINE_IDX_W-1:0] i_grp_count,
-    output logic [NUM_SLOTS-1:0]                 o_grp_overrun,
+    input  logic                                  i_hdr_valid,
+    input  logic                                  i_new_burst,
+    input  logic                                  i_cut,
+    input  logic                                  i_cut_queued,
+    input  logic [FLUSH_ID_W-1:0]                 i_cut_id,
+    input  logic [ NUM_SLOTS-1:0]                 i_grp_kept,
+    input  logic [ NUM_SLOTS-1:0][LINE_IDX_W-1:0] i_grp_count,
+    output logic [ NUM_SLOTS-1:0]                 o_grp_overrun,
 
     // data flit of a kept line
     input  logic                    i_dline_valid,
@@ -39,10 +43,11 @@ module dcb_link_rx_dat_pool
     output logic [        1:0]              o_owed,
 
     // line of a burst cut short
-    input logic                   i_fline_valid,
-    input logic      [KIDX_W-1:0] i_fline_kidx,
-    input dat_hdr_t               i_fline_hdr,
-    input flit_num_t              i_fline_flit_num,
+    input logic                       i_fline_valid,
+    input logic      [FLUSH_ID_W-1:0] i_flush_id,
+    input logic      [    KIDX_W-1:0] i_fline_kidx,
+    input dat_hdr_t                   i_fline_hdr,
+    input flit_num_t                  i_fline_flit_num,
 
     // accounting
     output logic      [KIDX_W-1:0] o_parsed,
@@ -90,8 +95,6 @@ module dcb_link_rx_dat_pool
   pool_cnt_t              free_r;
   logic      [KIDX_W-1:0] burst_admit_r;
   logic      [KIDX_W-1:0] burst_done_r;
-  logic      [KIDX_W-1:0] flush_admit_r;
-  logic      [KIDX_W-1:0] flush_done_r;
   logic      [KIDX_W-1:0] kept_count;
   logic      [KIDX_W-1:0] admit_count;
 
@@ -117,16 +120,64 @@ module dcb_link_rx_dat_pool
 
   assign o_parsed = kept_count;
 
+  // line sequence numbers in announcement order, for the ack holds
+  logic [STAMP_W-1:0] arrived_r;
+  logic [STAMP_W-1:0] burst_base_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_link_up) begin
+      arrived_r    <= '0;
+      burst_base_r <= '0;
+    end else begin
+      arrived_r <= arrived_r + STAMP_W'(admit_count);
+      if (i_new_burst) burst_base_r <= arrived_r;
+    end
+  end
+
+  // bursts cut short, by flush id
+  logic [ FLUSH_IDS-1:0]             flush_valid_r;
+  logic [ FLUSH_IDS-1:0][KIDX_W-1:0] flush_admit_r;
+  seq_t [ FLUSH_IDS-1:0]             flush_base_r;
+  seq_t [ FLUSH_IDS-1:0]             flush_next_r;
+  logic                              burst_left;
+  logic                              cut_record;
+  logic [FLUSH_ID_W-1:0]             line_id_r;
+  logic [    KIDX_W-1:0]             line_admit_r;
+  seq_t                              line_base_r;
+  seq_t                              flush_seq;
+
+  assign burst_left = burst_admit_r > burst_done_r;
+  assign cut_record = i_cut && i_cut_queued;
+  assign flush_seq  = line_base_r + STAMP_W'(i_fline_kidx);
+
+  // The record of the next flushed line is picked a cycle ahead, which keeps
+  // the record select off the lane path. A burst whose flush starts at once is
+  // taken from the burst registers.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      line_id_r    <= '0;
+      line_admit_r <= '0;
+      line_base_r  <= '0;
+    end else begin
+      line_id_r <= i_flush_id;
+      if (cut_record && (i_cut_id == i_flush_id)) begin
+        line_admit_r <= burst_admit_r;
+        line_base_r  <= burst_base_r;
+      end else begin
+        line_admit_r <= flush_admit_r[i_flush_id];
+        line_base_r  <= flush_base_r[i_flush_id];
+      end
+    end
+  end
+
   // lines that enter the pool
   logic              data_push;
   logic              flush_push;
-  logic [KIDX_W-1:0] flush_done;
   logic [KIDX_W-1:0] abandon;
 
   assign data_push = i_dline_valid && (i_dline_kidx < burst_admit_r);
-  assign flush_push = i_fline_valid && (i_fline_kidx < flush_admit_r);
-  assign flush_done = i_fline_valid ? i_fline_kidx + 1'b1 : flush_done_r;
-  assign abandon = (i_cut && (flush_admit_r > flush_done)) ? flush_admit_r - flush_done : '0;
+  assign flush_push = i_fline_valid && (i_fline_kidx < line_admit_r);
+  assign abandon = (i_cut && !i_cut_queued && burst_left) ? burst_admit_r - burst_done_r : '0;
   assign o_dline_mark = data_push
       && ((i_dline_hdr.opcode == DAT_COMP_DATA_S) || (i_dline_hdr.opcode == DAT_COMP_DATA_E));
 
@@ -134,36 +185,28 @@ module dcb_link_rx_dat_pool
     if (!i_rst_n || !i_link_up) begin
       burst_admit_r <= '0;
       burst_done_r  <= '0;
-      flush_admit_r <= '0;
-      flush_done_r  <= '0;
+      flush_valid_r <= '0;
     end else begin
       if (i_dline_valid) burst_done_r <= i_dline_kidx + 1'b1;
       if (i_new_burst) begin
         burst_admit_r <= admit_count;
         burst_done_r  <= '0;
+      end else if (i_cut) begin
+        burst_admit_r <= '0;
+        burst_done_r  <= '0;
       end
-      flush_done_r <= flush_done;
-      if (i_cut) begin
-        flush_admit_r <= burst_admit_r;
-        flush_done_r  <= burst_done_r;
-      end
+
+      if (flush_push && (i_fline_kidx + 1'b1 == line_admit_r)) flush_valid_r[line_id_r] <= 1'b0;
+      if (cut_record) flush_valid_r[i_cut_id] <= burst_left;
     end
   end
 
-  // line sequence numbers in announcement order, for the ack holds
-  logic [STAMP_W-1:0] arrived_r;
-  logic [STAMP_W-1:0] burst_base_r;
-  logic [STAMP_W-1:0] flush_base_r;
-
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_link_up) begin
-      arrived_r    <= '0;
-      burst_base_r <= '0;
-      flush_base_r <= '0;
-    end else begin
-      arrived_r <= arrived_r + STAMP_W'(admit_count);
-      if (i_new_burst) burst_base_r <= arrived_r;
-      if (i_cut) flush_base_r <= burst_base_r;
+    if (flush_push) flush_next_r[line_id_r] <= flush_seq + 1'b1;
+    if (cut_record) begin
+      flush_admit_r[i_cut_id] <= burst_admit_r;
+      flush_base_r[i_cut_id]  <= burst_base_r;
+      flush_next_r[i_cut_id]  <= burst_base_r + STAMP_W'(burst_done_r);
     end
   end
 
@@ -179,12 +222,7 @@ module dcb_link_rx_dat_pool
   always_comb begin
     lane_valid[0] = flush_push;
     lane_valid[1] = data_push;
-    lane_meta[0] = '{
-        hdr: i_fline_hdr,
-        flit_num: i_fline_flit_num,
-        seq: flush_base_r + STAMP_W'(i_fline_kidx),
-        zero: 1'b1
-    };
+    lane_meta[0] = '{hdr: i_fline_hdr, flit_num: i_fline_flit_num, seq: flush_seq, zero: 1'b1};
     lane_meta[1] = '{
         hdr: i_dline_hdr,
         flit_num: i_dline_flit_num,
@@ -498,10 +536,8 @@ module dcb_link_rx_dat_pool
           )) begin
         o_owed[a] = 1'b1;
       end
-      if ((flush_done_r < flush_admit_r) && owed_before(
-              flush_base_r + STAMP_W'(flush_done_r), i_ack_stamp[a]
-          )) begin
-        o_owed[a] = 1'b1;
+      for (int f = 0; f < FLUSH_IDS; f++) begin
+        if (flush_valid_r[f] && owed_before(flush_next_r[f], i_ack_stamp[a])) o_owed[a] = 1'b1;
       end
     end
   end

@@ -1290,6 +1290,113 @@ module tb_link_rx #(
 
   // a flood of bad slots overflows the record queues, and every record is either logged or lost;
   // slots past the shared credits are sent in the reserved format, which spends no credit
+  // bursts cut short one after another: every line still due follows in announcement order
+  function automatic void expect_cut_lines(input slots_t s, input int fn, input int arrived);
+    int n;
+    n = 0;
+    for (int i = 0; i < 4; i++) begin
+      for (int j = 0; j < slot_lines(s[i]); j++) begin
+        if (n >= arrived) expect_line(s[i].dop, s[i].ltag[j], s[i].lgen[j], 2'b11, '0, fn, 1'b1);
+        n++;
+      end
+    end
+  endfunction
+
+  function automatic void send_first_lines(input slots_t s, input int fn, input int count);
+    int n;
+    n = 0;
+    for (int i = 0; i < 4; i++) begin
+      for (int j = 0; j < slot_lines(s[i]); j++) begin
+        if (n < count) begin
+          send_data(s[i].ldata[j], 1'b0);
+          expect_line(s[i].dop, s[i].ltag[j], s[i].lgen[j], s[i].lpois[j], s[i].ldata[j], fn, 1'b0);
+          if (s[i].dop inside {3'd1, 3'd2}) mark_exp.push_back({s[i].ltag[j], s[i].lgen[j]});
+        end
+        n++;
+      end
+    end
+  endfunction
+
+  task automatic t_repeated_cuts();
+    slots_t a;
+    slots_t b;
+    slots_t c;
+    slots_t h;
+    int fn_a;
+    int fn_b;
+    int fn_c;
+    int fn_h;
+    link_cycle();
+    all_ready(60);
+    for (int i = 0; i < 4; i++) h[i] = empty_slot();
+
+    // sixteen lines, two arrive, cut by five lines of which one arrives
+    a[0] = grp_slot(3'd1, 5, 8'd0);
+    a[1] = grp_slot(3'd2, 5, 8'd5);
+    a[2] = grp_slot(3'd5, 5, 8'd10);
+    a[3] = grp_slot(3'd1, 1, 8'd15);
+    fn_a = send_hdr(a, no_opt(), 1'b0, 1'b1);
+    count_lines_parsed(a);
+    credit_released(a);
+    send_first_lines(a, fn_a, 2);
+    for (int i = 1; i < 4; i++) b[i] = empty_slot();
+    b[0] = grp_slot(3'd1, 5, 8'd20);
+    fn_b = send_hdr(b, no_opt(), 1'b0, 1'b1);
+    count_lines_parsed(b);
+    credit_released(b);
+    expect_err(ERR_WRONG_BEAT_COUNT, fn_b, 1'b0, 8'd0, 3'd0);
+    expect_cut_lines(a, fn_a, 2);
+    send_first_lines(b, fn_b, 1);
+
+    // cut again by a burst that is itself cut before any data arrives
+    for (int i = 1; i < 4; i++) c[i] = empty_slot();
+    c[0] = grp_slot(3'd5, 4, 8'd30);
+    c[1] = grp_slot(3'd3, 3, 8'd40);
+    fn_c = send_hdr(c, no_opt(), 1'b0, 1'b1);
+    count_lines_parsed(c);
+    credit_released(c);
+    expect_err(ERR_WRONG_BEAT_COUNT, fn_c, 1'b0, 8'd0, 3'd0);
+    expect_cut_lines(b, fn_b, 1);
+    b[0] = grp_slot(3'd2, 3, 8'd50);
+    fn_b = send_hdr(b, no_opt(), 1'b0, 1'b1);
+    count_lines_parsed(b);
+    credit_released(b);
+    expect_err(ERR_WRONG_BEAT_COUNT, fn_b, 1'b0, 8'd0, 3'd0);
+    expect_cut_lines(c, fn_c, 0);
+    send_first_lines(b, fn_b, 2);
+
+    // a flagged empty header flit cuts the third burst in a row
+    fn_h = send_hdr(h, no_opt(), 1'b1, 1'b0);
+    expect_err(ERR_FLAGGED_FLIT, fn_h, 1'b0, 8'd0, 3'd0);
+    expect_err(ERR_WRONG_BEAT_COUNT, fn_h, 1'b0, 8'd0, 3'd0);
+    expect_cut_lines(b, fn_b, 2);
+    c[0] = grp_slot(3'd4, 3, 8'd60);
+    c[1] = empty_slot();
+    fn_c = send_hdr(c, no_opt(), 1'b0, 1'b1);
+    count_lines_parsed(c);
+    send_lines(c, fn_c, 1'b1);
+    credit_released(c);
+    end_test("bursts cut short one after another");
+
+    // Six bursts of twenty lines, each cut by the next header flit. The first is
+    // being flushed and four wait, so the sixth is dropped and its credits return.
+    if (DAT_DEPTH >= 120) begin
+      link_cycle();
+      all_ready(100);
+      for (int n = 0; n < 6; n++) begin
+        for (int i = 0; i < 4; i++) a[i] = grp_slot(3'(1 + (n + i) % 6), 5, 8'(n * 20 + i * 5));
+        fn_a = send_hdr(a, no_opt(), 1'b0, 1'b1);
+        count_lines_parsed(a);
+        credit_released(a);
+        if (n != 0) expect_err(ERR_WRONG_BEAT_COUNT, fn_a, 1'b0, 8'd0, 3'd0);
+        if (n != 5) expect_cut_lines(a, fn_a, 0);
+      end
+      fn_h = send_hdr(h, no_opt(), 1'b0, 1'b1);
+      expect_err(ERR_WRONG_BEAT_COUNT, fn_h, 1'b0, 8'd0, 3'd0);
+      end_test("a burst cut short while five are held is dropped");
+    end
+  endtask
+
   task automatic t_error_flood();
     localparam int FLITS = 24;
     slots_t s;
@@ -1572,6 +1679,7 @@ module tb_link_rx #(
     t_running_count();
     t_errors();
     t_burst_faults();
+    t_repeated_cuts();
     t_error_flood();
     t_backpressure();
     t_consumer_stall();
