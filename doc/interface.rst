@@ -1855,22 +1855,46 @@ record is dropped on its way in two cases:
 * The log is full. In a cycle in which the log is full and no pop takes
   effect, containment passes one queued record on towards the log, which
   judges it in the next cycle, and drops every other record that it has
-  held since an earlier cycle. Link transmit does the same with its own
-  records one cycle later. Neither therefore keeps a backlog while the log
-  is full.
+  held since an earlier cycle.
+
+Link receive, link transmit, the outbound tracker and the snoop tracker
+apply the same rule to their own records one cycle later. In a cycle in which
+the log was full and not popped in the cycle before, each of them passes on
+at most the one record that it sends towards containment in that cycle, keeps
+the records that it finds in that cycle and drops every other record that it
+holds, including those that wait in the snoop tracker for a timeout record of
+exhausted generations. No unit and no queue of containment therefore keeps a
+backlog while the log is full.
 
 Losses of one cycle all count together. ``OVERFLOW`` shows a record lost at
 the log, or dropped by containment because the log is full, in the cycle
 after the loss. It shows a record that finds containment's queue full two
 cycles after the loss, and a record dropped in a unit three cycles after.
-While the log stays full, an excess credit refused from a return at
-``i_link_crd_ret`` in cycle *t* is therefore counted in ``OVERFLOW`` from
-cycle *t* + 7 at the latest. When its record reaches the log, it is also
-counted in ``ERR_COUNT[9]`` from cycle *t* + 8. Both counters thus have their
-final values 8 cycles after the last refused return. Link receive, the
-outbound tracker and the snoop tracker keep the records they still hold when
-the log fills and pass them on one per cycle each, and containment judges
-each as it arrives.
+While the log stays full, a record that a unit finds in cycle *f* is
+therefore counted in ``OVERFLOW`` and, if it reaches the log, in the counter
+of its cause from the cycles below at the latest. The counters then keep
+their values until the next record is found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - unit
+     - ``OVERFLOW``
+     - ``ERR_COUNT``
+   * - link receive, link transmit, outbound tracker
+     - *f* + 5
+     - *f* + 6
+   * - snoop tracker
+     - *f* + 4
+     - *f* + 5
+
+Link receive finds the bad header, bad control word and flagged flit records
+of a flit at ``i_link_rx_flit`` in cycle *t* in cycle *t* + 3. They are thus
+counted in ``OVERFLOW`` from cycle *t* + 8 and in their cause counters from
+cycle *t* + 9. Link transmit finds an excess credit refused from a return at
+``i_link_crd_ret`` in cycle *t* in cycle *t* + 2, so it is counted in
+``OVERFLOW`` from cycle *t* + 7 and in ``ERR_COUNT[9]`` from cycle *t* + 8.
 
 .. list-table::
    :header-rows: 1

@@ -393,7 +393,10 @@ mark, and a stalled inbound tracker never delays a CancelAck.
 
 A fault record that finds its lane queue full is dropped. The number dropped
 in a cycle is registered and reported on ``o_err_lost``, and containment adds
-it to the lost count.
+it to the lost count. While containment reports the log closed
+(``contain_log_closed``), each lane keeps only the record arriving in the
+cycle, and every older record that is not granted is dropped and reported at
+once.
 
 Link transmit
 -------------
@@ -442,7 +445,7 @@ one cycle to the credit loop.
 Excess credit and credit-wait records wait in a small count per credit type
 and class, drained one per cycle. A record that finds its count full is
 dropped and reported on ``o_err_lost`` as in link receive. While containment
-reports the log closed (``contain_tx_log_closed``), each count keeps only the
+reports the log closed (``contain_log_closed``), each count keeps only the
 record found in the cycle, and every older record that is not granted is
 dropped and reported at once.
 
@@ -593,7 +596,9 @@ start cycle.
 The error queue holds four records for each of the link response, link data
 and timeout sources. Records are registered before their queues. A record
 that finds its queue full is dropped, and the number dropped in a cycle is
-sent to containment one cycle later.
+sent to containment one cycle later. While the log is closed, each queue
+keeps only the record registered in the cycle, and the older records that
+are not granted are dropped and counted at once.
 
 When the local caches answer a far snoop with data, the inbound tracker names
 the snoop entry to the conflict unit. Over the next three cycles the conflict
@@ -1109,12 +1114,12 @@ counter that counts every record that reaches the merge, including records
 lost to a full log. In a cycle in which the log is full and no pop acts, each
 merge queue empties except for the record arriving in that cycle, while the
 head taken by the merge moves on. The backlog is thus counted from the queue
-occupancies at once. The same condition is registered and sent to link
-transmit, whose pending record counts then keep only the records found in
-their cycle. The lost count adds records dropped at a full log, from the
-merge queues, at a full merge queue and, reported by the units, at a full
-queue in the outbound tracker, the snoop tracker, link transmit or link
-receive. The drops at a full merge queue are registered first, because the
+occupancies at once. The same condition is registered
+(``contain_log_closed``) and sent to link receive, link transmit, the
+outbound tracker and the snoop tracker, whose record queues then keep only
+the records found in their cycle. The lost count adds records dropped at a
+full log, from the merge queues, at a full merge queue and, reported by the
+units, from their own queues. The drops at a full merge queue are registered first, because the
 fault streams arrive late in the cycle, and the unit counts are summed in a
 register first. Each adds one cycle. The registers raise the log pop only
 while the log holds a record, and the pop is taken into a register before it

@@ -125,6 +125,7 @@ module dcb_filter_snoop_harness
       .i_stale_clear  (i_stale_clear),
       .o_idle         (),
       .o_busy         (o_busy),
+      .i_log_closed   (1'b0),
       .o_err_valid    (),
       .o_err          (),
       .o_err_lost     ()

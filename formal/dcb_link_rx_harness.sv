@@ -64,6 +64,7 @@ module dcb_link_rx_harness
       .o_dat_snp      (),
       .o_mark_valid   (),
       .o_mark         (),
+      .i_log_closed   (1'b0),
       .o_err_valid    (),
       .o_err          (),
       .o_err_lost     ()

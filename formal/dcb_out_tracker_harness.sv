@@ -188,6 +188,7 @@ module dcb_out_tracker_harness
       .o_occ_ack          (),
       .i_tick             (i_tick),
       .i_tick_count       (AGE_W'(TICK_COUNT)),
+      .i_log_closed       (1'b0),
       .o_err_valid        (),
       .o_err              (),
       .o_err_lost         ()

@@ -9,8 +9,7 @@ module dcb_contain
     localparam int unsigned AGE_W         = 8,
     localparam int unsigned STOPS         = 2,
     localparam int unsigned LOG_COUNT_W   = $clog2(LOG_DEPTH + 1),
-    localparam int unsigned LOST_W        = 16,
-    localparam int unsigned OUT_LOST_W    = 2
+    localparam int unsigned LOST_W        = 16
 ) (
     input logic i_clk,
     input logic i_rst_n,

@@ -33,7 +33,7 @@ module dcb_control
     output logic            o_tick,
     output logic      [7:0] o_tick_count,
     output logic            o_tx_drain,
-    output logic            o_tx_log_closed,
+    output logic            o_log_closed,
     output logic            o_rx_flush,
     input  logic            i_tx_idle,
     output logic            o_drain_req,
@@ -97,7 +97,7 @@ module dcb_control
     input logic     [TX_LOST_W-1:0] i_tx_err_lost,
     input logic           i_out_err_valid,
     input err_rec_t       i_out_err,
-    input logic     [1:0] i_out_err_lost,
+    input logic     [OUT_LOST_W-1:0] i_out_err_lost,
     input logic           i_in_err_valid,
     input err_rec_t       i_in_err,
     input logic           i_filter_err_valid,
@@ -222,7 +222,7 @@ module dcb_control
       .o_log_head             (log_head),
       .i_log_pop              (regs_log_pop),
       .o_log_count            (log_count),
-      .o_log_closed           (o_tx_log_closed),
+      .o_log_closed           (o_log_closed),
       .o_log_lost             (log_lost),
       .i_log_lost_clear       (regs_log_lost_clear)
   );

@@ -82,6 +82,7 @@ module dcb_filter
     output logic                    o_sweep_done,
     output logic                    o_idle,
     output logic       [BUSY_W-1:0] o_busy,
+    input  logic                    i_log_closed,
     output logic                    o_err_valid,
     output err_rec_t                o_err,
     output logic [FILTER_LOST_W-1:0] o_err_lost
@@ -622,6 +623,7 @@ module dcb_filter
       .i_stale_clear  (stale_clear_r),
       .o_idle         (snp_idle),
       .o_busy         (o_busy),
+      .i_log_closed   (i_log_closed),
       .o_err_valid    (o_err_valid),
       .o_err          (o_err),
       .o_err_lost     (o_err_lost)

@@ -89,6 +89,7 @@ module dcb_filter_snoop
     input  logic                           i_stale_clear,
     output logic                           o_idle,
     output logic       [      COUNT_W-1:0] o_busy,
+    input  logic                           i_log_closed,
     output logic                           o_err_valid,
     output err_rec_t                       o_err,
     output logic       [FILTER_LOST_W-1:0] o_err_lost
@@ -386,6 +387,7 @@ module dcb_filter_snoop
       .o_buf_poison   (buf_poison),
       .o_buf_line     (buf_line),
       .o_judging      (judging),
+      .i_log_closed   (i_log_closed),
       .i_exp_err_valid(exp_err_valid),
       .i_exp_err      (exp_err),
       .i_exhausted    (exhausted),

@@ -57,6 +57,7 @@ module dcb_filter_snoop_link
     output logic       [DEPTH-1:0] o_judging,
 
     // fault records
+    input  logic                         i_log_closed,
     input  logic                         i_exp_err_valid,
     input  err_rec_t                     i_exp_err,
     input  logic     [        DEPTH-1:0] i_exhausted,
@@ -66,8 +67,14 @@ module dcb_filter_snoop_link
 );
 
   localparam int unsigned ERR_DEPTH = 2;
+  localparam int unsigned ERR_PTR_W = $clog2(ERR_DEPTH);
   localparam int unsigned ERR_CNT_W = $clog2(ERR_DEPTH + 1);
   localparam int unsigned NUM_ERR_SRC = 4;
+  localparam int unsigned ERR_MAX_DROPS = NUM_ERR_SRC * ERR_DEPTH + DEPTH;
+
+  if ($clog2(ERR_MAX_DROPS + 1) > FILTER_LOST_W) begin : g_lost_width_check
+    $error("FILTER_LOST_W must count every record the snoop tracker can hold");
+  end
 
   // picks
   logic [DEPTH-1:0] send_due;
@@ -388,6 +395,8 @@ module dcb_filter_snoop_link
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       exhausted_r <= '0;
+    end else if (i_log_closed) begin
+      exhausted_r <= i_exhausted;
     end else begin
       for (int e = 0; e < DEPTH; e++) begin
         if (i_exhausted[e]) exhausted_r[e] <= 1'b1;
@@ -397,7 +406,7 @@ module dcb_filter_snoop_link
   end
 
   assign err_push = {
-    exh_any && !err_full[3],
+    exh_any && (i_log_closed || !err_full[3]),
     i_exp_err_valid,
     ldat_fire && !ldat_take && !ldat_done,
     lrsp_fire && !lrsp_take && !lrsp_ack && !lrsp_done
@@ -429,33 +438,62 @@ module dcb_filter_snoop_link
           flit_num: '0
       };
 
-  for (genvar s = 0; s < NUM_ERR_SRC; s++) begin : g_err
-    logic [ERR_CNT_W-1:0] unused_count;
+  // While the log is closed every queue keeps only the record pushed in that
+  // cycle, and the exhaustion mask only the entries exhausted in that cycle. The
+  // older records that are not taken on are dropped at once.
+  err_rec_t [NUM_ERR_SRC-1:0][ERR_DEPTH-1:0] err_queue_r;
+  logic     [NUM_ERR_SRC-1:0][ERR_PTR_W-1:0] err_wr_ptr_r;
+  logic     [NUM_ERR_SRC-1:0][ERR_PTR_W-1:0] err_rd_ptr_r;
+  logic     [NUM_ERR_SRC-1:0][ERR_CNT_W-1:0] err_held_r;
+  logic     [NUM_ERR_SRC-1:0]                err_accept;
 
-    dcb_fifo #(
-        .DEPTH(ERR_DEPTH),
-        .WIDTH($bits(err_rec_t))
-    ) u_err (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
-        .i_push     (err_push[s] && !err_full[s]),
-        .i_push_data(err_push_data[s]),
-        .o_full     (err_full[s]),
-        .i_pop      (err_pop[s]),
-        .o_pop_data (err_head[s]),
-        .o_empty    (err_empty[s]),
-        .o_count    (unused_count)
-    );
+  for (genvar s = 0; s < NUM_ERR_SRC; s++) begin : g_err
+    assign err_full[s]   = 32'(err_held_r[s]) == ERR_DEPTH;
+    assign err_empty[s]  = err_held_r[s] == '0;
+    assign err_head[s]   = err_queue_r[s][err_rd_ptr_r[s]];
+    assign err_accept[s] = err_push[s] && (i_log_closed || !err_full[s]);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        err_wr_ptr_r[s] <= '0;
+        err_rd_ptr_r[s] <= '0;
+        err_held_r[s]   <= '0;
+      end else if (i_log_closed) begin
+        err_wr_ptr_r[s] <= err_wr_ptr_r[s] + ERR_PTR_W'(err_accept[s]);
+        err_rd_ptr_r[s] <= err_wr_ptr_r[s];
+        err_held_r[s]   <= ERR_CNT_W'(err_accept[s]);
+      end else begin
+        err_wr_ptr_r[s] <= err_wr_ptr_r[s] + ERR_PTR_W'(err_accept[s]);
+        err_rd_ptr_r[s] <= err_rd_ptr_r[s] + ERR_PTR_W'(err_pop[s]);
+        err_held_r[s]   <= err_held_r[s] + ERR_CNT_W'(err_accept[s]) - ERR_CNT_W'(err_pop[s]);
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (err_accept[s]) err_queue_r[s][err_wr_ptr_r[s]] <= err_push_data[s];
+    end
   end
 
-  // The exhaustion records wait in their own mask, so only the other three sources can drop.
-  logic [1:0] err_drops;
+  // The exhaustion records wait in their own mask, so only the other three
+  // sources can drop at a full queue.
+  logic [FILTER_LOST_W-1:0] err_flushed;
+  logic [FILTER_LOST_W-1:0] err_drops;
 
-  assign err_drops = 2'(err_push[0] && err_full[0]) + 2'(err_push[1] && err_full[1])
-      + 2'(err_push[2] && err_full[2]);
+  always_comb begin
+    err_flushed = '0;
+    for (int s = 0; s < NUM_ERR_SRC; s++) err_flushed = err_flushed + FILTER_LOST_W'(err_held_r[s]);
+    for (int e = 0; e < DEPTH; e++) err_flushed = err_flushed + FILTER_LOST_W'(exhausted_r[e]);
+    err_flushed = err_flushed - FILTER_LOST_W'(err_pop != '0) - FILTER_LOST_W'(err_push[3]);
+    if (i_log_closed) begin
+      err_drops = err_flushed;
+    end else begin
+      err_drops = FILTER_LOST_W'(err_push[0] && err_full[0])
+          + FILTER_LOST_W'(err_push[1] && err_full[1]) + FILTER_LOST_W'(err_push[2] && err_full[2]);
+    end
+  end
 
   dcb_err_lost #(
-      .MAX_DROPS(3)
+      .MAX_DROPS(ERR_MAX_DROPS)
   ) u_err_lost (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -500,5 +538,10 @@ module dcb_filter_snoop_link
   assert property (p_data_first);
   a_err_lost :
   assert property (p_err_lost);
+
+  for (genvar s = 0; s < NUM_ERR_SRC; s++) begin : g_err_assert
+    a_err_no_backlog_when_closed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_log_closed |=> err_held_r[s] <= 1);
+  end
 
 endmodule

@@ -56,6 +56,7 @@ module dcb_link_rx
     // messages parsed per class, REQ, SNP, RSP and DAT
     output logic [NUM_HDR_CLASSES:0][COUNT_W-1:0] o_count,
 
+    input  logic     i_log_closed,
     output logic     o_err_valid,
     output err_rec_t o_err,
     output logic     [RX_LOST_W-1:0] o_err_lost
@@ -410,6 +411,7 @@ module dcb_link_rx
   dcb_link_rx_err u_err (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
+      .i_log_closed(i_log_closed),
       .i_valid    (lane_valid),
       .i_rec      (lane_rec),
       .o_err_valid(o_err_valid),

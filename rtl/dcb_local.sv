@@ -160,9 +160,10 @@ module dcb_local
     output dcb_filter_pkg::snoop_idx_t [1:0] o_snp_stop_idx,
 
     // error records
+    input  logic           i_log_closed,
     output logic           o_out_err_valid,
     output err_rec_t       o_out_err,
-    output logic     [1:0] o_out_err_lost,
+    output logic     [OUT_LOST_W-1:0] o_out_err_lost,
     output logic           o_in_err_valid,
     output err_rec_t       o_in_err,
     output logic           o_filter_err_valid,
@@ -433,6 +434,7 @@ module dcb_local
       .o_snp_start_count      (o_snp_start_count),
       .o_snp_stop_valid       (o_snp_stop_valid),
       .o_snp_stop_idx         (o_snp_stop_idx),
+      .i_log_closed           (i_log_closed),
       .o_out_err_valid        (o_out_err_valid),
       .o_out_err              (o_out_err),
       .o_out_err_lost         (o_out_err_lost),

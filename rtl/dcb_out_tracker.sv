@@ -8,7 +8,7 @@ module dcb_out_tracker
     localparam int unsigned IDX_W = $clog2(TRACKER_DEPTH),
     localparam int unsigned ACK_IDX_W = $clog2(COMPACK_DEPTH),
     localparam int unsigned STOPS = 2,
-    localparam int unsigned LOST_W = 2,
+    localparam int unsigned LOST_W = OUT_LOST_W,
     localparam int unsigned AGE_W = 8,
     localparam int unsigned OCC_W = $clog2(TRACKER_DEPTH + 1),
     localparam int unsigned ACK_OCC_W = $clog2(COMPACK_DEPTH + 1)
@@ -127,6 +127,7 @@ module dcb_out_tracker
     input logic             i_tick,
     input logic [AGE_W-1:0] i_tick_count,
 
+    input  logic                  i_log_closed,
     output logic                  o_err_valid,
     output err_rec_t              o_err,
     output logic     [LOST_W-1:0] o_err_lost
@@ -678,6 +679,7 @@ module dcb_out_tracker
   ) u_err (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
+      .i_log_closed(i_log_closed),
       .i_rsp_valid(lrsp_err_valid),
       .i_rsp      (lrsp_err),
       .i_dat_valid(ldat_err_valid),

@@ -3,10 +3,13 @@ module dcb_out_tracker_err
 #(
     parameter  int unsigned QUEUE_DEPTH = 4,
     localparam int unsigned NUM_SOURCES = 3,
-    localparam int unsigned LOST_W      = $clog2(NUM_SOURCES + 1)
+    localparam int unsigned LOST_W      = OUT_LOST_W
 ) (
     input logic i_clk,
     input logic i_rst_n,
+
+    // containment found the log full and unpopped in the cycle before
+    input logic i_log_closed,
 
     // link response and link data checks
     input logic     i_rsp_valid,
@@ -27,7 +30,13 @@ module dcb_out_tracker_err
     output logic [LOST_W-1:0] o_lost
 );
 
-  localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned PTR_W = (QUEUE_DEPTH > 1) ? $clog2(QUEUE_DEPTH) : 1;
+  localparam int unsigned HELD_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned MAX_DROPS = NUM_SOURCES * QUEUE_DEPTH;
+
+  if ($clog2(MAX_DROPS + 1) > LOST_W) begin : g_lost_width_check
+    $error("OUT_LOST_W must count every record the queues can hold");
+  end
 
   // timeout record
   err_rec_t exp_rec;
@@ -71,36 +80,60 @@ module dcb_out_tracker_err
 
   assign offer = offer_r;
   assign push_data = rec_r;
-  assign push = offer & ~full;
-  assign drop = offer & full;
+
+  // While the log is closed every queue keeps only the record offered in that
+  // cycle, and the older ones that are not granted are dropped at once.
+  err_rec_t [NUM_SOURCES-1:0][QUEUE_DEPTH-1:0] queue_r;
+  logic     [NUM_SOURCES-1:0][      PTR_W-1:0] wr_ptr_r;
+  logic     [NUM_SOURCES-1:0][      PTR_W-1:0] rd_ptr_r;
+  logic     [NUM_SOURCES-1:0][     HELD_W-1:0] held_r;
+
+  function automatic logic [PTR_W-1:0] ptr_next(input logic [PTR_W-1:0] ptr);
+    if (32'(ptr) == QUEUE_DEPTH - 1) return '0;
+    return ptr + 1'b1;
+  endfunction
 
   for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_queue
-    // full and empty are enough here
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [COUNT_W-1:0] count;
-    /* verilator lint_on UNUSEDSIGNAL */
+    assign full[s]     = 32'(held_r[s]) == QUEUE_DEPTH;
+    assign empty[s]    = held_r[s] == '0;
+    assign pop_data[s] = queue_r[s][rd_ptr_r[s]];
+    assign push[s]     = offer[s] && (i_log_closed || !full[s]);
+    assign drop[s]     = offer[s] && !push[s];
 
-    dcb_fifo #(
-        .DEPTH(QUEUE_DEPTH),
-        .WIDTH($bits(err_rec_t))
-    ) u_queue (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
-        .i_push     (push[s]),
-        .i_push_data(push_data[s]),
-        .o_full     (full[s]),
-        .i_pop      (pop[s]),
-        .o_pop_data (pop_data[s]),
-        .o_empty    (empty[s]),
-        .o_count    (count)
-    );
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        wr_ptr_r[s] <= '0;
+        rd_ptr_r[s] <= '0;
+        held_r[s]   <= '0;
+      end else if (i_log_closed) begin
+        wr_ptr_r[s] <= push[s] ? ptr_next(wr_ptr_r[s]) : wr_ptr_r[s];
+        rd_ptr_r[s] <= wr_ptr_r[s];
+        held_r[s]   <= HELD_W'(push[s]);
+      end else begin
+        if (push[s]) wr_ptr_r[s] <= ptr_next(wr_ptr_r[s]);
+        if (pop[s]) rd_ptr_r[s] <= ptr_next(rd_ptr_r[s]);
+        held_r[s] <= held_r[s] + HELD_W'(push[s]) - HELD_W'(pop[s]);
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (push[s]) queue_r[s][wr_ptr_r[s]] <= push_data[s];
+    end
   end
 
   // dropped records
+  logic [LOST_W-1:0] flushed;
   logic [LOST_W-1:0] lost_r;
+
+  always_comb begin
+    flushed = '0;
+    for (int s = 0; s < NUM_SOURCES; s++) flushed = flushed + LOST_W'(held_r[s]);
+    flushed = flushed - LOST_W'(pop != '0);
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) lost_r <= '0;
+    else if (i_log_closed) lost_r <= flushed;
     else lost_r <= LOST_W'(drop[0]) + LOST_W'(drop[1]) + LOST_W'(drop[2]);
   end
 
@@ -139,6 +172,10 @@ module dcb_out_tracker_err
     @(posedge i_clk) disable iff (!i_rst_n) (drop != '0) |=> (o_lost != '0);
   endproperty
 
+  property p_no_backlog_when_closed(int s);
+    @(posedge i_clk) disable iff (!i_rst_n) i_log_closed |=> held_r[s] <= 1;
+  endproperty
+
   property p_cause_set;
     @(posedge i_clk) disable iff (!i_rst_n) o_err_valid |-> (o_err.cause != ERR_NONE);
   endproperty
@@ -147,5 +184,10 @@ module dcb_out_tracker_err
   assert property (p_lost_counted);
   a_cause_set :
   assert property (p_cause_set);
+
+  for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_assert
+    a_no_backlog_when_closed :
+    assert property (p_no_backlog_when_closed(s));
+  end
 
 endmodule

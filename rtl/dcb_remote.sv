@@ -95,6 +95,7 @@ module dcb_remote
     input  logic                    i_expire_valid,
     input  snoop_idx_t              i_expire_idx,
     input  gen_t                    i_expire_count,
+    input  logic                    i_log_closed,
     output logic                    o_err_valid,
     output err_rec_t                o_err,
     output logic [FILTER_LOST_W-1:0] o_err_lost
@@ -332,6 +333,7 @@ module dcb_remote
       .o_sweep_done   (flt_sweep_done),
       .o_idle         (flt_idle),
       .o_busy         (flt_busy),
+      .i_log_closed   (i_log_closed),
       .o_err_valid    (flt_err_valid),
       .o_err          (flt_err),
       .o_err_lost     (flt_err_lost)

@@ -133,7 +133,7 @@ module dcb_top
   logic                        contain_tick;
   logic      [            7:0] contain_tick_count;
   logic                        contain_tx_drain;
-  logic                        contain_tx_log_closed;
+  logic                        contain_log_closed;
   logic                        contain_rx_flush;
   logic                        rx_link_en;
   logic                        tx_idle;
@@ -179,7 +179,7 @@ module dcb_top
       .i_rx_flush        (contain_rx_flush),
       .i_rx_link_en      (rx_link_en),
       .i_tx_drain        (contain_tx_drain),
-      .i_tx_log_closed   (contain_tx_log_closed),
+      .i_log_closed      (contain_log_closed),
       .o_tx_idle         (tx_idle),
       .i_tick            (contain_tick),
       .i_tick_count      (contain_tick_count),
@@ -239,7 +239,7 @@ module dcb_top
   // local side
   logic out_err_valid;
   err_rec_t out_err;
-  logic [1:0] out_err_lost;
+  logic [OUT_LOST_W-1:0] out_err_lost;
   logic out_drained;
   logic out_idle;
   logic [$clog2(TRACKER_DEPTH+1)-1:0] out_occ;
@@ -434,6 +434,7 @@ module dcb_top
       .o_snp_start_count      (snp_start_count),
       .o_snp_stop_valid       (snp_stop_valid),
       .o_snp_stop_idx         (snp_stop_idx),
+      .i_log_closed           (contain_log_closed),
       .o_out_err_valid        (out_err_valid),
       .o_out_err              (out_err),
       .o_out_err_lost         (out_err_lost),
@@ -474,7 +475,7 @@ module dcb_top
       .o_tick                 (contain_tick),
       .o_tick_count           (contain_tick_count),
       .o_tx_drain             (contain_tx_drain),
-      .o_tx_log_closed        (contain_tx_log_closed),
+      .o_log_closed           (contain_log_closed),
       .o_rx_flush             (contain_rx_flush),
       .i_tx_idle              (tx_idle),
       .o_drain_req            (contain_drain_req),

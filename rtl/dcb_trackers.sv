@@ -170,9 +170,10 @@ module dcb_trackers
     output dcb_filter_pkg::snoop_idx_t [1:0] o_snp_stop_idx,
 
     // error records
+    input  logic           i_log_closed,
     output logic           o_out_err_valid,
     output err_rec_t       o_out_err,
-    output logic     [1:0] o_out_err_lost,
+    output logic     [OUT_LOST_W-1:0] o_out_err_lost,
     output logic           o_in_err_valid,
     output err_rec_t       o_in_err,
     output logic           o_filter_err_valid,
@@ -399,6 +400,7 @@ module dcb_trackers
       .o_occ_ack          (o_out_occ_ack),
       .i_tick             (i_tick),
       .i_tick_count       (i_tick_count),
+      .i_log_closed       (i_log_closed),
       .o_err_valid        (o_out_err_valid),
       .o_err              (o_out_err),
       .o_err_lost         (o_out_err_lost)
@@ -582,6 +584,7 @@ module dcb_trackers
       .i_expire_valid  (i_snp_expire_valid),
       .i_expire_idx    (i_snp_expire_idx),
       .i_expire_count  (i_snp_expire_count),
+      .i_log_closed    (i_log_closed),
       .o_err_valid     (o_filter_err_valid),
       .o_err           (o_filter_err),
       .o_err_lost      (o_filter_err_lost)

@@ -943,6 +943,11 @@ task automatic run_test(string cases_dir);
       end
       if (!found) begin
         fork
+          run_lost_test(found);
+        join
+      end
+      if (!found) begin
+        fork
           run_flit_test(found);
         join
       end

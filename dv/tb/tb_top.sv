@@ -692,6 +692,7 @@ module tb_top #(
   `include "tb_tests_late.svh"
   `include "tb_tests_meet.svh"
   `include "tb_tests_bound.svh"
+  `include "tb_tests_lost.svh"
   `include "tb_tests_flit.svh"
   `include "tb_tests_snoop.svh"
   `include "tb_tests_verify.svh"

@@ -217,6 +217,7 @@ module tb_filter;
       .o_sweep_done(sweep_done),
       .o_idle(idle),
       .o_busy(),
+      .i_log_closed(1'b0),
       .o_err_valid(err_valid),
       .o_err(err),
       .o_err_lost()

@@ -109,6 +109,7 @@ module tb_link_rx #(
       .o_dat_snp      (dat_snp),
       .o_mark_valid   (mark_valid),
       .o_mark         (mark),
+      .i_log_closed   (1'b0),
       .o_err_valid    (err_valid),
       .o_err          (err),
       .o_err_lost     (err_lost)
