@@ -45,24 +45,41 @@ elab:
 	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 	@echo "elab: no latch, loop, undriven or multiply driven net"
 
-test: test-unit test-regs test-top
+# The unit tests and the register header check run while the instrumented top builds. Every part
+# runs to its end, so that one failure does not hide another, and any failure fails the target.
+test:
+	@$(MAKE) --no-print-directory -k -j3 --output-sync=target test-unit test-regs test-top
 
 # unit testbenches: name and sizes as FILTER_SETS_PA_WIDTH, with SNOOP_DEPTH as an optional third field
 UNIT_TESTS := link_rx.default link_rx.32_32 filter.256_44 filter.2048_52 filter.4096_44 filter.256_44_16 conflict.default
 
 UNIT_LOGS := $(BUILD)/unit_logs
 
+# Unit testbenches are compiled at -O0, because each runs for seconds and the build dominates.
+# Two are built at a time with two compile jobs each, which adds at most about 7 GB to the
+# instrumented top build, and they run at lower priority because the top-level tests wait for
+# that build and not for them.
+UNIT_CXX := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
+UNIT_RUNS ?= 2
+UNIT_RESULTS := $(UNIT_TESTS:%=$(UNIT_LOGS)/unit-%.result)
+UNIT_LIMIT ?= 600
+
 # every unit test runs, and the known-failures list judges the failures as for the top level
 test-unit:
-	@rm -rf $(UNIT_LOGS); mkdir -p $(UNIT_LOGS); \
+	@rm -rf $(UNIT_LOGS); mkdir -p $(UNIT_LOGS); status=0; \
+	  nice -n 5 $(MAKE) --no-print-directory -k -j$(UNIT_RUNS) JOBS=2 $(UNIT_RESULTS) || status=1; \
 	  for u in $(UNIT_TESTS); do \
-	    start=$$SECONDS; verdict=PASS; \
-	    $(MAKE) --no-print-directory unit-$$u > $(UNIT_LOGS)/unit-$$u.log 2>&1 || verdict=FAIL; \
-	    echo "unit-$$u $$verdict"; \
+	    result=$$(cat $(UNIT_LOGS)/unit-$$u.result 2>/dev/null) || result="unit-$$u FAIL 0 0"; \
+	    echo "$${result% * *}"; \
 	    grep -E "passed|failed|FAILED" $(UNIT_LOGS)/unit-$$u.log | tail -n 3; \
-	    echo "unit-$$u $$verdict $$((SECONDS - start)) 0" >> $(UNIT_LOGS)/results.txt; \
+	    echo "$$result" >> $(UNIT_LOGS)/results.txt; \
 	  done; \
-	  python3 scripts/known_list.py judge $(UNIT_LOGS)/results.txt $(UNIT_LOGS)
+	  python3 scripts/known_list.py judge $(UNIT_LOGS)/results.txt $(UNIT_LOGS) && [ $$status -eq 0 ]
+
+$(UNIT_LOGS)/unit-%.result:
+	@start=$$SECONDS; verdict=PASS; \
+	  $(MAKE) --no-print-directory unit-$* > $(UNIT_LOGS)/unit-$*.log 2>&1 || verdict=FAIL; \
+	  echo "unit-$* $$verdict $$((SECONDS - start)) 0" > $@
 
 unit-%:
 	@set -e; name=$(word 1,$(subst ., ,$*)); size=$(word 2,$(subst ., ,$*)); \
@@ -73,9 +90,10 @@ unit-%:
 	       g="-GFILTER_SETS=$$sets -GPA_WIDTH=$$pa$${snoops:+ -GSNOOP_DEPTH=$$snoops}";; \
 	  esac; \
 	  dir=$(BUILD)/unit_$${name}_$$size; mkdir -p $$dir; \
-	  $(VERILATOR) --binary --timing $(SIMFLAGS) -Wno-fatal -j $(JOBS) $$g --top-module tb_$$name \
+	  $(VERILATOR) --binary --timing $(SIMFLAGS) $(UNIT_CXX) -Wno-fatal -j $(JOBS) $$g --top-module tb_$$name \
 	    -Mdir $$dir -f rtl/dcb_top.f dv/unit/tb_$$name.sv > $$dir/build.log; \
-	  $$dir/Vtb_$$name $(call RESET_ARGS,unit-$*)
+	  timeout $(UNIT_LIMIT) $$dir/Vtb_$$name $(call RESET_ARGS,unit-$*) || { status=$$?; \
+	    [ $$status -ne 124 ] || echo "FAIL unit-$*: cut off after $(UNIT_LIMIT) s"; exit $$status; }
 
 # register header against the register block
 test-regs:

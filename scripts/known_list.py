@@ -4,6 +4,7 @@ A test entry reads NAME CHECK REASON. CHECK is one word that must appear in the 
 failure line, so a listed test that fails on anything else still fails the run.
 """
 
+import os
 import sys
 
 KNOWN_FAILURES = "dv/tests/known_failures.list"
@@ -84,7 +85,10 @@ def main():
             continue
         name, verdict = words[0], words[1]
         log = f"{logdir}/{name}.log"
-        verdict, note = judge(name, verdict, log, tests)
+        if os.path.exists(log):
+            verdict, note = judge(name, verdict, log, tests)
+        else:
+            verdict, note = "FAIL", "no log"
         rows.append(" ".join([name, verdict] + words[2:]))
         if verdict == "KNOWN":
             known += 1

@@ -45,6 +45,11 @@ export SIM=$sim LOGDIR=$logdir LIMIT=${TEST_LIMIT:-600} COVERAGE=${TEST_COVERAGE
 results=$(grep -v -e '^#' -e '^\s*$' "$list" | xargs -P "${TEST_JOBS:-$(nproc)}" -L 1 bash -c 'run_one "$@"' _)
 echo "$results" >"$logdir/results.txt"
 
+# a listed test that left no result line failed
+for name in $(grep -v -e '^#' -e '^\s*$' "$list" | cut -d' ' -f1); do
+  grep -q "^$name " "$logdir/results.txt" || echo "$name FAIL 0 0" >>"$logdir/results.txt"
+done
+
 # a listed test must fail on its listed check, and anything else fails the run
 status=0
 python3 "$(dirname "$0")/known_list.py" judge "$logdir/results.txt" "$logdir" || status=1
