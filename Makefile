@@ -57,8 +57,7 @@ UNIT_LOGS := $(BUILD)/unit_logs
 
 # Unit testbenches are compiled at -O0, because each runs for seconds and the build dominates.
 # Two are built at a time with two compile jobs each, which adds at most about 7 GB to the
-# instrumented top build, and they run at lower priority because the top-level tests wait for
-# that build and not for them.
+# memory of the instrumented top build beside them.
 UNIT_CXX := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
 UNIT_RUNS ?= 2
 UNIT_RESULTS := $(UNIT_TESTS:%=$(UNIT_LOGS)/unit-%.result)
@@ -67,7 +66,7 @@ UNIT_LIMIT ?= 600
 # every unit test runs, and the known-failures list judges the failures as for the top level
 test-unit:
 	@rm -rf $(UNIT_LOGS); mkdir -p $(UNIT_LOGS); status=0; \
-	  nice -n 5 $(MAKE) --no-print-directory -k -j$(UNIT_RUNS) JOBS=2 $(UNIT_RESULTS) || status=1; \
+	  $(MAKE) --no-print-directory -k -j$(UNIT_RUNS) JOBS=2 $(UNIT_RESULTS) || status=1; \
 	  for u in $(UNIT_TESTS); do \
 	    result=$$(cat $(UNIT_LOGS)/unit-$$u.result 2>/dev/null) || result="unit-$$u FAIL 0 0"; \
 	    echo "$${result% * *}"; \

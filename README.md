@@ -78,7 +78,9 @@ with its own log and exit status: `make lint elab test` followed by
 bugs of `dv/mutants/mutants.tsv`, armed in one copy of `rtl/` and selected one
 at a time at run time, never in `rtl/` itself). `make test` builds the
 two-socket testbench once, with coverage, and the test results and the
-coverage figures both come from its one run of the list. Other targets, run
+coverage figures both come from its one run of the list. The unit testbenches
+and the register header check run while that build compiles, two unit builds
+at a time, compiled at -O0. Other targets, run
 outside CI: `make top-one TEST=<name>` (one test on a build without
 coverage), `make soak` (a long contention run), `make test-corners`,
 `make model` (rumur protocol models), `make synth` (stock OpenROAD flow
@@ -91,7 +93,8 @@ top at gate level), `make formal-one PROOF=<file>:<task>` (one proof) and
 `make formal-sim` (the formal properties as concurrent assertions in
 Verilator). The test runner takes `TEST_LIMIT` (seconds per test, 600 by
 default, 1,200 in `.ci/run` because its tests run instrumented) and
-`TEST_JOBS` (tests run at once). On an otherwise idle 8-core machine,
+`TEST_JOBS` (tests run at once), and each unit simulation is cut off after
+`UNIT_LIMIT` seconds (600 by default). On an otherwise idle 8-core machine,
 `.ci/run` took 886 s on a clean clone with an empty HOME (tests 886 s,
 mutants 577 s, formal 125 s, side by side).
 
