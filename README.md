@@ -96,7 +96,10 @@ default, 1,200 in `.ci/run` because its tests run instrumented) and
 `TEST_JOBS` (tests run at once), and each unit simulation is cut off after
 `UNIT_LIMIT` seconds (600 by default). On an otherwise idle 8-core machine,
 `.ci/run` took 886 s on a clean clone with an empty HOME (tests 886 s,
-mutants 577 s, formal 125 s, side by side).
+mutants 577 s, formal 125 s, side by side). On an 8-core machine shared with
+other jobs (one-minute load 11 to 17), with `JOBS=4` and `TEST_JOBS=4`,
+`make test-unit` took 342 s on a clean build folder, and `make test` started
+its first top-level test 699 s after it began.
 
 ## Measured results
 
