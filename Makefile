@@ -56,10 +56,10 @@ UNIT_TESTS := link_rx.default link_rx.32_32 filter.256_44 filter.2048_52 filter.
 UNIT_LOGS := $(BUILD)/unit_logs
 
 # Unit testbenches are compiled at -O0, because each runs for seconds and the build dominates.
-# Two are built at a time with two compile jobs each, which adds at most about 7 GB to the
-# memory of the instrumented top build beside them.
+# One is built at a time with two compile jobs, which adds about 3.5 GB to the memory of the
+# instrumented top build beside it, and the mutants' builds share the machine in CI.
 UNIT_CXX := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
-UNIT_RUNS ?= 2
+UNIT_RUNS ?= 1
 UNIT_RESULTS := $(UNIT_TESTS:%=$(UNIT_LOGS)/unit-%.result)
 UNIT_LIMIT ?= 600
 

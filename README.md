@@ -79,7 +79,7 @@ bugs of `dv/mutants/mutants.tsv`, armed in one copy of `rtl/` and selected one
 at a time at run time, never in `rtl/` itself). `make test` builds the
 two-socket testbench once, with coverage, and the test results and the
 coverage figures both come from its one run of the list. The unit testbenches
-and the register header check run while that build compiles, two unit builds
+and the register header check run while that build compiles, one unit build
 at a time, compiled at -O0. Other targets, run
 outside CI: `make top-one TEST=<name>` (one test on a build without
 coverage), `make soak` (a long contention run), `make test-corners`,
@@ -94,10 +94,8 @@ top at gate level), `make formal-one PROOF=<file>:<task>` (one proof) and
 Verilator). The test runner takes `TEST_LIMIT` (seconds per test, 600 by
 default, 1,200 in `.ci/run` because its tests run instrumented) and
 `TEST_JOBS` (tests run at once), and each unit simulation is cut off after
-`UNIT_LIMIT` seconds (600 by default). On an otherwise idle 8-core machine,
-`.ci/run` took 886 s on a clean clone with an empty HOME (tests 886 s,
-mutants 577 s, formal 125 s, side by side). On an 8-core machine shared with
-other jobs (one-minute load 11 to 17), with `JOBS=4` and `TEST_JOBS=4`,
+`UNIT_LIMIT` seconds (600 by default). With two unit builds at a time, on an 8-core machine shared with other
+jobs (one-minute load 11 to 17), with `JOBS=4` and `TEST_JOBS=4`,
 `make test-unit` took 342 s on a clean build folder, and `make test` started
 its first top-level test 699 s after it began.
 
@@ -107,7 +105,7 @@ its first top-level test 699 s after it began.
 |---|---|---|---|
 | fabric request to link flit, uncontended | at most 8 cycles | 7 cycles | `make test` (test `latency`) |
 | link data flit to fabric data, uncontended | at most 8 cycles | 7 cycles | `make test` (test `latency`) |
-| link data flit to fabric data, local-home snoop answered at once with SnpRespData | at most 8 cycles | 10 cycles, missed | `make test` (test `latency_snoop_data`, a known failure) |
+| link data flit to fabric data, local-home snoop answered at once with SnpRespData | at most 8 cycles | 8 cycles | `make test` (test `latency_snoop_data`) |
 | read data cycles, 128 reads outstanding, 100-cycle round trip, footprint within the far filter | at least 95% | 95.2% (20.0 lines per header flit, 128 reads outstanding) | `make test` (test `throughput`) |
 | read data cycles with the far filter full (every read costs a back-invalidation) | reported only | 41.7% (1.0 line per header flit, one back-invalidation per read) | `make test` (test `throughput_filter_full`) |
 | injected bad messages logged with the right cause | at least 99% | 237 of 237 (seed 1), 241 of 241 (seed 2), with the testbench link keeping the link's order | `make test` (tests `faults`, `faults_s2`) |
@@ -146,7 +144,7 @@ tracker's allocation count), which were not synthesized.
 | unit testbenches | link receive (two pool sizes, 128 and 32 entries, every consumer stalled in turn, header and data flits lost or damaged inside a burst), remote filter (four sizes, one with 16 snoop entries, with the eviction races and drain snoops swept across the sweep), conflict unit (waiter order) |
 | register header | `sw/dcb_regs.h` against the register block |
 | two-socket testbench | directed cases in `dv/tests/cases/`, random traffic with backpressure, random contention on hot lines of both homes at link delays of 1, 20 and 100 cycles (with one-set, paired-WriteBack, held-snoop and imprecise-home variants, two heavy-load seeds that make caches cancel WriteBack data, and a link-down seed), directed cover-point tests (pool overrun, credits at zero, exhausted generations, repeated far tags, link down swept across chosen tracker states, each bridge reset alone), contention with a faulty far side (repeated tags, late answers, resent snoops, a far bridge that keeps its link enable low), directed meeting tests that sweep two events on one entry, line or set across each other cycle by cycle, late snoop data after a resent snoop, local-home snoops swept across the end of a back-invalidation, the bad-input stream with the fault matcher, registers over APB, latency and throughput, with the formal properties bound as concurrent assertions |
-| formal | SymbiYosys at small sizes: entries freed once (outbound tracker and CompAck table to depth 12, inbound tracker to depth 9), one transaction per line per direction (conflict unit, depth 9), transmit credits (k-induction), receive credit room and both pools (link receive depth 8, header pool depth 5), answer within the timeout bound from acceptance at the fabric port (outbound tracker with its request registers and timers, depth 30), snoop tracker freed once and a joined snoop keeps its entry (12 entries, depth 10), and mutant M34 equivalent to conflict port B under the outbound tracker's arrived rule (abc pdr, unbounded). |
+| formal | SymbiYosys at small sizes: entries freed once (outbound tracker and CompAck table to depth 12, inbound tracker to depth 9), one transaction per line per direction (conflict unit, depth 9), transmit credits (k-induction), receive credit room and both pools (link receive depth 8, header pool depth 5), answer within the timeout bound from acceptance at the fabric port (outbound tracker with its request registers and timers, depth 30), snoop tracker freed once and a joined snoop keeps its entry (12 entries, depth 10), and mutant M34 equivalent to conflict port B under the outbound tracker's arrived rule (abc pdr, unbounded). The harnesses of link receive, link transmit, the outbound tracker and the snoop tracker hold the error log open and link enable high, so the record drops at a full log and a software clear of `CTRL.LINK_EN` are checked in simulation only. |
 | coverage | line and branch coverage of `rtl/` and the cover points of `doc/verification.rst` |
 | mutants | `make mutants`: the 30 rows of `dv/mutants/mutants.tsv` against the test or equivalence proof named in each row |
 | protocol models | `make model`: message-level and pipeline-level rumur models |
@@ -209,9 +207,6 @@ wrong and unpoisoned (below).
   entry expired. `race_heavy_s62_far_faults` still fails, because its error
   log overflows between the testbench's reads and 6 of 29 injected faults are
   counted in `ERR_COUNT` but never read as records.
-- `overflow_flood_count` fails on a check whose timing the specification
-  does not settle: records still queued in link transmit reach the full log,
-  and count in `OVERFLOW`, after the test reads it.
 - Open findings of the design review of this revision (`doc/design_review.rst`,
   rows R4-2 to R4-5 and R4-8). A data flit lost or repeated inside a burst
   without a flag leaves the next line of the burst out of step, and that
@@ -224,20 +219,13 @@ wrong and unpoisoned (below).
 - A far read cancelled outside a drain leaves its filter line recorded, so a
   later drain or snoop expiry writes that line poisoned although the far
   socket never received it, as the specification states (`cancelled_read_drain`,
-  `cancelled_read_snoop_expiry`). When a second burst is cut short by a header
-  flit before the flush of the first has finished, the lines of the first
-  burst still due are never delivered poisoned, and their requesters get
-  ErrResp at the timeout (`two_cuts` and `two_cuts_flag`, known failures).
+  `cancelled_read_snoop_expiry`). Up to five bursts cut short in a row are
+  held for their poisoned delivery. The lines of a sixth are not delivered, and
+  their requesters get ErrResp at the timeout, as the specification states.
 - A snoop-tracker entry in a wait cycle with other entries logs a timeout at
   every period and is not taken down by its timer. When a CancelAck clears
   one generation while a copy for another generation of the same entry is
   on its way, that copy can be resent less than a timeout after it left.
-- Far snoop data misses the requirement's 8 cycles from link data to
-  fabric data. A local-home snoop answered at once with SnpRespData reaches
-  the fabric 10 cycles after its data flit. The snoop tracker answers the
-  home before its filter update, but the far answer still takes three cycles
-  to judge and apply, and the home side then picks the entry and queues the
-  line. `latency_snoop_data` measures it and is a known failure.
 - The snoop timers carry a 3-bit allocation count, and an expiry is taken
   only when its count matches the entry's. The count could wrap if one entry
   were allocated eight times before any of its new timer starts reached
