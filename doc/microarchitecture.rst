@@ -400,10 +400,17 @@ running-count recovery adds its clamped count to the same counter.
 Arrival order across the classes is kept here, because only link receive sees
 it. Every data line is numbered in announcement order, and every RSP message
 is stamped with the number of lines announced up to its own header flit. A
-CancelAck at the head of its queue is held until the oldest CompData still in
-the outbound tracker's queue, and the oldest line still awaited from the link,
-are both numbered at or above its stamp. SnpCancelAck is held the same way
-against SnpRespData. The release is registered, which costs the acknowledgment
+CancelAck at the head of its queue is held while any CompData numbered below
+its stamp is still queued or awaited. The stamp is compared with the line at
+the head of the outbound tracker's queue, with the next line awaited for the
+current burst and for each cut burst still being flushed, and with the oldest
+cut burst that still has lines queued. The last comparison is needed because a
+cut burst that waits behind an older flush enters its lines behind newer data,
+where the head of the queue does not bound them. The queue counts its flushed
+lines per cut burst in four places, oldest first. A cut burst that finds the
+four places taken is counted with the newest one, whose older base only holds
+the acknowledgment longer. SnpCancelAck is held the same way against
+SnpRespData. The release is registered, which costs the acknowledgment
 one cycle and keeps the consumer's valid a flop output. The consuming tracker
 then holds it once more until the data message in its own input register has
 been judged. A late CompData or SnpRespData therefore always meets its stale

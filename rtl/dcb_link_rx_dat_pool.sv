@@ -74,6 +74,7 @@ module dcb_link_rx_dat_pool
     flit_num_t flit_num;
     seq_t      seq;
     logic      zero;
+    logic      flushed;
   } meta_t;
 
   // one queue per consumer
@@ -222,12 +223,19 @@ module dcb_link_rx_dat_pool
   always_comb begin
     lane_valid[0] = flush_push;
     lane_valid[1] = data_push;
-    lane_meta[0] = '{hdr: i_fline_hdr, flit_num: i_fline_flit_num, seq: flush_seq, zero: 1'b1};
+    lane_meta[0] = '{
+        hdr: i_fline_hdr,
+        flit_num: i_fline_flit_num,
+        seq: flush_seq,
+        zero: 1'b1,
+        flushed: 1'b1
+    };
     lane_meta[1] = '{
         hdr: i_dline_hdr,
         flit_num: i_dline_flit_num,
         seq: burst_base_r + STAMP_W'(i_dline_kidx),
-        zero: i_dline_zero
+        zero: i_dline_zero,
+        flushed: 1'b0
     };
     for (int l = 0; l < LANES; l++) lane_queue[l] = line_queue(lane_meta[l].hdr.opcode);
   end
@@ -238,12 +246,14 @@ module dcb_link_rx_dat_pool
   logic [NUM_QUEUES-1:0][OUT_PTR_W-1:0] out_wr_r;
   rx_dat_t out_r[NUM_QUEUES][OUT_DEPTH];
   seq_t [NUM_QUEUES-1:0][OUT_DEPTH-1:0] out_seq_r;
+  logic [NUM_QUEUES-1:0][OUT_DEPTH-1:0] out_flushed_r;
   logic [NUM_QUEUES-1:0] out_valid;
   logic [NUM_QUEUES-1:0] out_pop;
   logic [NUM_QUEUES-1:0] out_room;
   logic [NUM_QUEUES-1:0] out_push;
   rx_dat_t [NUM_QUEUES-1:0] out_push_data;
   seq_t [NUM_QUEUES-1:0] out_push_seq;
+  logic [NUM_QUEUES-1:0] out_push_flushed;
 
   // linked queues in the shared store
   logic [NUM_QUEUES-1:0][IDX_W-1:0] head_r;
@@ -432,6 +442,7 @@ module dcb_link_rx_dat_pool
             data: rd_meta_r.zero ? '0 : rd_data
         };
         out_push_seq[q] = rd_meta_r.seq;
+        out_push_flushed[q] = rd_meta_r.flushed;
       end else begin
         out_push_data[q] = '{
             hdr: lane_meta[bypass_lane[q]].hdr,
@@ -439,6 +450,7 @@ module dcb_link_rx_dat_pool
             data: lane_meta[bypass_lane[q]].zero ? '0 : i_dline_data
         };
         out_push_seq[q] = lane_meta[bypass_lane[q]].seq;
+        out_push_flushed[q] = lane_meta[bypass_lane[q]].flushed;
       end
     end
   end
@@ -456,8 +468,8 @@ module dcb_link_rx_dat_pool
 
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      out_write[q] = inflight_r[q] || bypass[q];
-      out_keep[q] = out_valid[q] && !out_pop[q];
+      out_write[q]  = inflight_r[q] || bypass[q];
+      out_keep[q]   = out_valid[q] && !out_pop[q];
       out_rd_nxt[q] = out_pop[q] ? out_step(out_rd_r[q]) : out_rd_r[q];
     end
   end
@@ -486,6 +498,17 @@ module dcb_link_rx_dat_pool
       if (out_write[q]) begin
         out_r[q][out_wr_r[q]]     <= out_push_data[q];
         out_seq_r[q][out_wr_r[q]] <= out_push_seq[q];
+      end
+    end
+  end
+
+  // A line kept across link down must not count against the cut bursts of the next session.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_link_up) begin
+      out_flushed_r <= '0;
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (out_push[q]) out_flushed_r[q][out_wr_r[q]] <= out_push_flushed[q];
       end
     end
   end
@@ -522,6 +545,67 @@ module dcb_link_rx_dat_pool
 
   localparam int unsigned ACK_Q[2] = '{Q_OUT, Q_SNP};
 
+  // Lines of a cut burst that waited behind an older flush are queued behind newer data,
+  // so the head of a queue no longer bounds the lines behind it. Each ack queue therefore
+  // counts its queued flushed lines per cut burst, oldest first. When every place is taken
+  // a burst is counted with the newest place, whose older base only holds an ack longer.
+  localparam int unsigned CUT_PLACES = 4;
+  localparam int unsigned CUT_PTR_W = $clog2(CUT_PLACES);
+  localparam int unsigned CUT_CNT_W = $clog2(CUT_PLACES + 1);
+
+  seq_t [1:0][CUT_PLACES-1:0]            cut_base_r;
+  logic [1:0][CUT_PLACES-1:0][CNT_W-1:0] cut_left_r;
+  logic [1:0][ CUT_PTR_W-1:0]            cut_rd_r;
+  logic [1:0][ CUT_PTR_W-1:0]            cut_wr_r;
+  logic [1:0][ CUT_CNT_W-1:0]            cut_used_r;
+  logic [1:0]                            cut_enter;
+  logic [1:0]                            cut_leave;
+  logic [1:0]                            cut_open;
+  logic [1:0][ CUT_PTR_W-1:0]            cut_last;
+  logic [1:0][     CNT_W-1:0]            head_left;
+  logic [1:0]                            cut_done;
+
+  always_comb begin
+    for (int a = 0; a < 2; a++) begin
+      cut_enter[a] = flush_push && (lane_queue[0] == Q_W'(ACK_Q[a]));
+      cut_leave[a] = out_pop[ACK_Q[a]] && out_flushed_r[ACK_Q[a]][out_rd_r[ACK_Q[a]]];
+      cut_last[a] = cut_wr_r[a] - 1'b1;
+      cut_open[a] = cut_enter[a] && ((cut_used_r[a] == '0)
+          || ((32'(cut_used_r[a]) < CUT_PLACES) && (cut_base_r[a][cut_last[a]] != line_base_r)));
+      head_left[a] = cut_left_r[a][cut_rd_r[a]] - CNT_W'(cut_leave[a]);
+      if (cut_enter[a] && !cut_open[a] && (cut_last[a] == cut_rd_r[a])) begin
+        head_left[a] = head_left[a] + 1'b1;
+      end
+      cut_done[a] = cut_leave[a] && (head_left[a] == '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_link_up) begin
+      cut_rd_r   <= '0;
+      cut_wr_r   <= '0;
+      cut_used_r <= '0;
+    end else begin
+      for (int a = 0; a < 2; a++) begin
+        if (cut_open[a]) cut_wr_r[a] <= cut_wr_r[a] + 1'b1;
+        if (cut_done[a]) cut_rd_r[a] <= cut_rd_r[a] + 1'b1;
+        cut_used_r[a] <= cut_used_r[a] + CUT_CNT_W'(cut_open[a]) - CUT_CNT_W'(cut_done[a]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int a = 0; a < 2; a++) begin
+      if (cut_leave[a]) cut_left_r[a][cut_rd_r[a]] <= head_left[a];
+      if (cut_open[a]) begin
+        cut_base_r[a][cut_wr_r[a]] <= line_base_r;
+        cut_left_r[a][cut_wr_r[a]] <= CNT_W'(1);
+      end else if (cut_enter[a] && !(cut_leave[a] && (cut_last[a] == cut_rd_r[a]))) begin
+        cut_left_r[a][cut_last[a]] <= cut_left_r[a][cut_last[a]] + 1'b1;
+      end
+    end
+  end
+
   // A line read from its list is not in the output queue yet, so an empty output queue with
   // a read in flight or a list behind it counts as owing, which costs at most a cycle or two.
   always_comb begin
@@ -538,6 +622,9 @@ module dcb_link_rx_dat_pool
       end
       for (int f = 0; f < FLUSH_IDS; f++) begin
         if (flush_valid_r[f] && owed_before(flush_next_r[f], i_ack_stamp[a])) o_owed[a] = 1'b1;
+      end
+      if ((cut_used_r[a] != '0) && owed_before(cut_base_r[a][cut_rd_r[a]], i_ack_stamp[a])) begin
+        o_owed[a] = 1'b1;
       end
     end
   end
@@ -606,6 +693,11 @@ module dcb_link_rx_dat_pool
     @(posedge i_clk) disable iff (!i_rst_n) i_hdr_valid |-> !i_dline_valid;
   endproperty
 
+  property p_cut_leave_counted;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_link_up)
+        (!cut_leave[0] || (cut_used_r[0] != '0)) && (!cut_leave[1] || (cut_used_r[1] != '0));
+  endproperty
+
   a_out_stable :
   assert property (p_out_stable);
   a_in_stable :
@@ -622,5 +714,7 @@ module dcb_link_rx_dat_pool
   assert property (p_free_in_range);
   a_lanes_in_order :
   assert property (p_lanes_in_order);
+  a_cut_leave_counted :
+  assert property (p_cut_leave_counted);
 
 endmodule

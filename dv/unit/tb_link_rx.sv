@@ -1398,6 +1398,68 @@ module tb_link_rx #(
     end
   endtask
 
+  // A cut burst that waits behind an older flush enters its lines behind newer data, and an ack
+  // announced after it must still wait for them.
+  task automatic t_ack_behind_cut();
+    localparam bit [4:0] ACK_OPS[2] = '{5'h15, 5'h16};
+    localparam bit [2:0] DAT_OPS[2] = '{3'd1, 3'd4};
+    localparam string ACK_NAMES[2] = '{"CancelAck", "SnpCancelAck"};
+    slots_t a;
+    slots_t b;
+    slots_t c;
+    slots_t d;
+    int fn_a;
+    int fn_b;
+    int fn_c;
+    int fn_d;
+    for (int k = 0; k < 2; k++) begin
+      link_cycle();
+      all_ready(100);
+      for (int i = 0; i < 4; i++) begin
+        a[i] = empty_slot();
+        b[i] = empty_slot();
+        c[i] = empty_slot();
+        d[i] = empty_slot();
+      end
+
+      // eight lines, of which one arrives
+      a[0] = grp_slot(DAT_OPS[k], 5, 8'd0);
+      a[1] = grp_slot(DAT_OPS[k], 3, 8'd5);
+      fn_a = send_hdr(a, no_opt(), 1'b0, 1'b1);
+      count_lines_parsed(a);
+      credit_released(a);
+      send_first_lines(a, fn_a, 1);
+
+      // four lines, the second for the acked entry, cut after one arrives
+      b[0] = grp_slot(DAT_OPS[k], 4, 8'd20);
+      fn_b = send_hdr(b, no_opt(), 1'b0, 1'b1);
+      count_lines_parsed(b);
+      credit_released(b);
+      expect_err(ERR_WRONG_BEAT_COUNT, fn_b, 1'b0, 8'd0, 3'd0);
+      expect_cut_lines(a, fn_a, 1);
+      send_first_lines(b, fn_b, 1);
+
+      // the ack and a one-line burst cut the second burst while the first still flushes
+      c[0] = full_slot(ACK_OPS[k], 1'b0, 8'd21, 3'd0);
+      c[1] = grp_slot(DAT_OPS[k], 1, 8'd30);
+      fn_c = send_hdr(c, no_opt(), 1'b0, 1'b1);
+      count_lines_parsed(c);
+      credit_released(c);
+      expect_err(ERR_WRONG_BEAT_COUNT, fn_c, 1'b0, 8'd0, 3'd0);
+      expect_cut_lines(b, fn_b, 1);
+
+      // four newer lines arrive while both cut bursts are still owed
+      d[0] = grp_slot(DAT_OPS[k], 4, 8'd40);
+      fn_d = send_hdr(d, no_opt(), 1'b0, 1'b1);
+      count_lines_parsed(d);
+      credit_released(d);
+      expect_err(ERR_WRONG_BEAT_COUNT, fn_d, 1'b0, 8'd0, 3'd0);
+      expect_cut_lines(c, fn_c, 0);
+      send_lines(d, fn_d, 1'b1);
+      end_test($sformatf("%s waits for the lines of a waiting cut burst", ACK_NAMES[k]));
+    end
+  endtask
+
   task automatic t_error_flood();
     localparam int FLITS = 24;
     slots_t s;
@@ -1681,6 +1743,7 @@ module tb_link_rx #(
     t_errors();
     t_burst_faults();
     t_repeated_cuts();
+    t_ack_behind_cut();
     t_error_flood();
     t_backpressure();
     t_consumer_stall();
