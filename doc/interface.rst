@@ -1865,13 +1865,13 @@ record is dropped on its way in two cases:
   judges it in the next cycle, and drops every other record that it has
   held since an earlier cycle.
 
-Link receive, link transmit, the outbound tracker and the snoop tracker
-apply the same rule to their own records one cycle later. In a cycle in which
-the log was full and not popped in the cycle before, each of them passes on
-at most the one record that it sends towards containment in that cycle, keeps
-the records that it finds in that cycle and drops every other record that it
-holds, including those that wait in the snoop tracker for a timeout record of
-exhausted generations. No unit and no queue of containment therefore keeps a
+Link receive, link transmit, the outbound tracker, the inbound tracker and
+the snoop tracker apply the same rule to their own records one cycle later.
+In a cycle in which the log was full and not popped in the cycle before, each
+of them passes on at most the one record that it sends towards containment in
+that cycle, keeps the records that it finds in that cycle and drops every
+other record that it holds, including those that wait in the snoop tracker
+for a timeout record of exhausted generations. No unit and no queue of containment therefore keeps a
 backlog while the log is full.
 
 Losses of one cycle all count together. ``OVERFLOW`` shows a record lost at
@@ -1893,6 +1893,9 @@ their values until the next record is found.
    * - link receive, link transmit, outbound tracker
      - *f* + 5
      - *f* + 6
+   * - inbound tracker
+     - *f* + 5
+     - *f* + 5
    * - snoop tracker
      - *f* + 4
      - *f* + 5

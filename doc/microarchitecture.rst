@@ -737,7 +737,10 @@ entry frees. A free entry reads neither, and its way stays pinned for that
 cycle only. A removal that the filter tells to retry returns to its own state
 by that entry's own update. The hold for quiesce is registered in the allocation, as in the
 outbound tracker. Fault records from the six sources are registered before
-they enter the eight-record queue.
+they enter the eight-record queue, which passes its head on every cycle.
+While containment reports the log closed (``contain_log_closed``), the queue
+keeps only the records entering in that cycle, the head still leaves, and
+every older record is dropped and reported on ``o_err_lost`` at once.
 
 The readies of home answers and far write data are judged a cycle ahead.
 Far write data is registered on entry, and its reverse-map lookup and entry
@@ -1178,7 +1181,8 @@ merge queue empties except for the record arriving in that cycle, while the
 head taken by the merge moves on. The backlog is thus counted from the queue
 occupancies at once. The same condition is registered
 (``contain_log_closed``) and sent to link receive, link transmit, the
-outbound tracker and the snoop tracker, whose record queues then keep only
+outbound tracker, the inbound tracker and the snoop tracker, whose record
+queues then keep only
 the records found in their cycle. The lost count adds records dropped at a
 full log, from the merge queues, at a full merge queue and, reported by the
 units, from their own queues. The drops at a full merge queue are registered first, because the

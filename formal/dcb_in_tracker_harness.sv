@@ -139,8 +139,10 @@ module dcb_in_tracker_harness
       .o_drained            (),
       .o_idle               (),
       .o_busy               (o_busy),
+      .i_log_closed         (1'b0),
       .o_err_valid          (),
-      .o_err                ()
+      .o_err                (),
+      .o_err_lost           ()
   );
 
   // filter results and snoop-before-read completions name entries that wait for them, and a

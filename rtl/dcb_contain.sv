@@ -107,6 +107,7 @@ module dcb_contain
 
     // records dropped at a unit's own full queue
     input logic [   OUT_LOST_W-1:0] i_out_err_lost,
+    input logic [    IN_LOST_W-1:0] i_in_err_lost,
     input logic [    TX_LOST_W-1:0] i_tx_err_lost,
     input logic [    RX_LOST_W-1:0] i_rx_err_lost,
     input logic [FILTER_LOST_W-1:0] i_filter_err_lost,
@@ -349,7 +350,8 @@ module dcb_contain
 
   // unit losses, summed a cycle ahead of the lost count
   localparam int unsigned UNIT_LOST_W = $clog2(
-      (1 << OUT_LOST_W) + (1 << TX_LOST_W) + (1 << RX_LOST_W) + (1 << FILTER_LOST_W) - 3
+      (1 << OUT_LOST_W) + (1 << IN_LOST_W) + (1 << TX_LOST_W) + (1 << RX_LOST_W)
+          + (1 << FILTER_LOST_W) - 4
   );
 
   logic [UNIT_LOST_W-1:0] unit_lost_r;
@@ -358,8 +360,9 @@ module dcb_contain
     if (!i_rst_n) begin
       unit_lost_r <= '0;
     end else begin
-      unit_lost_r <= UNIT_LOST_W'(i_out_err_lost) + UNIT_LOST_W'(i_tx_err_lost)
-          + UNIT_LOST_W'(i_rx_err_lost) + UNIT_LOST_W'(i_filter_err_lost);
+      unit_lost_r <= UNIT_LOST_W'(i_out_err_lost) + UNIT_LOST_W'(i_in_err_lost)
+          + UNIT_LOST_W'(i_tx_err_lost) + UNIT_LOST_W'(i_rx_err_lost)
+          + UNIT_LOST_W'(i_filter_err_lost);
     end
   end
 

@@ -104,14 +104,15 @@ module dcb_in_tracker
     output logic                            o_idle,
     output logic [COUNT_W-1:0]              o_busy,
 
-    output logic     o_err_valid,
-    output err_rec_t o_err
+    input  logic                 i_log_closed,
+    output logic                 o_err_valid,
+    output err_rec_t             o_err,
+    output logic [IN_LOST_W-1:0] o_err_lost
 );
 
   localparam int unsigned ERR_DEPTH = 8;
   localparam int unsigned NUM_CLEARS = 4;
   localparam int unsigned NUM_ERR_SRC = 6;
-  localparam int unsigned ERR_CNT_W = $clog2(ERR_DEPTH + 1);
 
   // entry table
   entry_state_e [TRACKER_DEPTH-1:0] state_r;
@@ -642,9 +643,6 @@ module dcb_in_tracker
   // fault records
   logic     [NUM_ERR_SRC-1:0] err_push;
   err_rec_t [NUM_ERR_SRC-1:0] err_push_data;
-  logic     [NUM_ERR_SRC-1:0] err_drop;
-  logic     [  ERR_CNT_W-1:0] err_count;
-  logic                       err_empty;
   err_rec_t                   expire_err;
 
   // overdue far write data is logged against the CompDBID that asked for it
@@ -660,43 +658,21 @@ module dcb_in_tracker
   assign err_push      = {expire_upd, home_err_valid, write_err_valid, alloc_err_valid};
   assign err_push_data = {expire_err, home_err, write_err, alloc_err};
 
-  // Records are registered before their queue, because the slots of six pushes
-  // take most of a cycle after the allocation's judgement.
-  logic     [NUM_ERR_SRC-1:0] err_push_r;
-  err_rec_t [NUM_ERR_SRC-1:0] err_push_data_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) err_push_r <= '0;
-    else err_push_r <= err_push;
-  end
-
-  always_ff @(posedge i_clk) begin
-    err_push_data_r <= err_push_data;
-  end
-
-  dcb_in_tracker_queue #(
+  dcb_in_tracker_err #(
       .DEPTH (ERR_DEPTH),
-      .WIDTH ($bits(err_rec_t)),
       .PUSHES(NUM_ERR_SRC)
   ) u_err (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_push     (err_push_r),
-      .i_push_data(err_push_data_r),
-      .o_drop     (err_drop),
-      .i_pop      (!err_empty),
-      .o_pop_data (o_err),
-      .o_empty    (err_empty),
-      .o_count    (err_count)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_log_closed(i_log_closed),
+      .i_push      (err_push),
+      .i_push_data (err_push_data),
+      .o_err_valid (o_err_valid),
+      .o_err       (o_err),
+      .o_lost      (o_err_lost)
   );
 
-  assign o_err_valid = !err_empty;
-
   // assertions
-  property p_err_no_drop;
-    @(posedge i_clk) disable iff (!i_rst_n) (err_drop == '0) && (32'(err_count) <= ERR_DEPTH);
-  endproperty
-
   property p_issue_in_lookup;
     @(posedge i_clk) disable iff (!i_rst_n) issue |-> (state_r[issue_idx] == ST_LOOKUP);
   endproperty
@@ -713,8 +689,6 @@ module dcb_in_tracker
     @(posedge i_clk) disable iff (!i_rst_n) req_issue |-> (state_r[req_issue_idx] == ST_ISSUE);
   endproperty
 
-  a_err_no_drop :
-  assert property (p_err_no_drop);
   a_issue_in_lookup :
   assert property (p_issue_in_lookup);
   a_result_kind :

@@ -496,5 +496,6 @@ package dcb_pkg;
   localparam int unsigned TX_LOST_W = $clog2(3 * (NUM_CREDIT_TYPES + NUM_HDR_CLASSES + 1) + 1);
   localparam int unsigned OUT_LOST_W = $clog2(3 * 4 + 1);
   localparam int unsigned FILTER_LOST_W = $clog2(4 * 2 + SNOOP_TRACKER_DEPTH + 1);
+  localparam int unsigned IN_LOST_W = $clog2(8 + 1);
 
 endpackage

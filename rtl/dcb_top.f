@@ -21,6 +21,7 @@ rtl/dcb_in_tracker.sv
 rtl/dcb_in_tracker_alloc.sv
 rtl/dcb_in_tracker_map.sv
 rtl/dcb_in_tracker_queue.sv
+rtl/dcb_in_tracker_err.sv
 rtl/dcb_in_tracker_filter.sv
 rtl/dcb_in_tracker_home.sv
 rtl/dcb_in_tracker_write.sv

@@ -246,6 +246,7 @@ module dcb_top
   logic [$clog2(COMPACK_DEPTH+1)-1:0] out_occ_ack;
   logic in_err_valid;
   err_rec_t in_err;
+  logic [IN_LOST_W-1:0] in_err_lost;
   logic in_drained;
   logic in_idle;
   logic [$clog2(TRACKER_DEPTH+1)-1:0] in_busy;
@@ -440,6 +441,7 @@ module dcb_top
       .o_out_err_lost         (out_err_lost),
       .o_in_err_valid         (in_err_valid),
       .o_in_err               (in_err),
+      .o_in_err_lost          (in_err_lost),
       .o_filter_err_valid     (flt_err_valid),
       .o_filter_err           (flt_err),
       .o_filter_err_lost      (flt_err_lost),
@@ -534,6 +536,7 @@ module dcb_top
       .i_out_err_lost         (out_err_lost),
       .i_in_err_valid         (in_err_valid),
       .i_in_err               (in_err),
+      .i_in_err_lost          (in_err_lost),
       .i_filter_err_valid     (flt_err_valid),
       .i_filter_err           (flt_err),
       .i_filter_err_lost      (flt_err_lost),

@@ -176,6 +176,7 @@ module dcb_trackers
     output logic     [OUT_LOST_W-1:0] o_out_err_lost,
     output logic           o_in_err_valid,
     output err_rec_t       o_in_err,
+    output logic     [IN_LOST_W-1:0] o_in_err_lost,
     output logic           o_filter_err_valid,
     output err_rec_t       o_filter_err,
     output logic     [FILTER_LOST_W-1:0] o_filter_err_lost,
@@ -505,8 +506,10 @@ module dcb_trackers
       .o_drained            (o_in_drained),
       .o_idle               (o_in_idle),
       .o_busy               (o_in_busy),
+      .i_log_closed         (i_log_closed),
       .o_err_valid          (o_in_err_valid),
-      .o_err                (o_in_err)
+      .o_err                (o_in_err),
+      .o_err_lost           (o_in_err_lost)
   );
 
   // remote filter and snoop tracker
