@@ -1460,6 +1460,41 @@ module tb_link_rx #(
     end
   endtask
 
+  // Six cut bursts queue their lines for a stalled consumer, more bursts than the data pool
+  // tracks one by one, and the ack announced with the last of them waits for all of them.
+  task automatic t_ack_behind_many_cuts();
+    localparam bit [4:0] ACK_OPS[2] = '{5'h15, 5'h16};
+    localparam bit [2:0] DAT_OPS[2] = '{3'd2, 3'd5};
+    localparam int STALLED[2] = '{4, 6};
+    localparam string ACK_NAMES[2] = '{"CancelAck", "SnpCancelAck"};
+    slots_t s;
+    slots_t prev;
+    int fn;
+    int fn_prev;
+    for (int k = 0; k < 2; k++) begin
+      link_cycle();
+      all_ready(100);
+      ready_pct[STALLED[k]] = 0;
+      for (int n = 0; n < 7; n++) begin
+        for (int i = 0; i < 4; i++) s[i] = empty_slot();
+        s[0] = grp_slot(DAT_OPS[k], (n < 5) ? 2 : 1, 8'(n * 8));
+        if (n == 5) s[1] = full_slot(ACK_OPS[k], 1'b0, 8'd41, 3'd0);
+        fn = send_hdr(s, no_opt(), 1'b0, 1'b1);
+        count_lines_parsed(s);
+        credit_released(s);
+        if (n != 0) begin
+          expect_err(ERR_WRONG_BEAT_COUNT, fn, 1'b0, 8'd0, 3'd0);
+          expect_cut_lines(prev, fn_prev, 0);
+        end
+        if (n == 6) send_lines(s, fn, 1'b1);
+        prev = s;
+        fn_prev = fn;
+      end
+      wait_cycles(60);
+      end_test($sformatf("%s waits for six cut bursts behind a stalled consumer", ACK_NAMES[k]));
+    end
+  endtask
+
   task automatic t_error_flood();
     localparam int FLITS = 24;
     slots_t s;
@@ -1744,6 +1779,7 @@ module tb_link_rx #(
     t_burst_faults();
     t_repeated_cuts();
     t_ack_behind_cut();
+    t_ack_behind_many_cuts();
     t_error_flood();
     t_backpressure();
     t_consumer_stall();
