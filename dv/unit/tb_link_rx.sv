@@ -1398,6 +1398,103 @@ module tb_link_rx #(
     end
   endtask
 
+  // A cut burst that waits behind an older flush enters its lines behind newer data, and an ack
+  // announced after it must still wait for them.
+  task automatic t_ack_behind_cut();
+    localparam bit [4:0] ACK_OPS[2] = '{5'h15, 5'h16};
+    localparam bit [2:0] DAT_OPS[2] = '{3'd1, 3'd4};
+    localparam string ACK_NAMES[2] = '{"CancelAck", "SnpCancelAck"};
+    slots_t a;
+    slots_t b;
+    slots_t c;
+    slots_t d;
+    int fn_a;
+    int fn_b;
+    int fn_c;
+    int fn_d;
+    for (int k = 0; k < 2; k++) begin
+      link_cycle();
+      all_ready(100);
+      for (int i = 0; i < 4; i++) begin
+        a[i] = empty_slot();
+        b[i] = empty_slot();
+        c[i] = empty_slot();
+        d[i] = empty_slot();
+      end
+
+      // eight lines, of which one arrives
+      a[0] = grp_slot(DAT_OPS[k], 5, 8'd0);
+      a[1] = grp_slot(DAT_OPS[k], 3, 8'd5);
+      fn_a = send_hdr(a, no_opt(), 1'b0, 1'b1);
+      count_lines_parsed(a);
+      credit_released(a);
+      send_first_lines(a, fn_a, 1);
+
+      // four lines, the second for the acked entry, cut after one arrives
+      b[0] = grp_slot(DAT_OPS[k], 4, 8'd20);
+      fn_b = send_hdr(b, no_opt(), 1'b0, 1'b1);
+      count_lines_parsed(b);
+      credit_released(b);
+      expect_err(ERR_WRONG_BEAT_COUNT, fn_b, 1'b0, 8'd0, 3'd0);
+      expect_cut_lines(a, fn_a, 1);
+      send_first_lines(b, fn_b, 1);
+
+      // the ack and a one-line burst cut the second burst while the first still flushes
+      c[0] = full_slot(ACK_OPS[k], 1'b0, 8'd21, 3'd0);
+      c[1] = grp_slot(DAT_OPS[k], 1, 8'd30);
+      fn_c = send_hdr(c, no_opt(), 1'b0, 1'b1);
+      count_lines_parsed(c);
+      credit_released(c);
+      expect_err(ERR_WRONG_BEAT_COUNT, fn_c, 1'b0, 8'd0, 3'd0);
+      expect_cut_lines(b, fn_b, 1);
+
+      // four newer lines arrive while both cut bursts are still owed
+      d[0] = grp_slot(DAT_OPS[k], 4, 8'd40);
+      fn_d = send_hdr(d, no_opt(), 1'b0, 1'b1);
+      count_lines_parsed(d);
+      credit_released(d);
+      expect_err(ERR_WRONG_BEAT_COUNT, fn_d, 1'b0, 8'd0, 3'd0);
+      expect_cut_lines(c, fn_c, 0);
+      send_lines(d, fn_d, 1'b1);
+      end_test($sformatf("%s waits for the lines of a waiting cut burst", ACK_NAMES[k]));
+    end
+  endtask
+
+  // Six cut bursts queue their lines for a stalled consumer, more bursts than the data pool
+  // tracks one by one, and the ack announced with the last of them waits for all of them.
+  task automatic t_ack_behind_many_cuts();
+    localparam bit [4:0] ACK_OPS[2] = '{5'h15, 5'h16};
+    localparam bit [2:0] DAT_OPS[2] = '{3'd2, 3'd5};
+    localparam int STALLED[2] = '{4, 6};
+    localparam string ACK_NAMES[2] = '{"CancelAck", "SnpCancelAck"};
+    slots_t s;
+    slots_t prev;
+    int fn;
+    int fn_prev;
+    for (int k = 0; k < 2; k++) begin
+      link_cycle();
+      all_ready(100);
+      ready_pct[STALLED[k]] = 0;
+      for (int n = 0; n < 7; n++) begin
+        for (int i = 0; i < 4; i++) s[i] = empty_slot();
+        s[0] = grp_slot(DAT_OPS[k], (n < 5) ? 2 : 1, 8'(n * 8));
+        if (n == 5) s[1] = full_slot(ACK_OPS[k], 1'b0, 8'd41, 3'd0);
+        fn = send_hdr(s, no_opt(), 1'b0, 1'b1);
+        count_lines_parsed(s);
+        credit_released(s);
+        if (n != 0) begin
+          expect_err(ERR_WRONG_BEAT_COUNT, fn, 1'b0, 8'd0, 3'd0);
+          expect_cut_lines(prev, fn_prev, 0);
+        end
+        if (n == 6) send_lines(s, fn, 1'b1);
+        prev = s;
+        fn_prev = fn;
+      end
+      wait_cycles(60);
+      end_test($sformatf("%s waits for six cut bursts behind a stalled consumer", ACK_NAMES[k]));
+    end
+  endtask
+
   task automatic t_error_flood();
     localparam int FLITS = 24;
     slots_t s;
@@ -1681,6 +1778,8 @@ module tb_link_rx #(
     t_errors();
     t_burst_faults();
     t_repeated_cuts();
+    t_ack_behind_cut();
+    t_ack_behind_many_cuts();
     t_error_flood();
     t_backpressure();
     t_consumer_stall();
