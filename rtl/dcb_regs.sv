@@ -379,6 +379,22 @@ module dcb_regs
 
   assign o_irq = i_rst_n && |(irq_status_r & ~irq_mask_r);
 
+  // The log valid is rebuilt here a cycle ahead, from the count, the record being
+  // logged and the pop that acts in this cycle, because containment's own valid
+  // arrives too late to gate the pop in the same cycle.
+  logic log_valid_r;
+  logic log_pop_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      log_valid_r <= 1'b0;
+      log_pop_r   <= 1'b0;
+    end else begin
+      log_valid_r <= i_rec_logged || (i_log_count > LOG_COUNT_W'(log_pop_r));
+      log_pop_r   <= o_log_pop;
+    end
+  end
+
   // log head, zero while the log is empty
   log_head0_reg_t head0;
   log_head1_reg_t head1;
@@ -386,7 +402,7 @@ module dcb_regs
   always_comb begin
     head0 = '0;
     head1 = '0;
-    if (i_log_valid) begin
+    if (log_valid_r) begin
       head0.valid    = 1'b1;
       head0.opcode   = i_log_rec.opcode;
       head0.cls      = i_log_rec.cls;
@@ -397,9 +413,10 @@ module dcb_regs
     end
   end
 
-  // the lost count lives with the log, and any write here clears it
-  assign o_log_pop = rd_access && sel_log_head1 && i_log_valid;
-  assign o_log_overflow_clear = wr_access && sel_log_status;
+  // The lost count lives with the log, and any write here clears it. Both
+  // outputs leave the block, so they skip the decode of every other register.
+  assign o_log_pop = access && !i_apb_pwrite && sel_log_head1 && log_valid_r;
+  assign o_log_overflow_clear = access && i_apb_pwrite && sel_log_status;
 
   // read views
   ctrl_reg_t          rd_ctrl;
@@ -521,6 +538,11 @@ module dcb_regs
     @(posedge i_clk) disable iff (!i_rst_n) o_log_pop |-> i_log_valid;
   endproperty
 
+  property p_head_tracked;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        rd_access && (sel_log_head0 || sel_log_head1) |-> (log_valid_r == i_log_valid);
+  endproperty
+
   property p_log_count;
     @(posedge i_clk) disable iff (!i_rst_n)
         (32'(i_log_count) <= ERR_LOG_DEPTH) && (i_log_valid == (i_log_count != '0));
@@ -571,6 +593,8 @@ module dcb_regs
   assert property (p_access_stable);
   a_pop_nonempty :
   assert property (p_pop_nonempty);
+  a_head_tracked :
+  assert property (p_head_tracked);
   a_log_count :
   assert property (p_log_count);
   a_record_fate :
