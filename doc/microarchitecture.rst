@@ -725,6 +725,13 @@ those cycles a read still sending its data drops its pin as well. A read that en
 without such a report, or after a Cancel, moves to the removal of its line
 instead of freeing.
 
+Filter results and snoop goes reach the tracker late in the cycle. Each entry
+decodes its own hit from the named entry and its own wait state, and the table
+prepares every entry's next state, cancel mark and free flag without them, so
+a result or a go only selects among prepared values. The free count adds a
+removal by the filter last in the same way, and the issue queue prepares its
+slot, room test and pointers for each number of earlier pushes in the cycle.
+
 Pins and held marks clear from the registered free state, a cycle after the
 entry frees. A free entry reads neither, and its way stays pinned for that
 cycle only. A removal that the filter tells to retry returns to its own state
@@ -1177,8 +1184,11 @@ full log, from the merge queues, at a full merge queue and, reported by the
 units, from their own queues. The drops at a full merge queue are registered first, because the
 fault streams arrive late in the cycle, and the unit counts are summed in a
 register first. Each adds one cycle. The registers raise the log pop only
-while the log holds a record, and the pop is taken into a register before it
-reaches the log. The pop therefore acts one cycle
+while the log holds a record. They keep their own copy of the log valid, set
+a cycle ahead from the log count, the record being logged and the pop that
+acts, because containment's valid arrives too late to gate the pop in its own
+cycle. The copy also gates the head that a read returns. The pop is taken into
+a register before it reaches the log. The pop therefore acts one cycle
 after the read of ``ERR_LOG_HEAD1``, and the next APB transfer, which starts
 at least two cycles after it, already sees the new head.
 

@@ -248,11 +248,11 @@ module dcb_in_tracker
   logic                             flt_load;
   logic         [      ENTRY_W-1:0] flt_idx;
   logic                             fres_valid;
-  logic         [      ENTRY_W-1:0] fres_idx;
+  logic         [TRACKER_DEPTH-1:0] fres_hit;
   far_outcome_e                     fres_outcome;
   entry_state_e                     fres_next;
   logic                             go_take;
-  logic         [      ENTRY_W-1:0] go_idx;
+  logic         [TRACKER_DEPTH-1:0] go_hit;
   logic                             retry_wake_r;
   logic                             freed_any;
   logic                             flt_idle;
@@ -328,10 +328,10 @@ module dcb_in_tracker
       .o_load          (flt_load),
       .o_load_idx      (flt_idx),
       .o_res_valid     (fres_valid),
-      .o_res_idx       (fres_idx),
+      .o_res_hit       (fres_hit),
       .o_res_outcome   (fres_outcome),
       .o_go_take       (go_take),
-      .o_go_idx        (go_idx),
+      .o_go_hit        (go_hit),
       .o_retry_wake    (retry_wake_r),
       .o_held          (held_r),
       .i_issue_room    (room_req),
@@ -566,10 +566,9 @@ module dcb_in_tracker
       .i_flt_load           (flt_load),
       .i_flt_idx            (flt_idx),
       .i_fres_valid         (fres_valid),
-      .i_fres_idx           (fres_idx),
+      .i_fres_hit           (fres_hit),
       .i_fres_next          (fres_next),
-      .i_go_take            (go_take),
-      .i_go_idx             (go_idx),
+      .i_go_hit             (go_hit),
       .i_retry_wake         (retry_wake_r),
       .i_req_issue          (req_issue),
       .i_req_issue_idx      (req_issue_idx),
@@ -709,6 +708,11 @@ module dcb_in_tracker
     ) == (i_look_res_kind == LOOK_FAR_SNP)) && (i_look_res_outcome != OUTCOME_JOIN);
   endproperty
 
+  property p_hits_decoded;
+    @(posedge i_clk) disable iff (!i_rst_n) (fres_valid == (fres_hit != '0))
+        && (go_take == (go_hit != '0)) && $onehot0(fres_hit) && $onehot0(go_hit);
+  endproperty
+
   property p_req_issue;
     @(posedge i_clk) disable iff (!i_rst_n) req_issue |-> (state_r[req_issue_idx] == ST_ISSUE);
   endproperty
@@ -719,6 +723,8 @@ module dcb_in_tracker
   assert property (p_issue_in_lookup);
   a_result_kind :
   assert property (p_result_kind);
+  a_hits_decoded :
+  assert property (p_hits_decoded);
   a_req_issue :
   assert property (p_req_issue);
 

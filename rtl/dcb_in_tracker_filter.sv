@@ -40,10 +40,10 @@ module dcb_in_tracker_filter
     output logic                             o_load,
     output logic         [      ENTRY_W-1:0] o_load_idx,
     output logic                             o_res_valid,
-    output logic         [      ENTRY_W-1:0] o_res_idx,
+    output logic         [TRACKER_DEPTH-1:0] o_res_hit,
     output far_outcome_e                     o_res_outcome,
     output logic                             o_go_take,
-    output logic         [      ENTRY_W-1:0] o_go_idx,
+    output logic         [TRACKER_DEPTH-1:0] o_go_hit,
     output logic                             o_retry_wake,
     output logic         [TRACKER_DEPTH-1:0] o_held,
 
@@ -113,22 +113,31 @@ module dcb_in_tracker_filter
       .o_data (o_far)
   );
 
-  // results
-  logic res_pin;
-  logic res_issue;
+  // Results and goes arrive late in the cycle, so each entry also decodes its own
+  // hit from the port, next to its state, without the indexed read of the wait vector.
+  logic               outcome_pin;
+  logic               res_issue;
+  logic [ENTRY_W-1:0] res_idx;
+  logic [ENTRY_W-1:0] go_idx;
 
-  assign o_res_idx = ENTRY_W'(i_far_res.entry);
+  assign res_idx = ENTRY_W'(i_far_res.entry);
   assign o_res_valid   = i_far_res_valid && (32'(i_far_res.entry) < TRACKER_DEPTH)
-                         && i_waiting[o_res_idx];
+                         && i_waiting[res_idx];
   assign o_res_outcome = i_far_res.outcome;
-  assign res_pin       = o_res_valid && ((i_far_res.outcome == FRES_GO)
-                                         || (i_far_res.outcome == FRES_SNOOP)
-                                         || (i_far_res.outcome == FRES_HELD_E));
+  assign outcome_pin   = (i_far_res.outcome == FRES_GO) || (i_far_res.outcome == FRES_SNOOP)
+                         || (i_far_res.outcome == FRES_HELD_E);
   assign res_issue     = o_res_valid && ((i_far_res.outcome == FRES_GO)
                                          || (i_far_res.outcome == FRES_HELD_E));
 
-  assign o_go_idx = ENTRY_W'(i_go_entry);
-  assign o_go_take = i_go_valid && (32'(i_go_entry) < TRACKER_DEPTH) && i_snooping[o_go_idx];
+  assign go_idx = ENTRY_W'(i_go_entry);
+  assign o_go_take = i_go_valid && (32'(i_go_entry) < TRACKER_DEPTH) && i_snooping[go_idx];
+
+  always_comb begin
+    for (int e = 0; e < TRACKER_DEPTH; e++) begin
+      o_res_hit[e] = i_far_res_valid && (i_far_res.entry == in_idx_t'(e)) && i_waiting[e];
+      o_go_hit[e]  = i_go_valid && (i_go_entry == in_idx_t'(e)) && i_snooping[e];
+    end
+  end
 
   // a retry is presented again once a snoop-tracker entry or one of ours frees
   always_ff @(posedge i_clk) begin
@@ -148,7 +157,7 @@ module dcb_in_tracker_filter
   logic [ENTRY_W-1:0]              issue_idx_r;
 
   assign iq_push     = {o_go_take, res_issue};
-  assign iq_push_idx = {o_go_idx, o_res_idx};
+  assign iq_push_idx = {go_idx, res_idx};
 
   dcb_in_tracker_queue #(
       .DEPTH (TRACKER_DEPTH),
@@ -210,17 +219,17 @@ module dcb_in_tracker_filter
       pinned_r <= '0;
       o_held   <= '0;
     end else begin
-      pinned_r <= pinned_r & ~i_free;
-      o_held   <= o_held & ~i_free;
-      if (res_pin) pinned_r[o_res_idx] <= 1'b1;
-      if (o_res_valid && (i_far_res.outcome == FRES_HELD_E)) o_held[o_res_idx] <= 1'b1;
+      pinned_r <= (pinned_r & ~i_free) | (outcome_pin ? o_res_hit : '0);
+      o_held   <= (o_held & ~i_free) | ((i_far_res.outcome == FRES_HELD_E) ? o_res_hit : '0);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (res_pin) begin
-      set_r[o_res_idx] <= i_far_res.set;
-      way_r[o_res_idx] <= i_far_res.way;
+    for (int e = 0; e < TRACKER_DEPTH; e++) begin
+      if (outcome_pin && o_res_hit[e]) begin
+        set_r[e] <= i_far_res.set;
+        way_r[e] <= i_far_res.way;
+      end
     end
   end
 

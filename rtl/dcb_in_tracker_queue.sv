@@ -37,17 +37,30 @@ module dcb_in_tracker_queue #(
   // slots for this cycle's pushes, each after the pushes that precede it
   // Once one push finds no room every later one is dropped too, so the room
   // test counts earlier pushes rather than earlier takes and stays shallow.
+  // The pushes come late in the cycle, so every slot, room test and pointer is
+  // prepared for each number of earlier pushes and only selected by the pushes.
   logic [PUSHES-1:0]            take;
-  logic [PUSHES-1:0][PTR_W-1:0] slot;
   logic [PUSHES-1:0][CNT_W-1:0] earlier;
   logic [ CNT_W-1:0]            taken;
+  logic [ DEPTH-1:0]            at_wr;
+  logic [PUSHES-1:0]            room;
+  logic [PUSHES-1:0][DEPTH-1:0] write;
 
   always_comb begin
+    for (int s = 0; s < DEPTH; s++) at_wr[s] = wr_ptr_r == PTR_W'(s);
+    for (int k = 0; k < PUSHES; k++) room[k] = (SUM_W'(count_r) + SUM_W'(k)) < SUM_W'(DEPTH);
+
     for (int p = 0; p < PUSHES; p++) begin
       earlier[p] = '0;
       for (int q = 0; q < p; q++) earlier[p] = earlier[p] + CNT_W'(i_push[q]);
-      slot[p] = ptr_add(wr_ptr_r, earlier[p]);
-      take[p] = i_push[p] && ((SUM_W'(count_r) + SUM_W'(earlier[p])) < SUM_W'(DEPTH));
+      take[p]  = 1'b0;
+      write[p] = '0;
+      for (int k = 0; k <= p; k++) begin
+        if (earlier[p] == CNT_W'(k)) begin
+          take[p] = i_push[p] && room[k];
+          for (int s = 0; s < DEPTH; s++) write[p][s] = take[p] && at_wr[(s+DEPTH-(k%DEPTH))%DEPTH];
+        end
+      end
     end
     taken = '0;
     for (int p = 0; p < PUSHES; p++) taken = taken + CNT_W'(take[p]);
@@ -55,9 +68,18 @@ module dcb_in_tracker_queue #(
 
   assign o_drop = i_push & ~take;
 
-  logic do_pop;
+  logic                       do_pop;
+  logic [PUSHES:0][PTR_W-1:0] wr_ptr_step;
+  logic [PUSHES:0][CNT_W-1:0] count_step;
 
   assign do_pop = i_pop && (count_r != '0);
+
+  always_comb begin
+    for (int k = 0; k <= PUSHES; k++) begin
+      wr_ptr_step[k] = ptr_add(wr_ptr_r, CNT_W'(k));
+      count_step[k]  = count_r + CNT_W'(k) - CNT_W'(do_pop);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -65,15 +87,17 @@ module dcb_in_tracker_queue #(
       rd_ptr_r <= '0;
       count_r  <= '0;
     end else begin
-      wr_ptr_r <= ptr_add(wr_ptr_r, taken);
+      wr_ptr_r <= wr_ptr_step[taken];
       if (do_pop) rd_ptr_r <= ptr_add(rd_ptr_r, CNT_W'(1));
-      count_r <= count_r + taken - CNT_W'(do_pop);
+      count_r <= count_step[taken];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    for (int p = 0; p < PUSHES; p++) begin
-      if (take[p]) mem_r[slot[p]] <= i_push_data[p];
+    for (int s = 0; s < DEPTH; s++) begin
+      for (int p = 0; p < PUSHES; p++) begin
+        if (write[p][s]) mem_r[s] <= i_push_data[p];
+      end
     end
   end
 

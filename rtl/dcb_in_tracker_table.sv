@@ -29,10 +29,9 @@ module dcb_in_tracker_table
     input  logic                             i_flt_load,
     input  logic         [      ENTRY_W-1:0] i_flt_idx,
     input  logic                             i_fres_valid,
-    input  logic         [      ENTRY_W-1:0] i_fres_idx,
+    input  logic         [TRACKER_DEPTH-1:0] i_fres_hit,
     input  entry_state_e                     i_fres_next,
-    input  logic                             i_go_take,
-    input  logic         [      ENTRY_W-1:0] i_go_idx,
+    input  logic         [TRACKER_DEPTH-1:0] i_go_hit,
     input  logic                             i_retry_wake,
     input  logic                             i_req_issue,
     input  logic         [      ENTRY_W-1:0] i_req_issue_idx,
@@ -122,7 +121,6 @@ module dcb_in_tracker_table
   // entry table
   entry_state_e [TRACKER_DEPTH-1:0] state_r;
   entry_state_e [TRACKER_DEPTH-1:0] state_nxt;
-  entry_state_e [TRACKER_DEPTH-1:0] state_done;
   entry_kind_e  [TRACKER_DEPTH-1:0] kind_r;
   ltag_t        [TRACKER_DEPTH-1:0] tag_r;
   gen_t         [TRACKER_DEPTH-1:0] gen_r;
@@ -153,10 +151,14 @@ module dcb_in_tracker_table
   end
 
   // local, link and filter side updates, which never meet an entry in its lookup
-  logic [TRACKER_DEPTH-1:0] alloc_hit;
-  logic [TRACKER_DEPTH-1:0] hrsp_hit;
-  logic [TRACKER_DEPTH-1:0] hdat_hit;
-  logic [TRACKER_DEPTH-1:0] svc_hit;
+  logic         [TRACKER_DEPTH-1:0] alloc_hit;
+  logic         [TRACKER_DEPTH-1:0] hrsp_hit;
+  logic         [TRACKER_DEPTH-1:0] hdat_hit;
+  logic         [TRACKER_DEPTH-1:0] svc_hit;
+  logic         [TRACKER_DEPTH-1:0] issue_hit;
+  logic         [TRACKER_DEPTH-1:0] req_hit;
+  entry_state_e [TRACKER_DEPTH-1:0] state_base;
+  entry_state_e [TRACKER_DEPTH-1:0] fres_state;
 
   always_comb begin
     for (int e = 0; e < TRACKER_DEPTH; e++) begin
@@ -164,53 +166,75 @@ module dcb_in_tracker_table
       hrsp_hit[e] = i_hrsp_upd && (i_hrsp_idx == ENTRY_W'(e));
       hdat_hit[e] = i_hdat_upd && (i_hdat_idx == ENTRY_W'(e));
       svc_hit[e] = i_svc_idx == ENTRY_W'(e);
+      issue_hit[e] = i_issue && (i_issue_idx == ENTRY_W'(e));
+      req_hit[e] = i_req_issue && (i_req_issue_idx == ENTRY_W'(e));
 
-      state_done[e] = state_r[e];
-      if ((state_r[e] == ST_RETRY) && i_retry_wake) state_done[e] = ST_FILTER;
-      if (hrsp_hit[e]) state_done[e] = i_hrsp_next;
-      if (hdat_hit[e]) state_done[e] = i_hdat_next;
-      if (i_ldat_upd && (i_wdat_entry == ENTRY_W'(e))) state_done[e] = ST_WRITING;
-      if (i_sent_upd && (i_sent_idx == ENTRY_W'(e))) state_done[e] = i_sent_next;
-      if (i_cack_upd && (i_cack_idx == ENTRY_W'(e))) state_done[e] = i_cack_next;
-      if (i_fdat_upd && (i_fdat_idx == ENTRY_W'(e))) state_done[e] = i_fdat_next;
-      if (i_svc_ack && svc_hit[e]) state_done[e] = i_svc_next;
-      if (i_svc_poison && svc_hit[e]) state_done[e] = ST_WRITING;
-      if (i_expire_upd && (i_expire_idx == ENTRY_W'(e))) state_done[e] = ST_POISON;
+      state_base[e] = state_r[e];
+      if ((state_r[e] == ST_RETRY) && i_retry_wake) state_base[e] = ST_FILTER;
+      if (hrsp_hit[e]) state_base[e] = i_hrsp_next;
+      if (hdat_hit[e]) state_base[e] = i_hdat_next;
+      if (i_ldat_upd && (i_wdat_entry == ENTRY_W'(e))) state_base[e] = ST_WRITING;
+      if (i_sent_upd && (i_sent_idx == ENTRY_W'(e))) state_base[e] = i_sent_next;
+      if (i_cack_upd && (i_cack_idx == ENTRY_W'(e))) state_base[e] = i_cack_next;
+      if (i_fdat_upd && (i_fdat_idx == ENTRY_W'(e))) state_base[e] = i_fdat_next;
+      if (i_svc_ack && svc_hit[e]) state_base[e] = i_svc_next;
+      if (i_svc_poison && svc_hit[e]) state_base[e] = ST_WRITING;
+      if (i_expire_upd && (i_expire_idx == ENTRY_W'(e))) state_base[e] = ST_POISON;
       if (i_flt_load && (i_flt_idx == ENTRY_W'(e))) begin
-        state_done[e] = (state_r[e] == ST_REMOVE) ? ST_REMOVE_WAIT : ST_FILTER_WAIT;
+        state_base[e] = (state_r[e] == ST_REMOVE) ? ST_REMOVE_WAIT : ST_FILTER_WAIT;
       end
+
       // a removal that must retry goes back to its own state
-      if (i_fres_valid && (i_fres_idx == ENTRY_W'(e))) begin
-        state_done[e] = ((i_fres_next == ST_RETRY) && (state_r[e] == ST_REMOVE_WAIT)) ? ST_REMOVE
-                                                                                     : i_fres_next;
-      end
-      if (i_go_take && (i_go_idx == ENTRY_W'(e))) state_done[e] = ST_ISSUE;
-      if (i_req_issue && (i_req_issue_idx == ENTRY_W'(e))) state_done[e] = ST_LOCAL;
+      fres_state[e] = ((i_fres_next == ST_RETRY) && (state_r[e] == ST_REMOVE_WAIT)) ? ST_REMOVE
+                                                                                   : i_fres_next;
     end
   end
 
-  // entry updates, in priority order within each entry
+  // Entry updates, in priority order within each entry: the table updates above,
+  // a filter result, a snoop go, a local issue, an allocation and a lookup result.
+  // The filter result and the go come from port decodes late in the cycle, so
+  // they select among states prepared without them.
+  logic         [TRACKER_DEPTH-1:0] over;
+  entry_state_e [TRACKER_DEPTH-1:0] over_state;
+  entry_state_e [TRACKER_DEPTH-1:0] base_final;
+  logic         [TRACKER_DEPTH-1:0] cancel_kept;
+  logic         [TRACKER_DEPTH-1:0] free_nxt;
+  logic         [TRACKER_DEPTH-1:0] done_free;
+
   always_comb begin
     for (int e = 0; e < TRACKER_DEPTH; e++) begin
-      state_nxt[e]  = state_done[e];
-      cancel_nxt[e] = cancel_r[e];
-      mapped_nxt[e] = mapped_r[e];
-      if (alloc_hit[e]) begin
-        state_nxt[e]  = ST_LOOKUP;
-        cancel_nxt[e] = 1'b0;
-        mapped_nxt[e] = 1'b1;
-      end
-      if (i_issue && (i_issue_idx == ENTRY_W'(e)))
-        state_nxt[e] = i_issue_far ? ST_FILTER : ST_LOCAL;
-      if (i_mark_valid && (i_mark_entry == ENTRY_W'(e))) cancel_nxt[e] = 1'b1;
+      // updates that replace the state outright
+      over[e] = issue_hit[e] || alloc_hit[e] || req_hit[e] || i_go_hit[e];
+      if (issue_hit[e]) over_state[e] = i_issue_far ? ST_FILTER : ST_LOCAL;
+      else if (alloc_hit[e]) over_state[e] = ST_LOOKUP;
+      else if (req_hit[e]) over_state[e] = ST_LOCAL;
+      else over_state[e] = ST_ISSUE;
+
+      cancel_kept[e] = !alloc_hit[e] && cancel_r[e];
+      if (i_mark_valid && (i_mark_entry == ENTRY_W'(e))) cancel_kept[e] = 1'b1;
+      mapped_nxt[e] = alloc_hit[e] || mapped_r[e];
       for (int c = 0; c < NUM_CLEARS; c++) begin
         if (o_clear_valid[c] && (o_clear_entry[c] == ENTRY_W'(e))) mapped_nxt[e] = 1'b0;
       end
 
       // write data that a cancelled write will never get is replaced by poison
       // and so is write data still due when the link goes down
-      if (state_nxt[e] == ST_FREE) cancel_nxt[e] = 1'b0;
-      if ((cancel_nxt[e] || i_drain) && (state_nxt[e] == ST_WDATA)) state_nxt[e] = ST_POISON;
+      base_final[e] = state_base[e];
+      if ((cancel_kept[e] || i_drain) && (state_base[e] == ST_WDATA)) base_final[e] = ST_POISON;
+
+      // a filter result never leaves an entry waiting for write data
+      if (over[e]) state_nxt[e] = over_state[e];
+      else if (i_fres_hit[e]) state_nxt[e] = fres_state[e];
+      else state_nxt[e] = base_final[e];
+
+      if (i_fres_hit[e]) free_nxt[e] = !over[e] && (i_fres_next == ST_FREE);
+      else free_nxt[e] = !over[e] && (state_base[e] == ST_FREE);
+      cancel_nxt[e] = cancel_kept[e] && !free_nxt[e];
+
+      // free before the allocation and the lookup result
+      if (i_go_hit[e] || req_hit[e]) done_free[e] = 1'b0;
+      else if (i_fres_hit[e]) done_free[e] = i_fres_next == ST_FREE;
+      else done_free[e] = state_base[e] == ST_FREE;
     end
   end
 
@@ -228,7 +252,7 @@ module dcb_in_tracker_table
       snp_data_valid_r <= 1'b0;
     end else begin
       for (int e = 0; e < TRACKER_DEPTH; e++) begin
-        look_free_r[e] <= (state_r[e] != ST_FREE) && (state_done[e] == ST_FREE);
+        look_free_r[e] <= (state_r[e] != ST_FREE) && done_free[e];
       end
       snp_data_valid_r <= i_snp_data_valid;
     end
@@ -249,17 +273,22 @@ module dcb_in_tracker_table
   assign o_look_snp_data_valid = snp_data_valid_r;
   assign o_look_snp_data_entry = snp_data_entry_r;
 
-  // free count
-  logic [2:0] free_gain;
+  // free count, with the filter's removal added last
+  logic [        2:0] free_gain;
+  logic [        2:0] free_gain_base;
+  logic               fres_free;
+  logic [COUNT_W-1:0] free_count_base;
 
-  assign free_gain = 3'(i_hrsp_upd && (i_hrsp_next == ST_FREE))
-                   + 3'(i_sent_upd && (i_sent_next == ST_FREE))
-                   + 3'(i_cack_upd && (i_cack_next == ST_FREE))
-                   + 3'(i_fdat_upd && (i_fdat_next == ST_FREE))
-                   + 3'(i_svc_ack && (i_svc_next == ST_FREE))
-                   + 3'(i_fres_valid && (i_fres_next == ST_FREE));
+  assign free_gain_base = 3'(i_hrsp_upd && (i_hrsp_next == ST_FREE))
+                        + 3'(i_sent_upd && (i_sent_next == ST_FREE))
+                        + 3'(i_cack_upd && (i_cack_next == ST_FREE))
+                        + 3'(i_fdat_upd && (i_fdat_next == ST_FREE))
+                        + 3'(i_svc_ack && (i_svc_next == ST_FREE));
+  assign fres_free = i_fres_valid && (i_fres_next == ST_FREE);
+  assign free_gain = free_gain_base + 3'(fres_free);
+  assign free_count_base = free_count_r + COUNT_W'(free_gain_base) - COUNT_W'(i_alloc_valid);
 
-  assign o_freed_any = free_gain != '0;
+  assign o_freed_any = (free_gain_base != '0) || fres_free;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -271,7 +300,7 @@ module dcb_in_tracker_table
       state_r      <= state_nxt;
       cancel_r     <= cancel_nxt;
       mapped_r     <= mapped_nxt;
-      free_count_r <= free_count_r + COUNT_W'(free_gain) - COUNT_W'(i_alloc_valid);
+      free_count_r <= fres_free ? free_count_base + 1'b1 : free_count_base;
     end
   end
 
@@ -402,6 +431,10 @@ module dcb_in_tracker_table
     @(posedge i_clk) disable iff (!i_rst_n) i_mark_valid |-> (state_nxt[i_mark_entry] != ST_FREE);
   endproperty
 
+  property p_fres_next;
+    @(posedge i_clk) disable iff (!i_rst_n) i_fres_valid |-> (i_fres_next != ST_WDATA);
+  endproperty
+
   property p_ports_apart;
     @(posedge i_clk) disable iff (!i_rst_n)
       !(i_ldat_upd && i_sent_upd && (i_wdat_entry == i_sent_idx))
@@ -429,6 +462,8 @@ module dcb_in_tracker_table
   assert property (p_mapped_live);
   a_mark_not_freed :
   assert property (p_mark_not_freed);
+  a_fres_next :
+  assert property (p_fres_next);
   a_ports_apart :
   assert property (p_ports_apart);
 
