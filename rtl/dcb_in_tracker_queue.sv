@@ -21,7 +21,9 @@ module dcb_in_tracker_queue #(
 
   localparam int unsigned SUM_W = CNT_W + 1;
 
-  logic [WIDTH-1:0] mem_r[DEPTH];
+  // Slots are a register vector, not a memory, because each has its own write
+  // select. As a memory they became one write port per slot in the proofs.
+  logic [DEPTH-1:0][WIDTH-1:0] mem_r;
   logic [PTR_W-1:0] wr_ptr_r;
   logic [PTR_W-1:0] rd_ptr_r;
   logic [CNT_W-1:0] count_r;
