@@ -118,20 +118,21 @@ area script for every unit so that the figures compare with the full-size
 run, slow corner, `syn/units/constraint.sdc`). The first columns are the
 RTL of the first redesign round, the last ones this revision's RTL before the
 two last fixes (the outbound tracker's parked requests and the snoop
-tracker's allocation count), which were not synthesized.
+tracker's allocation count), which were not synthesized. The inbound tracker
+and the registers were synthesized again on this revision's RTL.
 
 | unit | cells before | slack before, ps | cells | slack, ps | register to register, ps | worst path |
 |---|---|---|---|---|---|---|
 | remote filter | 160,615 | -2,886.6 | 156,091 | -1,230.2 | -1,230.2 | snoop tracker entry table through the home-side pick into the wake flag |
 | link receive | 225,711 | -332.2 | 331,282 | -305.0 | +54.1 | `i_flush` into the header pool entries |
-| inbound tracker | 167,486 | -794.1 | 175,258 | -312.6 | -74.5 | `i_expire_idx` through the write unit into the filter's held flags |
+| inbound tracker | 167,486 | -794.1 | 176,945 | +43.0 | +85.9 | `i_drain` through the drain's line removal into the free count |
 | outbound tracker | 88,642 | -758.5 | 90,438 | -281.6 | +222.3 | `i_sent` through the state select into the answer flags |
 | conflict unit | 250,971 | -957.2 | 269,083 | -29.1 | +481.1 | port B's registered commit entry to `o_b_res_outcome` |
 | link transmit | 76,352 | -924.5 | 82,634 | -111.2 | -111.2 | registered drain through the credit choice into the spendable credit |
 | containment | 81,488 | -607.3 | 79,225 | -498.4 | +623.6 | `i_tx_err_valid` to `o_rec_lost` |
 | fabric input | 17,482 | -188.7 | 17,128 | +412.6 | +1,378.9 | `i_req_ready` to `o_req_ready` |
 | fabric output | 20,982 | +197.5 | 20,982 | +197.5 | +966.1 | `i_in_dat_valid` into the data hold registers |
-| registers | 7,092 | -125.3 | 7,149 | +30.5 | +1,213.2 | `i_apb_paddr` to `o_log_overflow_clear` |
+| registers | 7,092 | -125.3 | 7,061 | +140.4 | +1,242.4 | `i_apb_paddr` to `o_log_pop` |
 
 ## Verification
 
