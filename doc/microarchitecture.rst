@@ -901,17 +901,23 @@ is 16 ways of tag and state in three words of up to six ways each. A way holds
 a tag of ``LINE_W`` - log2(``FILTER_SETS``) bits and a 2-bit state, at most
 40 bits (``PA_WIDTH`` 52 with 256 sets), and six ways fit in a 256-bit word. A
 per-set valid vector in registers, cleared by reset, marks sets that have
-never been written, and a lookup of such a set reads all ways invalid without
-reading the macros. This makes the filter usable in the first cycle after
-reset without a clearing pass.
+never been written, and a lookup of such a set reads all ways invalid whatever
+the macros return. This makes the filter usable in the first cycle after
+reset without a clearing pass. The vector is read at stage 1 and written a
+cycle after the drain of the set, and the read takes that pending write into
+account.
 
 The filter takes one access per bank and cycle. It picks snoop updates first,
 then WriteBack removals, then snoop lookups, then far allocations, and
-lookups win the bank over the write-queue drain. With a single bank (256 sets)
-the lookup and the write of one far allocation cannot share the bank's one
-port, and the write takes the next cycle.
+lookups win the bank over the write-queue drain. The queue drains one entry a
+cycle. That entry is chosen a cycle ahead, round robin over the queued sets,
+and waits when the lookup of its cycle reads its bank, so neither the macro
+enables nor the write data depend on the choice of the cycle. With a single
+bank (256 sets) the lookup and the write of one far allocation cannot share
+the bank's one port, and the write takes the next cycle.
 
-A lookup takes three stages.
+A lookup takes three stages, and its far result is registered at the end of
+the last one.
 
 .. list-table::
    :header-rows: 1
@@ -920,8 +926,8 @@ A lookup takes three stages.
    * - stage
      - work
    * - 0
-     - The source is picked and the three words of the set are read, unless
-       the write queue holds the set or the set has never been written.
+     - The source is picked and the three words of the set are read. Whether
+       the write queue holds the set is registered beside the read.
    * - 1
      - The words, or the write queue's copy of the set, are compared with the
        tag in every way. The hit, valid and E masks are registered with the
@@ -930,12 +936,13 @@ A lookup takes three stages.
    * - 2
      - Hit, miss and victim are decided from the registered masks and pins.
        The whole updated set is placed in the write queue, because the macros
-       have no write mask. The result goes to the inbound tracker, and the
-       index of a new snoop-tracker entry is chosen.
+       have no write mask. The far result is registered, and the index of a
+       new snoop-tracker entry is chosen.
    * - 3
-     - The result of a snoop lookup or update, registered at the end of stage
-       2, is applied to its snoop-tracker entry, and a new entry is written
-       to the table. The chosen index is not offered again in this cycle.
+     - The far result reaches the inbound tracker. The result of a snoop
+       lookup or update, registered at the end of stage 2, is applied to its
+       snoop-tracker entry, and a new entry is written to the table. The
+       chosen index is not offered again in this cycle.
 
 Stage 0 takes a snoop-tracker operation first, then a sweep set or a far
 request. A far request that waited while a sweep set went goes ahead of the
@@ -947,8 +954,22 @@ lookup has then left stage 2 when the later one reaches stage 1. Its update is
 in the write queue, and a snoop-tracker entry it created is in the table that
 stage 2 reads. A snoop lookup that hits pins its way when stage 3 applies its
 result, which is the cycle in which the later lookup is in stage 1, so the pin
-compare also takes the way pinned by the result in stage 3. Lookups of
+compare also takes the way pinned by the result in stage 3. A far result
+reaches the inbound tracker only in that cycle, so the inbound tracker's
+compare sees its pin a cycle later. A far read right behind a far request of
+its set therefore takes that pin from the filter's result register, compared
+with its set in stage 1. A sweep read instead waits while a far request of
+its set is in stage 2, and starts at least three cycles after it. Lookups of
 different sets start in consecutive cycles.
+
+A far request held back only by a lookup of its own set is taken into a
+parking register, so the ready to the inbound tracker never depends on the
+request's address. No lookup starts in that cycle, and the parked request
+starts first in the next one, when stage 1 is empty, so it keeps its place
+among the lookups. The sweep gives way to a far request whose turn it is even
+when that request is then parked, and the macros are read for it in that
+cycle, so neither the address select nor the macro enables wait for the far
+request's set compare.
 
 A new update to a set already queued replaces the queued word and is merged
 from that newest word. A drain and an enqueue to the same set in one cycle
@@ -956,16 +977,24 @@ leave the new word queued. No update to a set is lost.
 
 Victim choice takes an invalid way when there is one. Otherwise it removes the
 ways whose line is pinned by a far-request entry or a snoop-tracker entry, and
-applies the round-robin pointer of the set to the rest. The pinned ways come
-from a compare of the stage 1 set with the set and way recorded in every
-far-request and snoop-tracker entry. The inbound tracker registers its compare
-and the filter registers the snoop tracker's. When only ways pinned by
-snoop-tracker entries remain, the allocation retries. When every way is pinned
-by far-request entries, the far request waits for one to free and then repeats
-only the filter access. A far allocation whose victim
+applies the round-robin pointer of the set to the rest: the first unpinned way
+at or above the pointer is taken, else the first unpinned way. The pinned ways
+arrive late in stage 2, so both picks run side by side and the updated set is
+formed for the way each operation would take, with only the write enable and
+the result waiting for the pins. The pinned ways come from a compare of the
+stage 1 set with the set and way recorded in every far-request and
+snoop-tracker entry. The inbound tracker registers its compare and the filter
+registers the snoop tracker's. When only ways pinned by snoop-tracker entries
+remain, the allocation retries. When every way is pinned by far-request
+entries, the retried far request is woken as its result leaves and repeats
+only the filter access until one of them has freed, because the filter does
+not see those frees. A far allocation whose victim
 needs a back-invalidation while no snoop-tracker entry is free for it also
-retries. Filter updates at snoop completion find their way by tag, never by a
-stored way.
+retries. The filter passes each wake-up of the snoop tracker to the inbound
+tracker a cycle later, because a retry reaches the inbound tracker a cycle
+after its decision and a wake-up acts only on an entry that already waits.
+Filter updates at snoop completion find their way by tag, never by a stored
+way.
 
 The snoop tracker has ``SNOOP_DEPTH`` entries, of which ``SNOOP_FLOOR`` are
 reserved for back-invalidations. Both are parameters of ``dcb_filter`` and

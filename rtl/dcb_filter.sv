@@ -91,6 +91,7 @@ module dcb_filter
   localparam int unsigned SET_BITS = WORDS_PER_SET * WAYS_PER_WORD * WAY_W;
   localparam int unsigned SWEEP_DEPTH = 4;
   localparam int unsigned SWEEP_CNT_W = $clog2(SWEEP_DEPTH + 1);
+  localparam int unsigned SWEEP_PTR_W = $clog2(SWEEP_DEPTH);
 
   typedef logic [SET_W-1:0] set_t;
   typedef logic [TAG_W-1:0] tag_t;
@@ -173,48 +174,97 @@ module dcb_filter
   logic                         snp_issue;
   logic                         far_issue;
   logic                         s0_valid;
+  logic                         s0_read;
   stage_t                       s0;
 
-  assign sweep_room = (32'(sweep_count) + 32'(s1_valid_r && (s1_r.op == OP_SWEEP))
-                        + 32'(s2_valid_r && (s2_r.op == OP_SWEEP))) < SWEEP_DEPTH;
+  // Every sweep read in flight keeps a slot in the sweep queue. The room is formed a cycle
+  // ahead from the next queue count and the reads that will then be in flight.
+  logic                   sweep_room_r;
+  logic [SWEEP_CNT_W-1:0] sweep_count_nxt;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sweep_room_r <= 1'b1;
+    end else begin
+      sweep_room_r <= (32'(sweep_count_nxt) + 32'(sweep_issue)
+                       + 32'(s1_valid_r && (s1_r.op == OP_SWEEP))) < SWEEP_DEPTH;
+    end
+  end
+
+  assign sweep_room = sweep_room_r;
   assign sweep_pick = sweep_active_r && sweep_room;
+
+  // A far request held back only by a lookup of its own set is taken into a register, so
+  // that the ready to the inbound tracker does not depend on the request's address. Nothing
+  // else starts in that cycle, and the parked request goes first in the next one, when
+  // stage 1 is empty, so it keeps its place among the lookups.
+  logic     park_valid_r;
+  far_req_t park_r;
+  logic     far_valid;
+  far_req_t far;
+  logic     far_try;
+  logic     park_load;
+
+  assign far_valid = park_valid_r || i_far_valid;
+  assign far       = park_valid_r ? park_r : i_far;
 
   // A lookup waits one cycle behind a lookup of its own set, so that the first one's write
   // and pins are visible at stage 1 of the second. Each source compares its own set, which
-  // keeps the far request out of the snoop tracker's ready.
+  // keeps the far request out of the snoop tracker's ready. The far result leaves a cycle
+  // after stage 2, so the inbound tracker pins its way a cycle later than the snoop tracker
+  // does. A sweep read also waits while a far request of its set is in stage 2, and a far
+  // read right behind one takes its pin from the result register (stage 1).
+  logic s2_far;
   logic sweep_same_set;
   logic snp_same_set;
   logic far_same_set;
 
-  assign sweep_same_set = s1_valid_r && (sweep_set_r == s1_r.addr[SET_W-1:0]);
+  assign s2_far = s2_valid_r && (s2_r.op inside {OP_READ_SHARED, OP_READ_UNIQUE, OP_WRITE_CHECK,
+                                                 OP_REMOVE});
+  assign sweep_same_set = (s1_valid_r && (sweep_set_r == s1_r.addr[SET_W-1:0]))
+                          || (s2_far && (sweep_set_r == s2_r.addr[SET_W-1:0]));
   assign snp_same_set = s1_valid_r && (snp_op.addr[SET_W-1:0] == s1_r.addr[SET_W-1:0]);
-  assign far_same_set = s1_valid_r && (i_far.addr[SET_W-1:0] == s1_r.addr[SET_W-1:0]);
+  assign far_same_set = s1_valid_r && (far.addr[SET_W-1:0] == s1_r.addr[SET_W-1:0]);
 
   // Snoop tracker operations go ahead of the sweep, so that drain snoops and answers at a
   // second expiry never wait for the whole sweep. A far request that waited while a sweep
   // set went goes ahead of the next one, so that entries finishing in the drain do not wait
   // for the whole sweep either. A sweep set passed over goes first in the next cycle it can,
-  // so the sweep advances at least every other cycle.
+  // so the sweep advances at least every other cycle. The sweep gives way to a far request
+  // that tries even when that request is then parked, so that the address select and the
+  // macro enables do not wait for the far request's set compare.
   assign sweep_can = sweep_pick && !sweep_same_set;
   assign sweep_first = sweep_can && sweep_turn_r;
-  assign snp_op_ready = rd_room && !snp_same_set && !sweep_first;
+  assign snp_op_ready = rd_room && !snp_same_set && !sweep_first && !park_valid_r;
   assign snp_issue = snp_op_valid && snp_op_ready;
-  assign o_far_ready = i_rst_n && rd_room && !far_same_set && !snp_op_valid && !sweep_first
+  assign o_far_ready = i_rst_n && !park_valid_r && rd_room && !snp_op_valid && !sweep_first
                        && (!sweep_pick || far_turn_r);
-  assign far_issue = i_far_valid && o_far_ready;
-  assign sweep_issue = sweep_can && rd_room && !snp_issue && !far_issue;
+  assign far_try = park_valid_r ? rd_room
+                                 : (i_far_valid && rd_room && !snp_op_valid && !sweep_first
+                                    && (!sweep_pick || far_turn_r));
+  assign far_issue = far_try && !far_same_set;
+  assign park_load = i_far_valid && o_far_ready && far_same_set;
+  assign sweep_issue = sweep_can && rd_room && !snp_issue && !far_try;
   assign s0_valid = sweep_issue || snp_issue || far_issue;
+  assign s0_read = sweep_issue || snp_issue || far_try;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sweep_turn_r <= 1'b0;
       far_turn_r   <= 1'b0;
+      park_valid_r <= 1'b0;
     end else begin
       if (sweep_issue) sweep_turn_r <= 1'b0;
-      else if (sweep_can && rd_room && (snp_issue || far_issue)) sweep_turn_r <= 1'b1;
+      else if (sweep_can && rd_room && (snp_issue || far_try)) sweep_turn_r <= 1'b1;
       if (far_issue) far_turn_r <= 1'b0;
-      else if (sweep_issue && i_far_valid) far_turn_r <= 1'b1;
+      else if (sweep_issue && far_valid) far_turn_r <= 1'b1;
+      if (park_load) park_valid_r <= 1'b1;
+      else if (far_issue) park_valid_r <= 1'b0;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (park_load) park_r <= i_far;
   end
 
   always_comb begin
@@ -228,12 +278,7 @@ module dcb_filter
     end else if (sweep_issue) begin
       s0 = '{op: OP_SWEEP, entry: '0, downgrade: 1'b0, addr: line_addr_t'(sweep_set_r)};
     end else begin
-      s0 = '{
-          op: flt_op_e'({1'b0, i_far.op}),
-          entry: i_far.entry,
-          downgrade: 1'b0,
-          addr: i_far.addr
-      };
+      s0 = '{op: flt_op_e'({1'b0, far.op}), entry: far.entry, downgrade: 1'b0, addr: far.addr};
     end
   end
 
@@ -266,6 +311,7 @@ module dcb_filter
       .i_rst_n   (i_rst_n),
       .o_rd_room (rd_room),
       .i_rd_valid(s0_valid),
+      .i_rd_en   (s0_read),
       .i_rd_set  (s0.addr[SET_W-1:0]),
       .o_s1_word (s1_word),
       .o_word    (word),
@@ -284,6 +330,8 @@ module dcb_filter
   way_mask_t s2_valid_vec_r;
   way_mask_t s2_e_vec_r;
   way_mask_t s2_snp_pins_r;
+  way_mask_t s2_res_pins_r;
+  way_mask_t res_pins;
   way_mask_t pins;
 
   assign s1_tag = s1_r.addr[LINE_W-1:SET_W];
@@ -297,6 +345,15 @@ module dcb_filter
   end
 
   assign o_pin_set = set_idx_t'(s1_r.addr[SET_W-1:0]);
+
+  logic     far_res_valid_r;
+  far_res_t far_res_r;
+  logic     far_res_pins;
+
+  assign far_res_pins = far_res_valid_r && (far_res_r.set == o_pin_set)
+                        && (far_res_r.outcome inside {FRES_GO, FRES_SNOOP, FRES_HELD_E})
+                        && (s1_r.op inside {OP_READ_SHARED, OP_READ_UNIQUE});
+  assign res_pins = far_res_pins ? (way_mask_t'(1) << far_res_r.way) : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -315,16 +372,19 @@ module dcb_filter
     s2_valid_vec_r <= s1_valid_vec;
     s2_e_vec_r     <= s1_e_vec;
     s2_snp_pins_r  <= snp_pins;
+    s2_res_pins_r  <= res_pins;
   end
 
   // the inbound tracker registers its compare, so its pins arrive with stage 2
-  assign pins = i_pin_ways | s2_snp_pins_r;
+  assign pins = i_pin_ways | s2_snp_pins_r | s2_res_pins_r;
 
   // stage 2 decides
   logic            hit;
   logic            held_e;
+  way_idx_t        hit_way;
   way_idx_t        way;
   far_outcome_e    outcome;
+  logic            pin_retry;
   logic            write;
   logic            dec_new;
   snoop_new_kind_e dec_new_kind;
@@ -354,8 +414,10 @@ module dcb_filter
       .i_inval_live   (inval_live),
       .o_hit          (hit),
       .o_held_e       (held_e),
+      .o_hit_way      (hit_way),
       .o_way          (way),
       .o_outcome      (outcome),
+      .o_pin_retry    (pin_retry),
       .o_write        (write),
       .o_new_word     (wr_word),
       .o_new_valid    (dec_new),
@@ -376,13 +438,39 @@ module dcb_filter
   logic set_none;
 
   assign set_none = ((s2_r.op == OP_WRITE_CHECK) || drain_r) && !hit;
-  assign o_far_res_valid = s2_valid_r && far_op;
-  assign o_far_res = '{
-          outcome: outcome,
-          entry: s2_r.entry,
-          set: set_none ? SET_NONE : set_idx_t'(s2_r.addr[SET_W-1:0]),
-          way: way
-      };
+
+  // The far result leaves from a register, because the pins and the snoop tracker's state
+  // that decide it arrive late in stage 2.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) far_res_valid_r <= 1'b0;
+    else far_res_valid_r <= s2_valid_r && far_op;
+  end
+
+  always_ff @(posedge i_clk) begin
+    far_res_r <= '{
+        outcome: outcome,
+        entry: s2_r.entry,
+        set: set_none ? SET_NONE : set_idx_t'(s2_r.addr[SET_W-1:0]),
+        way: way
+    };
+  end
+
+  assign o_far_res_valid = far_res_valid_r;
+  assign o_far_res       = far_res_r;
+
+  // Wake-ups leave a cycle after the snoop tracker's, because the far result reaches the
+  // inbound tracker a cycle after its decision and a wake-up acts only on an entry that
+  // already waits. A retry because every way is pinned by far-request entries wakes as its
+  // result leaves, because the frees of those entries are not seen here.
+  logic snp_wake;
+  logic wake_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) wake_r <= 1'b0;
+    else wake_r <= snp_wake || (s2_valid_r && far_op && pin_retry);
+  end
+
+  assign o_wake = wake_r;
 
   // A drain snoop that misses while the sweep still holds lines of its set without an entry
   // looks again later, because its line may be among them and must be answered with poison.
@@ -424,7 +512,7 @@ module dcb_filter
         join_found: snp_join_valid,
         join_idx: snp_join_idx,
         set: set_idx_t'(s2_r.addr[SET_W-1:0]),
-        way: way
+        way: hit_way
     };
   end
 
@@ -453,20 +541,36 @@ module dcb_filter
     for (int w = 0; w < FILTER_WAYS; w++) sweep_in.tags[w] = word[w*WAY_W+:TAG_W];
   end
 
-  dcb_fifo #(
-      .DEPTH(SWEEP_DEPTH),
-      .WIDTH($bits(sweep_t))
-  ) u_sweep (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_push     (sweep_push),
-      .i_push_data(sweep_in),
-      .o_full     (sweep_full),
-      .i_pop      (sweep_pop),
-      .o_pop_data (sweep_head),
-      .o_empty    (sweep_empty),
-      .o_count    (sweep_count)
-  );
+  // Stage 0 keeps a queue slot for every swept set in flight, so the tail slot is free while
+  // a sweep read is in stage 2. It is written whatever the late pins leave in the mask, and
+  // only the push depends on them.
+  sweep_t                   sweep_queue_r[SWEEP_DEPTH];
+  logic   [SWEEP_PTR_W-1:0] sweep_wr_r;
+  logic   [SWEEP_PTR_W-1:0] sweep_rd_r;
+  logic                     sweep_read;
+
+  assign sweep_read = s2_valid_r && (s2_r.op == OP_SWEEP);
+  assign sweep_count_nxt = sweep_count + SWEEP_CNT_W'(sweep_push) - SWEEP_CNT_W'(sweep_pop);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sweep_wr_r  <= '0;
+      sweep_rd_r  <= '0;
+      sweep_count <= '0;
+    end else begin
+      if (sweep_push) sweep_wr_r <= sweep_wr_r + 1'b1;
+      if (sweep_pop) sweep_rd_r <= sweep_rd_r + 1'b1;
+      sweep_count <= sweep_count_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (sweep_read) sweep_queue_r[sweep_wr_r] <= sweep_in;
+  end
+
+  assign sweep_head  = sweep_queue_r[sweep_rd_r];
+  assign sweep_empty = sweep_count == '0;
+  assign sweep_full  = 32'(sweep_count) == SWEEP_DEPTH;
 
   // sets still held by the sweep without a snoop-tracker entry
   set_t snp_set;
@@ -585,7 +689,7 @@ module dcb_filter
       .i_cfl_res_valid(i_cfl_res_valid),
       .i_cfl_res      (i_cfl_res),
       .o_freed        (o_cfl_freed),
-      .o_wake         (o_wake),
+      .o_wake         (snp_wake),
       .o_tx_snp_valid (o_tx_snp_valid),
       .i_tx_snp_ready (i_tx_snp_ready),
       .o_tx_snp       (o_tx_snp),
@@ -629,8 +733,8 @@ module dcb_filter
       .o_err_lost     (o_err_lost)
   );
 
-  assign o_idle = snp_idle && store_idle && !s1_valid_r && !s2_valid_r && !snp_res_valid_r
-                  && sweep_empty && !sweep_active_r;
+  assign o_idle = snp_idle && store_idle && !park_valid_r && !s1_valid_r && !s2_valid_r
+                  && !far_res_valid_r && !snp_res_valid_r && sweep_empty && !sweep_active_r;
 
   // assertions
   property p_far_stable;
@@ -640,7 +744,7 @@ module dcb_filter
   endproperty
 
   property p_sweep_room;
-    @(posedge i_clk) disable iff (!i_rst_n) sweep_push |-> !sweep_full;
+    @(posedge i_clk) disable iff (!i_rst_n) sweep_read |-> !sweep_full;
   endproperty
 
   property p_one_source;
@@ -662,8 +766,14 @@ module dcb_filter
       sweep_push && !sweep_empty |-> (sweep_in.set > sweep_last_r);
   endproperty
 
+  property p_park_next;
+    @(posedge i_clk) disable iff (!i_rst_n) park_load |-> !s0_valid ##1 (!rd_room || far_issue);
+  endproperty
+
   assume_far_stable :
   assume property (p_far_stable);
+  a_park_next :
+  assert property (p_park_next);
   a_sweep_room :
   assert property (p_sweep_room);
   a_one_source :

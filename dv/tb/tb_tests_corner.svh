@@ -12,6 +12,9 @@ function automatic void pre_config();
     // the requester side of a snoop before read outlives two home-side snoop timeouts
     "late_before_read": cfg_timeout_bridge[1] = {8'd0, 8'd255, 16'd16};
     "snoop_answer_writeback_held": cfg_timeout_bridge[1] = {8'd0, 8'd255, 16'd16};
+    // the far socket's reads take their lines well inside bridge 1's timeout, whatever the
+    // home side's latency, while bridge 0 keeps the short snoop timeout under test
+    "snoop_gen_exhausted_link_down": cfg_timeout_bridge[1] = {8'd0, 8'd64, 16'd64};
     // a short snoop timeout at the home side, and a far read that outlives its snoop's resend
     "snoop_join_late_backinv", "snoop_join_late_before_read": begin
       cfg_timeout_bridge[0] = {8'd0, 8'd8, 16'd20};
