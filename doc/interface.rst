@@ -1586,6 +1586,13 @@ dropped and logged as a late response, and the mark stays. When an entry
 frees and all of its generations are marked stale, generations exhausted is
 logged and the link is taken down.
 
+An outbound entry also keeps the generations whose stale mark a CancelAck has
+cleared. Such a generation counts as acknowledged until it is allocated again
+or marked stale again, or until link down. A further CancelAck for it answers
+a Cancel copy that crossed the first CancelAck on the link, and it is dropped
+without a record, changing no mark and no entry. The snoop tracker sends one
+SnpCancel for each stale mark and keeps no such generations.
+
 Response-arrived marks, the judgement of responses below and the clearing of
 stale marks all follow link arrival order across every class. A CancelAck or
 SnpCancelAck therefore clears its mark only after every data message that
@@ -1605,6 +1612,8 @@ follows, in this order.
      - orphan response
    * - generation marked stale for that entry
      - late response, mark kept
+   * - CancelAck for an acknowledged generation of that entry
+     - dropped without a record
    * - entry live with this generation, and the response expected in its state
      - taken
    * - entry live with this generation, response not expected
@@ -1657,9 +1666,9 @@ is sent and a copy still queued is withdrawn. The mark clears 6 cycles after
 the CancelAck's header flit is received (``i_link_rx_valid``), later by every
 cycle in which the CancelAck waits behind messages received before it, and a
 copy already taken for sending can still leave on the link up to 4 cycles
-after that. The far bridge answers such a copy again, and that answer is
-logged as a duplicate response, or as an orphan response once the entry is
-in use again.
+after that. The far bridge answers every copy, also one that left before the
+CancelAck arrived, and such an answer is dropped as stated under
+`Generations`_.
 
 The snooping bridge uses SnpRespData of a cancelled snoop as late data, as
 stated under `Generations`_. The far transmitter can hold that data behind the

@@ -553,6 +553,12 @@ offered this way is held in the offer register for one more cycle. The generatio
 next one not marked stale in the entry's mask. Answers owed by containment
 use the same picker over their flags.
 
+Beside the stale mask, every entry keeps a mask of the generations whose mark
+a CancelAck has cleared. A bit is set at that clear and cleared when its
+generation is allocated or marked stale again, and at the drain's clear.
+``dcb_out_tracker_check`` reads it beside the stale mask, on the same index,
+and a CancelAck that finds its bit set is neither taken nor logged.
+
 An entry that is answered while it waits on its conflict lookup (by a timeout,
 by a far snoop that took its WriteBack data, or by the drain) moves to
 WAIT_ANSWERED and keeps its place in the waiting list. When its lookup

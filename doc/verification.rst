@@ -187,8 +187,9 @@ and a seed run without them gives the same traffic as before they were added.
        in the link behind its held answers. Error responses, poisoned lines,
        timeouts (cause 13) and late responses (cause 6) are allowed, and the
        grant order is not checked. The error logs are drained during the
-       test, and the second answer to a Cancel or SnpCancel that was sent
-       again must be logged as a duplicate or orphan response.
+       test. A second CancelAck for a Cancel that was sent again must raise
+       no record, and a second answer to a SnpCancel must be logged as a
+       duplicate or orphan response.
    * - ``race_far_linkdown``
      - with ``race_far_late``, a WriteBack is held back only when it is
        generated, and only one from the other socket to the held socket's
@@ -265,9 +266,9 @@ the reference model checks data values and single writer throughout.
        holds both and releases them in one header flit (CancelAck in the
        first slot, ahead of the data group) or with the CancelAck 1 to 3
        cycles after the data flit.
-     - One timeout and one late-response record per read, and a duplicate
-       response only for a CancelAck of a resent Cancel. A read stream of
-       4,000 cycles afterwards raises no record.
+     - One timeout and one late-response record per read, and none for the
+       CancelAck of a resent Cancel. A read stream of 4,000 cycles afterwards
+       raises no record.
    * - ``meet_line_free``
      - A local ReadShared accepted in 13 consecutive cycles around the free
        of the line's CompAck-table entry (CompAck held 16 cycles), and from

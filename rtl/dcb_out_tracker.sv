@@ -140,6 +140,7 @@ module dcb_out_tracker
   entry_state_t [TRACKER_DEPTH-1:0] state_r;
   gen_t         [TRACKER_DEPTH-1:0] gen_r;
   stale_mask_t  [TRACKER_DEPTH-1:0] stale_r;
+  stale_mask_t  [TRACKER_DEPTH-1:0] cleared_r;
   fab_id_t      [TRACKER_DEPTH-1:0] requester_r;
   fab_req_op_e  [TRACKER_DEPTH-1:0] op_r;
   logic         [TRACKER_DEPTH-1:0] live;
@@ -461,6 +462,7 @@ module dcb_out_tracker
       .i_state           (state_r),
       .i_gen             (gen_r),
       .i_stale           (stale_r),
+      .i_cleared         (cleared_r),
       .i_requester       (requester_r),
       .o_lrsp_fire       (lrsp_fire),
       .o_lrsp_take       (lrsp_take),
@@ -672,6 +674,7 @@ module dcb_out_tracker
       .o_state(state_r),
       .o_gen(gen_r),
       .o_stale(stale_r),
+      .o_cleared(cleared_r),
       .o_op(op_r),
       .o_requester(requester_r),
       .o_live(live),

@@ -18,6 +18,7 @@ module dcb_out_tracker_check
     input logic [DEPTH-1:0][STATE_W-1:0] i_state,
     input logic [DEPTH-1:0][  GEN_W-1:0] i_gen_table,
     input logic [DEPTH-1:0][NUM_GEN-1:0] i_stale,
+    input logic [DEPTH-1:0][NUM_GEN-1:0] i_cleared,
 
     output logic       o_take,
     output logic       o_clear_stale,
@@ -31,6 +32,7 @@ module dcb_out_tracker_check
   logic [STATE_W-1:0] state;
   logic               gen_match;
   logic               stale;
+  logic               cleared;
 
   assign in_range  = 32'(i_tag) < DEPTH;
   assign idx       = IDX_W'(i_tag);
@@ -39,6 +41,7 @@ module dcb_out_tracker_check
   assign state     = i_state[idx];
   assign gen_match = i_gen_table[idx] == i_gen;
   assign stale     = in_range && i_stale[idx][i_gen];
+  assign cleared   = in_range && i_cancel_ack && i_cleared[idx][i_gen];
 
   // stale generations first, since the entry may be live again under a newer one
   always_comb begin
@@ -51,6 +54,8 @@ module dcb_out_tracker_check
       o_clear_stale = i_cancel_ack;
       o_take        = i_cancel_ack;
       o_cause       = i_cancel_ack ? ERR_NONE : ERR_LATE_RESPONSE;
+    end else if (cleared) begin
+      o_cause = ERR_NONE;
     end else if (live && gen_match) begin
       o_take  = i_accept[state];
       o_cause = i_accept[state] ? ERR_NONE : ERR_DUPLICATE_RESPONSE;

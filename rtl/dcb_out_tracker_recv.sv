@@ -23,6 +23,7 @@ module dcb_out_tracker_recv
     input entry_state_t [DEPTH-1:0]              i_state,
     input logic         [DEPTH-1:0][  GEN_W-1:0] i_gen,
     input logic         [DEPTH-1:0][NUM_GEN-1:0] i_stale,
+    input logic         [DEPTH-1:0][NUM_GEN-1:0] i_cleared,
     input fab_id_t      [DEPTH-1:0]              i_requester,
 
     // judged link responses
@@ -167,6 +168,7 @@ module dcb_out_tracker_recv
       .i_state      (i_state),
       .i_gen_table  (i_gen),
       .i_stale      (i_stale),
+      .i_cleared    (i_cleared),
       .o_take       (lrsp_check_take),
       .o_clear_stale(o_lrsp_clear_stale),
       .o_cause      (lrsp_check_cause)
@@ -256,6 +258,7 @@ module dcb_out_tracker_recv
       .i_state      (i_state),
       .i_gen_table  (i_gen),
       .i_stale      (i_stale),
+      .i_cleared    (i_cleared),
       .o_take       (ldat_check_take),
       .o_clear_stale(o_ldat_clear_stale),
       .o_cause      (ldat_cause)

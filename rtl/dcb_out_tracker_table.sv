@@ -74,6 +74,7 @@ module dcb_out_tracker_table
     output entry_state_t [TRACKER_DEPTH-1:0]              o_state,
     output gen_t         [TRACKER_DEPTH-1:0]              o_gen,
     output logic         [TRACKER_DEPTH-1:0][NUM_GEN-1:0] o_stale,
+    output logic         [TRACKER_DEPTH-1:0][NUM_GEN-1:0] o_cleared,
     output fab_req_op_e  [TRACKER_DEPTH-1:0]              o_op,
     output fab_id_t      [TRACKER_DEPTH-1:0]              o_requester,
     output logic         [TRACKER_DEPTH-1:0]              o_live,
@@ -136,6 +137,8 @@ module dcb_out_tracker_table
   gen_t         [TRACKER_DEPTH-1:0] gen_nxt;
   stale_mask_t  [TRACKER_DEPTH-1:0] stale_r;
   stale_mask_t  [TRACKER_DEPTH-1:0] stale_nxt;
+  stale_mask_t  [TRACKER_DEPTH-1:0] cleared_r;
+  stale_mask_t  [TRACKER_DEPTH-1:0] cleared_nxt;
   logic         [TRACKER_DEPTH-1:0] arrived_r;
   logic         [TRACKER_DEPTH-1:0] arrived_nxt;
   logic         [TRACKER_DEPTH-1:0] data_arrived_r;
@@ -413,6 +416,15 @@ module dcb_out_tracker_table
       if (ldat_clear_hit[e]) stale_nxt[e][i_ldat_gen] = 1'b0;
       if (i_withdrawn.valid && (32'(i_withdrawn.tag) == 32'(e))) stale_nxt[e][i_withdrawn.gen] = 1'b0;
       if (i_clear_stale) stale_nxt[e] = '0;
+
+      // A generation whose mark a CancelAck cleared is kept as cleared until it is used again.
+      // A further CancelAck of it answers a Cancel copy that crossed the first on the link, and
+      // is dropped without a record.
+      cleared_nxt[e] = cleared_r[e];
+      if (alloc_hit[e]) cleared_nxt[e][i_alloc_gen] = 1'b0;
+      if (expire_hit[e] && expire_sent[e]) cleared_nxt[e][i_expire_gen] = 1'b0;
+      if (lrsp_clear_hit[e]) cleared_nxt[e][i_lrsp_gen] = 1'b1;
+      if (i_clear_stale) cleared_nxt[e] = '0;
     end
   end
 
@@ -421,12 +433,14 @@ module dcb_out_tracker_table
       state_r        <= '0;
       gen_r          <= '0;
       stale_r        <= '0;
+      cleared_r      <= '0;
       arrived_r      <= '0;
       data_arrived_r <= '0;
     end else begin
       state_r        <= state_nxt;
       gen_r          <= gen_nxt;
       stale_r        <= stale_nxt;
+      cleared_r      <= cleared_nxt;
       arrived_r      <= arrived_nxt;
       data_arrived_r <= data_held & ~alloc_hit;
     end
@@ -513,6 +527,7 @@ module dcb_out_tracker_table
     o_state       = state_r;
     o_gen         = gen_r;
     o_stale       = stale_r;
+    o_cleared     = cleared_r;
     o_op          = op_r;
     o_requester   = requester_r;
     o_live        = live;
@@ -622,11 +637,17 @@ module dcb_out_tracker_table
     @(posedge i_clk) disable iff (!i_rst_n) accepted_r[e] |-> 32'(late_r[e]) <= ANSWER_LATENCY;
   endproperty
 
+  property p_cleared_not_stale(int e);
+    @(posedge i_clk) disable iff (!i_rst_n) (stale_r[e] & cleared_r[e]) == '0;
+  endproperty
+
   for (genvar e = 0; e < TRACKER_DEPTH; e++) begin : g_entry_assert
     a_free_once :
     assert property (p_free_once(e));
     a_answer_bound :
     assert property (p_answer_bound(e));
+    a_cleared_not_stale :
+    assert property (p_cleared_not_stale(e));
   end
 
   a_ack_free_once :

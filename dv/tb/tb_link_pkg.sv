@@ -210,8 +210,9 @@ package tb_link_pkg;
     bit cut_ok;
     tb_fault cut_pend;
 
-    // A Cancel or SnpCancel resent before its answer arrived is answered twice, and only the
-    // first answer is taken. Marks the answers delivered since the cancel was last sent.
+    // A second SnpCancelAck since its SnpCancel last left is logged as a duplicate or orphan
+    // response. A second CancelAck is dropped without a record, because a Cancel copy can cross
+    // the first answer on the link. Marks the answers delivered since the cancel was last sent.
     bit predict_cancel_again;
     bit cancel_answered[2][256][8];
 
@@ -751,7 +752,7 @@ package tb_link_pkg;
 
     function void cancel_answer(tb_msg m);
       int k = (m.op == L_SNPCANCELACK) ? 1 : 0;
-      if (cancel_answered[k][m.tag][m.gen]) begin
+      if (k == 1 && cancel_answered[k][m.tag][m.gen]) begin
         tb_fault f = new(K_CANCEL_AGAIN, C_DUPLICATE);
         f.alt_cause = C_ORPHAN;
         f.from_msg(m);

@@ -27,11 +27,6 @@ bit race_link_seen_up[2];
 longint race_wb_err_t[2][$];
 tb_op race_wb_err_op[2][$];
 
-// CancelAck arrivals at each bridge by tag and generation, and Cancels whose copy left so soon
-// after the CancelAck that the far bridge answers it again
-longint race_ack_at[2][int];
-bit race_ack_again[2][int];
-
 // hot lines of one home, in three groups: sharing all low 20 bits, sharing only the filter
 // set, and in distinct sets (with race_one_set, only the first two)
 function automatic tb_line_t race_line(int h, int k);
@@ -101,34 +96,6 @@ function automatic void race_ops_of(int s);
   end
 endfunction
 
-// The CancelAck clears its stale mark 6 cycles after its header flit is received, and a copy of
-// the Cancel already taken for sending can leave up to 4 cycles after that. The far bridge answers
-// that copy again, and the bridge logs the answer as a duplicate or orphan response. The link
-// delivers the flit one cycle before the bridge receives it and sees a copy one cycle after it
-// leaves, so the window is 12 cycles here.
-function automatic void race_cancel_sent(int b, tb_msg m);
-  int key = int'(m.tag) * 8 + int'(m.gen);
-  if (m.is_dat || m.op != L_CANCEL) return;
-  if (race_ack_at[b].exists(key) && cycle - race_ack_at[b][key] <= 12) race_ack_again[b][key] = 1;
-endfunction
-
-function automatic void race_cancel_answered(int b, tb_msg m);
-  int key = int'(m.tag) * 8 + int'(m.gen);
-  if (m.is_dat || m.op != L_CANCELACK) return;
-  if (race_ack_again[b].exists(key)) begin
-    tb_fault f = new(K_CANCEL_AGAIN, C_DUPLICATE);
-    f.alt_cause = C_ORPHAN;
-    f.from_msg(m);
-    f.chk_flit = 0;
-    f.t = now;
-    link.dir[1-b].recs.push_back(f);
-    link.dir[1-b].faults_injected++;
-    link.dir[1-b].kind_count[K_CANCEL_AGAIN]++;
-    race_ack_again[b].delete(key);
-  end
-  race_ack_at[b][key] = cycle;
-endfunction
-
 // every cycle: link messages and fabric handshakes into the cover monitor
 function automatic void cover_step();
   for (int b = 0; b < 2; b++) begin
@@ -141,7 +108,6 @@ function automatic void cover_step();
   for (int b = 0; b < 2; b++) begin
     while (link.dir[b].departed.size() > 0) begin
       tb_msg m = link.dir[b].departed.pop_front();
-      race_cancel_sent(b, m);
       cov.departed(b, m);
     end
     if (!rst_n[b]) continue;
@@ -174,7 +140,6 @@ function automatic void cover_step();
   for (int b = 0; b < 2; b++)
     while (link.dir[1-b].arrived.size() > 0) begin
       tb_msg m = link.dir[1-b].arrived.pop_front();
-      race_cancel_answered(b, m);
       cov.arrived(b, m);
     end
   if (link.up)
@@ -205,8 +170,6 @@ function automatic void start_cover();
     race_fall_en[b].delete();
     race_wb_err_t[b].delete();
     race_wb_err_op[b].delete();
-    race_ack_at[b].delete();
-    race_ack_again[b].delete();
     race_link_seen_up[b] = link_up[b];
   end
   cov.trace_on = rf.trace_on;

@@ -101,7 +101,6 @@ task automatic test_late_cancel();
   bit reused;
   int n_cancel;
   int n_ack;
-  int n_dup;
   timeout = timeout_cycles();
   wait_link(200);
   link.dir[0].log_en = 1;
@@ -141,8 +140,8 @@ task automatic test_late_cancel();
   check(t_cancel != 0, "no Cancel followed the timeout of a sent request");
   check(t_ack != 0, "no CancelAck reached the requester");
 
-  // the Cancel is resent after each further timeout while the far socket holds its sends,
-  // and the CancelAck of every resent Cancel after the first finds no stale mark
+  // The Cancel is resent after each further timeout while the far socket holds its sends.
+  // Every CancelAck after the first finds its generation cleared and is dropped without a record.
   n_cancel = 0;
   n_ack = 0;
   foreach (link.dir[0].sent_log[i])
@@ -155,12 +154,10 @@ task automatic test_late_cancel();
       n_ack++;
   check(n_ack == n_cancel, $sformatf("%0d Cancels sent and %0d CancelAcks received", n_cancel,
                                      n_ack));
-  n_dup = (n_ack > 0) ? n_ack - 1 : 0;
   drain_log(0);
-  check(count_recs(0, C_TIMEOUT) == 1 && count_recs(0, C_LATE) == 1 &&
-        count_recs(0, C_DUPLICATE) == n_dup, $sformatf(
-        "requester logged %0d timeouts, %0d late and %0d duplicate responses, expected 1, 1 and %0d",
-        count_recs(0, C_TIMEOUT), count_recs(0, C_LATE), count_recs(0, C_DUPLICATE), n_dup));
+  check(count_recs(0, C_TIMEOUT) == 1 && count_recs(0, C_LATE) == 1 && log_recs[0].size() == 2,
+        $sformatf("requester logged %0d records (%0d timeouts, %0d late), expected 2 (1, 1)",
+                  log_recs[0].size(), count_recs(0, C_TIMEOUT), count_recs(0, C_LATE)));
   foreach (log_recs[0][i]) begin
     tb_logrec r = log_recs[0][i];
     if (r.cause == C_TIMEOUT)
@@ -169,9 +166,6 @@ task automatic test_late_cancel();
     else if (r.cause == C_LATE)
       check(r.cls == 3 && r.op == int'(D_COMPDATA_S) && r.tag == int'(tag) && r.gen == int'(gen),
             $sformatf("late response record %s", r.str()));
-    else if (r.cause == C_DUPLICATE)
-      check(r.cls == 2 && r.op == int'(L_CANCELACK) && r.tag == int'(tag) && r.gen == int'(gen),
-            $sformatf("duplicate response record %s", r.str()));
     else check(0, $sformatf("unexpected record %s", r.str()));
   end
 
@@ -205,9 +199,9 @@ task automatic test_late_cancel();
   wait_idle_bounded(20000, "read stream after the cancel");
   drain_log(0);
   drain_log(1);
-  check(log_recs[0].size() == 2 + n_dup && log_recs[1].size() == 0, $sformatf(
-        "records after the read stream: s0 %0d (expected %0d), s1 %0d", log_recs[0].size(),
-        2 + n_dup, log_recs[1].size()));
+  check(log_recs[0].size() == 2 && log_recs[1].size() == 0, $sformatf(
+        "records after the read stream: s0 %0d (expected 2), s1 %0d", log_recs[0].size(),
+        log_recs[1].size()));
   final_checks();
 endtask
 

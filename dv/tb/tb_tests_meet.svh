@@ -175,10 +175,9 @@ task automatic test_meet_timeout_data();
       check(n_cancel >= 1 && t_ack > 0, $sformatf(
             "read %0d timed out: %0d Cancels sent, CancelAck at %0d", k, n_cancel, t_ack));
       check(meet_recs(0, n0, C_TIMEOUT) == 1 && n_late == (t_data > 0 ? 1 : 0) &&
-            meet_recs(0, n0, C_DUPLICATE) == n_ack - 1 &&
-            log_recs[0].size() - n0 == 1 + n_late + n_ack - 1, $sformatf(
-            "read %0d timed out with its data %s: records%s", k,
-            t_data > 0 ? "arriving late" : "never sent", meet_rec_list(0, n0)));
+            log_recs[0].size() - n0 == 1 + n_late, $sformatf(
+            "read %0d timed out with its data %s, %0d Cancels and %0d CancelAcks: records%s", k,
+            t_data > 0 ? "arriving late" : "never sent", n_cancel, n_ack, meet_rec_list(0, n0)));
       foreach (log_recs[0][i]) begin
         if (i < n0) continue;
         if (log_recs[0][i].cause == C_TIMEOUT)
@@ -273,10 +272,9 @@ task automatic test_meet_cancelack_late();
                    n_cancel));
     check(t_data > 0 && t_ack > 0, $sformatf("gap %0d: data or CancelAck never arrived", g));
     check(meet_recs(0, n0, C_TIMEOUT) == 1 && meet_recs(0, n0, C_LATE) == 1 &&
-          meet_recs(0, n0, C_DUPLICATE) == n_ack - 1 &&
-          log_recs[0].size() - n0 == 1 + n_ack, $sformatf(
-          "gap %0d: expected one timeout, one late response and %0d duplicate CancelAcks, got%s",
-          g, n_ack - 1, meet_rec_list(0, n0)));
+          log_recs[0].size() - n0 == 2, $sformatf(
+          "gap %0d: expected one timeout and one late response, %0d CancelAcks, got%s", g, n_ack,
+          meet_rec_list(0, n0)));
     foreach (log_recs[0][i])
       if (i >= n0 && log_recs[0][i].cause == C_LATE)
         check(log_recs[0][i].cls == 3 && log_recs[0][i].op == int'(D_COMPDATA_S) &&
