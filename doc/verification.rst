@@ -437,8 +437,35 @@ failures gives the token of the first one that fails.
        snoop, and the caches answer 20 cycles after the SnpCancel arrived.
      - Bridge 0 sends the cancelled snoop's data before its SnpCancelAck,
        and the far home never gets a dataless answer or stale data.
+   * - ``lost_outbound_flood``
+     - The error log of bridge 0 is filled and never read. Then 24 reads
+       lose their CompData on the link and expire together (timeout 16
+       ticks of 32 cycles). Then four rounds of 24 reads whose CompData
+       arrives from 12 cycles before to 12 cycles after the expiry bound,
+       so that late responses meet the timeouts in the outbound tracker.
+     - With timeouts only, ``OVERFLOW`` rises by 24 when read 5 cycles
+       after the last ErrResp, ``ERR_COUNT[13]`` by at most 24 a cycle
+       later, ``COUNT`` stays 32, and both hold 1,000 cycles later. In each
+       later round ``OVERFLOW`` rises by the number of ErrResp plus the
+       number of late CompData, read 64 cycles after the last of them, and
+       holds 1,000 cycles later.
+   * - ``flush_link_en_clear``
+     - Bridge 0 is reset alone, and its caches take 400 cycles to flush.
+       Software sets ``CTRL.LINK_EN`` during the flush and clears it 20
+       cycles later.
+     - ``STATUS`` reads ``FLUSH`` 1 and ``DRAINING`` 0 in the flush, and
+       ``DRAINING`` 1 after the clear. ``QUIESCED`` is read only after the
+       flush is done and no sooner than a sweep of every filter set after
+       the clear. ``o_link_en`` stays low until software sets it again,
+       and reads then cross the link both ways.
 
-Every bound test fails on this revision and is on the known-failures list.
+The list of known failures names the bound tests that fail on this
+revision, with the token of the first failing check. The ErrResp of a read
+is presented after its expiry is reported, so ``lost_outbound_flood`` takes
+the last ErrResp as the latest cycle in which the outbound tracker can have
+found a timeout record. The specification gives no such cycle for the
+judgement of a data flit, which is why the late rounds read their counts
+later.
 
 Mutants
 -------

@@ -635,6 +635,109 @@ task automatic test_cancelled_snoop_data_sent();
   final_checks();
 endtask
 
+bit flush_watch;
+bit flush_link_en_seen;
+
+// Bridge 0 is reset alone, and its caches take 400 cycles to flush. Software sets
+// CTRL.LINK_EN during the flush and clears it again before the flush ends. The clear starts a
+// drain, so STATUS.QUIESCED stays low until the flush is done and the sweep of every filter
+// set has run, and o_link_en stays low until software sets it again.
+task automatic test_flush_link_en_clear();
+  bit [31:0] v;
+  bit [31:0] ctrl;
+  int sets;
+  longint t0;
+  longint t_clear;
+  longint t_quiesced;
+  longint t_reset;
+  tb_op ops[$];
+  wait_link(200);
+  read_filter_sets(0, sets);
+  sw_link_want[0] = 0;
+  flush_len[0] = 400;
+  @(negedge clk);
+  t_reset = cycle;
+  rst_cnt[0] = 8;
+  sock[0].abandon_bridge();
+  cycles(9);
+  t0 = cycle;
+  while (!flush_req[0] && cycle - t0 < 50) @(negedge clk);
+  check(flush_req[0], "flush_clear_scene: no flush request within 50 cycles of the reset");
+  rd(0, 12'h020, v);
+  check(v[3] && !v[1] && !v[0], $sformatf(
+        "flush_clear_status: STATUS reads %08h during the flush after reset, expected FLUSH 1, DRAINING 0 and LINK_UP 0",
+        v));
+
+  // set and clear link enable while the flush runs
+  flush_watch = 1;
+  flush_link_en_seen = 0;
+  fork
+    begin
+      while (flush_watch) begin
+        @(negedge clk);
+        if (link_en[0]) flush_link_en_seen = 1;
+      end
+    end
+  join_none
+  wr(0, 12'h000, 32'h1);
+  rd(0, 12'h000, ctrl);
+  check(ctrl[0], $sformatf("flush_clear_kept: CTRL reads %08h after a write of 1 during the flush",
+                           ctrl));
+  cycles(20);
+  check(flush_req[0] && flush_done_at[0] < t_reset, "flush_clear_scene: the flush ended before the clear");
+  wr(0, 12'h000, 32'h0);
+  t_clear = apb_last_edge[0];
+
+  // a drain runs, and QUIESCED rises only once it has finished
+  cycles(4);
+  rd(0, 12'h020, v);
+  check(v[1] && !v[2], $sformatf(
+        "flush_clear_drain: STATUS reads %08h 4 cycles after the clear, expected DRAINING 1 and QUIESCED 0",
+        v));
+  t_quiesced = 0;
+  while (cycle - t_clear < 20000) begin
+    rd(0, 12'h020, v);
+    if (v[2]) begin
+      t_quiesced = apb_last_edge[0];
+      break;
+    end
+    cycles(4);
+  end
+  check(t_quiesced > 0 && !v[1] && !v[3], $sformatf(
+        "flush_clear_quiesced: STATUS reads %08h %0d cycles after the clear, expected QUIESCED 1, DRAINING 0 and FLUSH 0",
+        v, cycle - t_clear));
+  check(t_quiesced - t_clear >= longint'(sets), $sformatf(
+        "flush_clear_sweep: QUIESCED read %0d cycles after the clear, sooner than a sweep of %0d sets",
+        t_quiesced - t_clear, sets));
+  check(flush_done_at[0] > t_clear && flush_done_at[0] < t_quiesced, $sformatf(
+        "flush_clear_flush_done: last flush done at %0d, clear at %0d, QUIESCED read at %0d",
+        flush_done_at[0], t_clear, t_quiesced));
+  rd(0, 12'h000, ctrl);
+  check(!ctrl[0], $sformatf("flush_clear_ctrl: CTRL reads %08h after the drain", ctrl));
+  cycles(200);
+  flush_watch = 0;
+  check(!flush_link_en_seen, "flush_clear_link_en: o_link_en rose after software cleared CTRL.LINK_EN");
+
+  // software enables the link again, and reads cross both ways
+  t0 = cycle;
+  while (flush_req[0] && cycle - t0 < 2000) @(negedge clk);
+  check(!flush_req[0], "flush_clear_scene: the flush request stayed high");
+  flush_len[0] = 4;
+  enable_link(0);
+  wait_link(200);
+  for (int k = 0; k < 4; k++) begin
+    tb_op op = new_op(OP_RS, home_line(1 - k % 2, 'h6c00 + tb_line_t'(k)), 0);
+    sock[k % 2].cores[k / 2].queue_op(op);
+    ops.push_back(op);
+  end
+  wait_idle_bounded(5000, "reads after the drain");
+  foreach (ops[k])
+    check(ops[k].outcome == OUT_OK, $sformatf(
+          "flush_clear_traffic: read of line %0h after the link came back ended with outcome %0d",
+          ops[k].line, ops[k].outcome));
+  final_checks();
+endtask
+
 task automatic run_bound_test(output bit found);
   found = 1;
   case (test_name)
@@ -650,6 +753,7 @@ task automatic run_bound_test(output bit found);
     "cancel_copy_spacing": test_slow_req_credit(1);
     "flagged_snoop_data_poison": test_flagged_snoop_data_poison();
     "cancelled_snoop_data_sent": test_cancelled_snoop_data_sent();
+    "flush_link_en_clear": test_flush_link_en_clear();
     default: found = 0;
   endcase
 endtask

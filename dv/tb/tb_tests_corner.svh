@@ -4,6 +4,8 @@ function automatic void pre_config();
     "faults": cfg_timeout = {8'd0, 8'd16, 16'd128};
     "late_cancel", "cancel_answered": cfg_timeout = {8'd0, 8'd8, 16'd32};
     "silent_home": cfg_timeout = {8'd0, 8'd16, 16'd64};
+    "lost_outbound_flood": cfg_timeout = {8'd0, 8'd16, 16'd32};
+    "linkdown_poison_held": cfg_timeout = {8'd0, 8'd16, 16'd64};
     "gen_exhausted", "linkdown_answer", "linkdown_poison", "linkdown_sweep_cancel":
     cfg_timeout = {8'd0, 8'd8, 16'd32};
     // TIMEOUT is sampled at link up, and only bridge 0's credit waits are under test

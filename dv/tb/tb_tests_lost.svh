@@ -95,10 +95,175 @@ task automatic test_lost_rx_flood();
   final_checks();
 endtask
 
+// fills bridge 0's error log with excess credits and waits until nothing more reaches it
+task automatic lost_log_fill(string name, output bit [31:0] st0);
+  bit [31:0] st_again;
+  st0 = 0;
+  for (int k = 0; k < 8 && st0[5:0] != 6'd32; k++) begin
+    link.dir[1].crd_flood_until = now + 12;
+    cycles(300);
+    rd(0, 12'h040, st0);
+  end
+  cycles(300);
+  rd(0, 12'h040, st_again);
+  check(st0[5:0] == 6'd32 && st_again == st0, $sformatf(
+        "%s_scene: ERR_LOG_STATUS %08h and then %08h after the excess credits, expected a full log that has settled",
+        name, st0, st_again));
+endtask
+
+// reads of far lines, each on a line of its own, all accepted before any of them expires
+task automatic lost_reads(tb_line_t base, int n, bit expect_err, ref tb_op ops[$]);
+  ops.delete();
+  for (int k = 0; k < n; k++) begin
+    tb_op op = new_op(OP_RS, home_line(1, base + tb_line_t'(k)), 0);
+    op.expect_err = expect_err;
+    sock[0].cores[k % 2].queue_op(op);
+    ops.push_back(op);
+  end
+endtask
+
+task automatic lost_reads_done(string name, tb_op ops[$], int n, output longint t_last);
+  longint t0 = cycle;
+  bit all_done = 0;
+  while (!all_done && cycle - t0 < n) begin
+    @(negedge clk);
+    all_done = 1;
+    foreach (ops[k]) if (!ops[k].done) all_done = 0;
+  end
+  check(all_done, $sformatf("%s_scene: reads not answered within %0d cycles", name, n));
+  t_last = 0;
+  foreach (ops[k]) if (ops[k].t_done > t_last) t_last = ops[k].t_done;
+endtask
+
+// Phase 1: 24 reads lose their CompData on the link and expire together while bridge 0's log
+// is full and unread. Every timeout record is lost, and the ErrResp of each read comes after
+// its expiry is reported, so the last ErrResp bounds the cycle in which the outbound tracker
+// found the last record. Phase 2: the far home answers so that the CompData of 24 reads
+// arrives from 12 cycles before to 12 cycles after their expiries, so that late-response
+// records from link data meet the timeout records in the outbound tracker. The
+// specification gives no cycle for the judgement of a data flit, so phase 2 reads its counts
+// 64 cycles after the last event and again 1,000 cycles later.
+task automatic test_lost_outbound_flood();
+  localparam int READS = 24;
+  bit [31:0] st0;
+  bit [31:0] st;
+  bit [31:0] st_later;
+  bit [31:0] cause0;
+  bit [31:0] late0;
+  bit [31:0] timeouts;
+  bit [31:0] lates;
+  bit [31:0] timeouts_later;
+  bit [31:0] lates_later;
+  tb_op ops[$];
+  tb_op op;
+  int timeout;
+  longint t_last;
+  longint t_sent;
+  longint round_trip;
+  bit [7:0] tag;
+  bit [2:0] gen;
+  int rounds_both;
+  int delays[4] = '{-12, -4, 4, 12};
+  timeout = timeout_cycles();
+  wait_link(200);
+  link.dir[0].log_en = 1;
+  link.dir[1].log_en = 1;
+  lost_log_fill("lost_outbound", st0);
+
+  // phase 1: timeouts only
+  rd(0, 12'h0b4, cause0);
+  link.dir[1].check_credits = 0;
+  link.dir[1].drop_n[3] += READS;
+  lost_reads('h6400, READS, 1, ops);
+  lost_reads_done("lost_outbound", ops, 3 * timeout, t_last);
+  foreach (ops[k]) begin
+    check(ops[k].outcome == OUT_ERR, $sformatf(
+          "lost_outbound_answer: read %0d of line %0h, whose CompData was lost, ended with outcome %0d",
+          k, ops[k].line, ops[k].outcome));
+    check(ops[k].t_done - ops[k].t_accept <= longint'(timeout + TRACKER_DEPTH + 17), $sformatf(
+          "lost_outbound_bound: read %0d answered ErrResp %0d cycles after acceptance", k,
+          ops[k].t_done - ops[k].t_accept));
+  end
+  lost_counts_check("lost_outbound_timeouts", READS, st0, 12'h0b4, cause0, t_last, 5, 6);
+  link.dir[1].check_credits = 1;
+
+  // round trip of a read answered at once
+  op = new_op(OP_RS, home_line(1, 'h6480), 0);
+  sock[0].cores[0].queue_op(op);
+  wait_done(op, 2000, "lost_outbound calibration read");
+  wait_sent(0, L_RS, op.line, 10, tag, gen, t_sent);
+  round_trip = meet_data_in(1, tag, gen, op.t_accept) - op.t_accept;
+  check(round_trip > 0 && round_trip < longint'(timeout) - 40, $sformatf(
+        "lost_outbound_scene: calibration read took %0d cycles against a timeout of %0d",
+        round_trip, timeout));
+
+  // phase 2: late CompData among the timeouts
+  rounds_both = 0;
+  foreach (delays[r]) begin
+    int n_err;
+    int n_late;
+    longint t_data_last;
+    longint t_end;
+    rd(0, 12'h040, st0);
+    rd(0, 12'h0b4, cause0);
+    rd(0, 12'h098, late0);
+    sock[1].home.lat_bridge = 4 + timeout - int'(round_trip) + delays[r];
+    lost_reads(tb_line_t'('h6500 + 32 * r), READS, 0, ops);
+    lost_reads_done("lost_outbound", ops, 3 * timeout, t_last);
+    cycles(300);
+    n_err = 0;
+    n_late = 0;
+    t_data_last = 0;
+    foreach (ops[k]) begin
+      longint t_data;
+      check(ops[k].outcome == OUT_OK || ops[k].outcome == OUT_ERR, $sformatf(
+            "lost_outbound_answer: read %0d of line %0h ended with outcome %0d", k, ops[k].line,
+            ops[k].outcome));
+      if (ops[k].outcome != OUT_ERR) continue;
+      n_err++;
+      void'(sent_at(0, L_RS, ops[k].line, tag, gen));
+      t_data = meet_data_in(1, tag, gen, ops[k].t_accept);
+      if (t_data > 0) begin
+        n_late++;
+        if (t_data > t_data_last) t_data_last = t_data;
+      end
+    end
+    t_end = (t_data_last > t_last) ? t_data_last : t_last;
+    while (cycle < t_end + 64) @(negedge clk);
+    rd(0, 12'h040, st);
+    rd(0, 12'h0b4, timeouts);
+    rd(0, 12'h098, lates);
+    note($sformatf("lost_outbound: data %0d cycles after the expiry bound: %0d ErrResp, %0d late CompData, OVERFLOW rose by %0d, timeout counter by %0d, late-response counter by %0d",
+                   delays[r], n_err, n_late, st[31:16] - st0[31:16], timeouts - cause0,
+                   lates - late0));
+    if (n_err > 0 && n_late > 0) rounds_both++;
+    check(st[5:0] == 6'd32, $sformatf("lost_outbound_log_count: COUNT reads %0d, expected 32",
+                                      st[5:0]));
+    check(int'(st[31:16]) - int'(st0[31:16]) == n_err + n_late, $sformatf(
+          "lost_outbound_late_overflow: OVERFLOW rose by %0d for %0d timeouts and %0d late responses with the log full",
+          int'(st[31:16]) - int'(st0[31:16]), n_err, n_late));
+    check(int'(timeouts - cause0) <= n_err && int'(lates - late0) <= n_late, $sformatf(
+          "lost_outbound_late_cause_count: the timeout counter rose by %0d for %0d timeouts and the late-response counter by %0d for %0d late responses",
+          timeouts - cause0, n_err, lates - late0, n_late));
+    cycles(1000);
+    rd(0, 12'h040, st_later);
+    rd(0, 12'h0b4, timeouts_later);
+    rd(0, 12'h098, lates_later);
+    check(st_later[31:16] == st[31:16] && timeouts_later == timeouts && lates_later == lates,
+          $sformatf(
+          "lost_outbound_late_settled: OVERFLOW %0d, timeout counter %0d and late-response counter %0d 1,000 cycles later, %0d, %0d and %0d before",
+          st_later[31:16], timeouts_later, lates_later, st[31:16], timeouts, lates));
+  end
+  sock[1].home.lat_bridge = 4;
+  check(rounds_both > 0, "lost_outbound_scene: no round had both timeouts and late CompData");
+  final_checks();
+endtask
+
 task automatic run_lost_test(output bit found);
   found = 1;
   case (test_name)
     "lost_rx_flood": test_lost_rx_flood();
+    "lost_outbound_flood": test_lost_outbound_flood();
     default: found = 0;
   endcase
 endtask

@@ -187,6 +187,8 @@ module tb_top #(
   int apb_res_waits[2][int];
   bit sw_link_want[2];
   int flush_wait[2];
+  int flush_len[2];
+  longint flush_done_at[2];
   bit prev_rst[2];
   longint release_edge[2];
   int apb_waits[2];
@@ -224,6 +226,8 @@ module tb_top #(
       apb_done[s] = 0;
       sw_link_want[s] = 0;
       flush_wait[s] = 0;
+      flush_len[s] = 4;
+      flush_done_at[s] = 0;
       gen_on[s] = 0;
       req_in_valid[s] = 0;
       req_in_opcode[s] = 0;
@@ -458,11 +462,12 @@ module tb_top #(
           if (flush_wait[s] == 0) begin
             sock[s].flush_remote();
             flush_wait[s] = 1;
-          end else if (flush_wait[s] == 4) begin
+          end else if (flush_wait[s] == flush_len[s]) begin
             flush_done[s] <= 1'b1;
+            flush_done_at[s] = cycle;
             flush_wait[s]++;
             flush_finished(s);
-          end else if (flush_wait[s] < 5) begin
+          end else if (flush_wait[s] < flush_len[s] + 1) begin
             flush_wait[s]++;
           end
         end else begin

@@ -287,6 +287,10 @@ wrong and unpoisoned (below).
   the small corner `make corner-small` passed all 39 of its tests two
   revisions ago, and at the large corner `make corner-large` passed all 41
   with 1,800 s per test on an older one.
+- A clear of `CTRL.LINK_EN` during the flush after reset starts no drain.
+  `STATUS.QUIESCED` reads 1 ten cycles after the clear, while `o_flush_req`
+  is still high and before any sweep of the filter, and `STATUS.DRAINING`
+  stays 0 (`flush_link_en_clear`, a known failure).
 - Cover point `down.in.poison` is missed again: `linkdown_poison_full`
   reached it on the tree before the pipeline registers, and on this revision
   the drain no longer starts with the inbound entry in POISON. The test must
