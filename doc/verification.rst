@@ -93,6 +93,12 @@ write buffer to the home full. ``linkdown_poison_full`` loses one far
 WriteData on the link while the home holds back its data input and the
 WriteData of five other lines fills the path to it, so the entry expires into
 POISON and stays there until the test takes the link down.
+``linkdown_poison_held`` loses the WriteData of four WriteBacks at once
+behind sixteen others that fill the held path, and gives those sixteen their
+CompDBIDs 300 cycles later, so that only the four expire. At most one of their
+poisoned writes can find room in the path, and the link goes down 20 cycles
+after the four timeouts are counted, so the drain starts with an entry in
+POISON whatever the spacing of the data that filled the path.
 
 Link model
 ----------
@@ -611,8 +617,12 @@ revision gave the figures below.
      - 93 hit, 1 missed
 
 ``linkdown_sweep_drop`` reaches the outbound DROP point. The inbound POISON
-point is missed, because the pipeline registers moved the cycles that
-``linkdown_poison_full`` was set for, and it is listed as a known miss.
+point was missed in that run, because the pipeline registers moved the cycles
+that ``linkdown_poison_full`` was set for. ``linkdown_poison_held`` was added
+after it. Run alone on the coverage build, it reached the point at link
+delays of 1, 5, 20, 60 and 100 cycles and with seed 7 at 40 cycles, and
+``linkdown_poison_full`` alone still missed it. The full coverage run has not
+been repeated since.
 
 The contention tests with a faulty far side were run one at a time on this
 revision and printed the row counts below. Row 5 is hit wherever far tags are

@@ -483,134 +483,153 @@ task automatic test_linkdown_poison_full();
   final_checks();
 endtask
 
-// The WriteData of one far WriteBack is lost on the link while bridge 1 holds its data output
-// to the home, and the WriteData of sixteen later WriteBacks fills the write path behind it
-// and waits in the receive pool. Socket 0 holds its CompDBIDs until all seventeen have them,
-// so the lost WriteBack keeps its entry in bridge 0 and no later one reuses its tag. The later
-// ones get their CompDBIDs at least 300 cycles after it, so only the lost one expires before
-// the link goes down. The entry then owes a poisoned write that finds the path full, and the
-// link goes down 20 cycles after its timeout is counted, while the path is still held.
+// The WriteData of four far WriteBacks is lost on the link while bridge 1 holds its data output
+// to the home, and the WriteData of sixteen later WriteBacks fills the write path behind them
+// and waits in the receive pool. Socket 0 holds its CompDBIDs until all twenty have them, so
+// the lost WriteBacks keep their entries in bridge 0 and no later one reuses their tags. The
+// later ones get their CompDBIDs at least 300 cycles after them, so only the lost ones expire
+// before the link goes down. Their entries then owe poisoned writes, and at most one of them
+// finds room in the held path, whatever the spacing of the data that filled it. The link goes
+// down 20 cycles after the four timeouts are counted, while the path is still held.
 task automatic test_linkdown_poison_held();
+  localparam int LOST = 4;
   localparam int FILL = 16;
   tb_line_t lines[$];
-  bit [7:0] tag;
-  bit [2:0] gen;
+  bit [10:0] lost_ids[$];
+  bit [10:0] fill_ids[$];
   longint t_lost;
+  longint t_lost_last;
   longint t0;
   longint t_first_fill;
   int timeout;
   int n;
   int n_other;
   int n_held;
-  bit [10:0] fill_ids[$];
-  tb_op wb;
-  tb_op fill[$];
+  tb_op wbs[$];
   tb_op reads[$];
   timeout = timeout_cycles();
   wait_link(200);
-  take_dirty(0, 1, 'h7c00, FILL + 1, lines);
+  take_dirty(0, 1, 'h7c00, LOST + FILL, lines);
   link.dir[0].log_en = 1;
   link.dir[1].log_en = 1;
   link.dir[0].check_credits = 0;
 
-  // the first WriteBack gets its CompDBID, which socket 0 does not take yet
+  // the first WriteBacks get their CompDBIDs, which socket 0 does not take yet
   sock[0].bp_out = 100;
-  wb = new_op(OP_WB, lines[0], 0);
-  sock[0].cores[0].queue_op(wb);
-  wait_sent(1, L_COMPDBID, '0, 1000, tag, gen, t_lost);
-  check(t_lost != 0, "poison_held_scene: the first CompDBID never left bridge 1");
+  for (int i = 0; i < LOST; i++) begin
+    tb_op op = new_op(OP_WB, lines[i], 0);
+    sock[0].cores[i % 2].queue_op(op);
+    wbs.push_back(op);
+  end
+  t0 = cycle;
+  lost_ids.delete();
+  while (lost_ids.size() < LOST && cycle - t0 < 1000) begin
+    @(negedge clk);
+    lost_ids.delete();
+    foreach (link.dir[1].sent_log[k]) begin
+      tb_msg m = link.dir[1].sent_log[k].msg;
+      if (m.is_dat || m.op != L_COMPDBID) continue;
+      if (lost_ids.size() == 0) t_lost = link.dir[1].sent_log[k].t;
+      t_lost_last = link.dir[1].sent_log[k].t;
+      lost_ids.push_back({m.gen, m.tag});
+    end
+  end
+  check(lost_ids.size() == LOST, $sformatf(
+        "poison_held_scene: %0d of the first %0d CompDBIDs left bridge 1", lost_ids.size(), LOST));
 
   // the others, with bridge 1's data output to its home held
   cycles(300);
   sock[1].hold_dat_out = 1;
-  for (int i = 1; i <= FILL; i++) begin
+  for (int i = LOST; i < LOST + FILL; i++) begin
     tb_op op = new_op(OP_WB, lines[i], 0);
     sock[0].cores[i % 2].queue_op(op);
-    fill.push_back(op);
+    wbs.push_back(op);
   end
   t0 = cycle;
-  n = 0;
+  fill_ids.delete();
   t_first_fill = 0;
-  while (n < FILL && cycle - t0 < 2000) begin
+  while (fill_ids.size() < FILL && cycle - t0 < 2000) begin
     @(negedge clk);
-    n = 0;
     fill_ids.delete();
     foreach (link.dir[1].sent_log[k]) begin
       tb_msg m = link.dir[1].sent_log[k].msg;
-      if (link.dir[1].sent_log[k].t <= t_lost || m.is_dat || m.op != L_COMPDBID) continue;
-      if (n == 0) t_first_fill = link.dir[1].sent_log[k].t;
+      if (link.dir[1].sent_log[k].t <= t_lost_last || m.is_dat || m.op != L_COMPDBID) continue;
+      if (fill_ids.size() == 0) t_first_fill = link.dir[1].sent_log[k].t;
       fill_ids.push_back({m.gen, m.tag});
-      n++;
     end
   end
-  check(n == FILL && t_first_fill - t_lost >= 300, $sformatf(
-        "poison_held_scene: %0d of %0d later CompDBIDs left bridge 1, the first %0d cycles after the lost one's",
-        n, FILL, t_first_fill - t_lost));
+  check(fill_ids.size() == FILL && t_first_fill - t_lost_last >= 300, $sformatf(
+        "poison_held_scene: %0d of %0d later CompDBIDs left bridge 1, the first %0d cycles after the last lost one's",
+        fill_ids.size(), FILL, t_first_fill - t_lost_last));
 
-  // socket 0 takes its CompDBIDs, and the first WriteData is lost
-  link.dir[0].drop_n[3] = 1;
+  // socket 0 takes its CompDBIDs, and the first WriteData are lost
+  link.dir[0].drop_n[3] = LOST;
   sock[0].bp_out = 0;
-  wait_done(wb, 2000, "WriteBack whose data is lost");
-  foreach (fill[k]) wait_done(fill[k], 2000, "WriteBack into the held write path");
+  foreach (wbs[k]) wait_done(wbs[k], 2000, "WriteBack of the scene");
   cycles(100);
-  check(meet_data_in(0, tag, gen, t_lost) < 0, $sformatf(
-        "poison_held_scene: the WriteData of tag %0d gen %0d reached bridge 1, another one was lost",
-        tag, gen));
+  foreach (lost_ids[k])
+    check(meet_data_in(0, lost_ids[k][7:0], lost_ids[k][10:8], t_lost - 1) < 0, $sformatf(
+          "poison_held_scene: the WriteData of tag %0d gen %0d reached bridge 1, another one was lost",
+          lost_ids[k][7:0], lost_ids[k][10:8]));
 
-  // link down once the lost WriteData has timed out
+  // link down once every lost WriteData has timed out
   t0 = cycle;
   n = 0;
-  while (n == 0 && cycle - t0 < longint'(2 * timeout)) begin
+  while (n < LOST && cycle - t0 < longint'(2 * timeout)) begin
     bit [31:0] v;
     rd(1, 12'h0b4, v);
     n = int'(v[15:0]);
   end
-  check(n == 1, $sformatf("poison_held_timeout: bridge 1 counted %0d timeouts, expected 1", n));
+  check(n == LOST, $sformatf("poison_held_timeout: bridge 1 counted %0d timeouts, expected %0d", n,
+                             LOST));
   cycles(20);
-  note("link down with a poisoned write held behind the write path");
+  note("link down with poisoned writes held behind the write path");
   link.force_down = 1;
   cycles(50);
   sock[1].hold_dat_out = 0;
   bounce_link("poison held behind the write path");
   link.dir[0].check_credits = 1;
 
-  // the lost line is poisoned at its home, and every other line has its data or poison
-  check(sock[1].home.mem_poison.exists(lines[0]) && sock[1].home.mem_poison[lines[0]] == 2'b11,
-        $sformatf("poison_held_home: line %0h whose WriteData was lost is not poisoned at its home",
-                  lines[0]));
+  // the lost lines are poisoned at their home, and every other line has its data or poison
+  for (int k = 0; k < LOST; k++)
+    check(sock[1].home.mem_poison.exists(lines[k]) && sock[1].home.mem_poison[lines[k]] == 2'b11,
+          $sformatf("poison_held_home: line %0h whose WriteData was lost is not poisoned at its home",
+                    lines[k]));
   foreach (lines[k]) begin
     tb_op op = new_op(OP_RS, lines[k], 0);
-    op.expect_err = (k == 0);
+    op.expect_err = (k < LOST);
     sock[1].cores[k % 2].queue_op(op);
     reads.push_back(op);
   end
   wait_idle_bounded(5000, "reads of the written lines");
-  check(reads[0].outcome == OUT_POISON, $sformatf(
-        "poison_held_read: line %0h whose WriteData was lost read back with outcome %0d", lines[0],
-        reads[0].outcome));
   foreach (reads[k])
-    if (k > 0)
+    if (k < LOST)
+      check(reads[k].outcome == OUT_POISON, $sformatf(
+            "poison_held_read: line %0h whose WriteData was lost read back with outcome %0d",
+            lines[k], reads[k].outcome));
+    else
       check(reads[k].outcome == OUT_OK || reads[k].outcome == OUT_POISON, $sformatf(
             "poison_held_fill: line %0h read back with outcome %0d", lines[k], reads[k].outcome));
 
-  // One timeout of the far-request entry and one link down. WriteData that its consumer held
+  // A timeout of each lost WriteData's entry and one link down. WriteData that its consumer held
   // when the drain started is judged after the drain, and can be logged against its own entry.
   drain_log(1);
   n_other = 0;
   n_held = 0;
   foreach (log_recs[1][i]) begin
     tb_logrec r = log_recs[1][i];
+    bit [10:0] id = 11'({r.gen[2:0], r.tag[7:0]});
     if (r.cause == C_TIMEOUT)
-      check(r.cls == 2 && r.op == int'(L_COMPDBID) && r.tag == int'(tag) && r.gen == int'(gen),
-            $sformatf("poison_held_record: timeout record %s, expected RSP CompDBID tag %0d gen %0d",
-                      r.str(), tag, gen));
+      check(r.cls == 2 && r.op == int'(L_COMPDBID) && id inside {lost_ids}, $sformatf(
+            "poison_held_record: timeout record %s, expected RSP CompDBID of a lost WriteData",
+            r.str()));
     else if ((r.cause == C_ORPHAN || r.cause == C_DUPLICATE || r.cause == C_LATE) && r.cls == 3 &&
-             r.op == int'(D_WRITEDATA) && 11'({r.gen[2:0], r.tag[7:0]}) inside {fill_ids})
+             r.op == int'(D_WRITEDATA) && id inside {fill_ids})
       n_held++;
     else if (r.cause != C_LINK_DOWN) n_other++;
   end
   note($sformatf("linkdown_poison_held: %0d records of WriteData judged after the drain", n_held));
-  check(count_recs(1, C_TIMEOUT) == 1 && count_recs(1, C_LINK_DOWN) == 1 && n_other == 0,
+  check(count_recs(1, C_TIMEOUT) == LOST && count_recs(1, C_LINK_DOWN) == 1 && n_other == 0,
         $sformatf("poison_held_record: bridge 1 logged %0d timeouts, %0d link downs and %0d others:%s",
                   count_recs(1, C_TIMEOUT), count_recs(1, C_LINK_DOWN), n_other,
                   meet_rec_list(1, 0)));

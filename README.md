@@ -291,11 +291,11 @@ wrong and unpoisoned (below).
   `STATUS.QUIESCED` reads 1 ten cycles after the clear, while `o_flush_req`
   is still high and before any sweep of the filter, and `STATUS.DRAINING`
   stays 0 (`flush_link_en_clear`, a known failure).
-- Cover point `down.in.poison` is missed again: `linkdown_poison_full`
-  reached it on the tree before the pipeline registers, and on this revision
-  the drain no longer starts with the inbound entry in POISON. The test must
-  fill the held write path further. `down.out.drop` is reached by
-  `linkdown_sweep_drop`.
+- Cover point `down.in.poison` was missed in the coverage run of the
+  table above, because `linkdown_poison_full` no longer starts the drain
+  with the inbound entry in POISON. `linkdown_poison_held`, added since,
+  reaches it when run alone on the coverage build, and the full coverage run
+  has not been repeated. `down.out.drop` is reached by `linkdown_sweep_drop`.
 - The message-level rumur model runs its WriteBack-in-fabric variant in
   `make model` with one requesting core in socket 0 (391,882 states). The cut
   leaves out the states where both cores of socket 0 hold or request the line
