@@ -449,7 +449,7 @@ failures gives the token of the first one that fails.
        ticks of 32 cycles). Then four rounds of 24 reads whose CompData
        arrives from 12 cycles before to 12 cycles after the expiry bound,
        so that late responses meet the timeouts in the outbound tracker.
-     - With timeouts only, ``OVERFLOW`` rises by 24 when read 5 cycles
+     - With timeouts only, ``OVERFLOW`` rises by 24, read from 5 cycles
        after the last ErrResp, ``ERR_COUNT[13]`` by at most 24 a cycle
        later, ``COUNT`` stays 32, and both hold 1,000 cycles later. In each
        later round ``OVERFLOW`` rises by the number of ErrResp plus the
@@ -457,8 +457,8 @@ failures gives the token of the first one that fails.
        holds 1,000 cycles later.
    * - ``flush_link_en_clear``
      - Bridge 0 is reset alone, and its caches take 400 cycles to flush.
-       Software sets ``CTRL.LINK_EN`` during the flush and clears it 20
-       cycles later.
+       Software sets ``CTRL.LINK_EN`` during the flush and clears it about
+       25 cycles later.
      - ``STATUS`` reads ``FLUSH`` 1 and ``DRAINING`` 0 in the flush, and
        ``DRAINING`` 1 after the clear. ``QUIESCED`` is read only after the
        flush is done and no sooner than a sweep of every filter set after
