@@ -93,6 +93,12 @@ write buffer to the home full. ``linkdown_poison_full`` loses one far
 WriteData on the link while the home holds back its data input and the
 WriteData of five other lines fills the path to it, so the entry expires into
 POISON and stays there until the test takes the link down.
+``linkdown_poison_held`` loses the WriteData of four WriteBacks at once
+behind sixteen others that fill the held path, and gives those sixteen their
+CompDBIDs 300 cycles later, so that only the four expire. At most one of their
+poisoned writes can find room in the path, and the link goes down 20 cycles
+after the four timeouts are counted, so the drain starts with an entry in
+POISON whatever the spacing of the data that filled the path.
 
 Link model
 ----------
@@ -444,7 +450,7 @@ failures gives the token of the first one that fails.
        ticks of 32 cycles). Then four rounds of 24 reads whose CompData
        arrives from 12 cycles before to 12 cycles after the expiry bound,
        so that late responses meet the timeouts in the outbound tracker.
-     - With timeouts only, ``OVERFLOW`` rises by 24 when read 5 cycles
+     - With timeouts only, ``OVERFLOW`` rises by 24, read from 5 cycles
        after the last ErrResp, ``ERR_COUNT[13]`` by at most 24 a cycle
        later, ``COUNT`` stays 32, and both hold 1,000 cycles later. In each
        later round ``OVERFLOW`` rises by the number of ErrResp plus the
@@ -452,8 +458,8 @@ failures gives the token of the first one that fails.
        holds 1,000 cycles later.
    * - ``flush_link_en_clear``
      - Bridge 0 is reset alone, and its caches take 400 cycles to flush.
-       Software sets ``CTRL.LINK_EN`` during the flush and clears it 20
-       cycles later.
+       Software sets ``CTRL.LINK_EN`` during the flush and clears it about
+       25 cycles later.
      - ``STATUS`` reads ``FLUSH`` 1 and ``DRAINING`` 0 in the flush, and
        ``DRAINING`` 1 after the clear. ``QUIESCED`` is read only after the
        flush is done and no sooner than a sweep of every filter set after
@@ -612,8 +618,12 @@ revision gave the figures below.
      - 93 hit, 1 missed
 
 ``linkdown_sweep_drop`` reaches the outbound DROP point. The inbound POISON
-point is missed, because the pipeline registers moved the cycles that
-``linkdown_poison_full`` was set for, and it is listed as a known miss.
+point was missed in that run, because the pipeline registers moved the cycles
+that ``linkdown_poison_full`` was set for. ``linkdown_poison_held`` was added
+after it. Run alone on the coverage build, it reached the point at link
+delays of 1, 5, 20, 60 and 100 cycles and with seed 7 at 40 cycles, and
+``linkdown_poison_full`` alone still missed it. The full coverage run has not
+been repeated since.
 
 The contention tests with a faulty far side were run one at a time on this
 revision and printed the row counts below. Row 5 is hit wherever far tags are
