@@ -40,6 +40,7 @@ module dcb_contain_drain
   drain_state_e state_nxt;
   logic link_up_r;
   logic link_en_r;
+  logic cfg_link_en_r;
   logic lock_r;
   logic boot_r;
   logic fell;
@@ -48,12 +49,18 @@ module dcb_contain_drain
 
   // the link falls, software clears link enable, or containment takes the link down
   assign fell    = link_up_r && !i_link_up;
-  assign cleared = link_en_r && !i_cfg_link_en;
+  assign cleared = cfg_link_en_r && !i_cfg_link_en;
   assign start   = (state_r == DR_IDLE) && (fell || cleared || i_take_down);
 
+  // A clear counts also while link enable is held low, as in the flush after reset.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) link_up_r <= 1'b0;
-    else link_up_r <= i_link_up;
+    if (!i_rst_n) begin
+      link_up_r     <= 1'b0;
+      cfg_link_en_r <= 1'b0;
+    end else begin
+      link_up_r     <= i_link_up;
+      cfg_link_en_r <= i_cfg_link_en;
+    end
   end
 
   always_comb begin

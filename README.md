@@ -282,10 +282,6 @@ wrong and unpoisoned (below).
   the small corner `make corner-small` passed all 39 of its tests two
   revisions ago, and at the large corner `make corner-large` passed all 41
   with 1,800 s per test on an older one.
-- A clear of `CTRL.LINK_EN` during the flush after reset starts no drain.
-  `STATUS.QUIESCED` reads 1 ten cycles after the clear, while `o_flush_req`
-  is still high and before any sweep of the filter, and `STATUS.DRAINING`
-  stays 0 (`flush_link_en_clear`, a known failure).
 - Cover point `down.in.poison` was missed in the coverage run of the
   table above, because `linkdown_poison_full` no longer starts the drain
   with the inbound entry in POISON. `linkdown_poison_held`, added since,
