@@ -26,3 +26,4 @@ lint_off -rule UNUSEDPARAM -file "*dcb_pkg.sv" -match "*not used: 'RX_LOST_W'"
 lint_off -rule UNUSEDPARAM -file "*dcb_pkg.sv" -match "*not used: 'TX_LOST_W'"
 lint_off -rule UNUSEDPARAM -file "*dcb_pkg.sv" -match "*not used: 'FILTER_LOST_W'"
 lint_off -rule UNUSEDPARAM -file "*dcb_pkg.sv" -match "*not used: 'OUT_LOST_W'"
+lint_off -rule UNUSEDPARAM -file "*dcb_pkg.sv" -match "*not used: 'IN_LOST_W'"
