@@ -120,20 +120,19 @@ its first top-level test 699 s after it began.
 Each unit synthesized alone at the default sizes (`make synth-units`, ABC
 area script for every unit so that the figures compare with the full-size
 run, slow corner, `syn/units/constraint.sdc`). The first columns are the
-RTL of the first redesign round, the last ones this revision's RTL before the
-two last fixes (the outbound tracker's parked requests and the snoop
-tracker's allocation count), which were not synthesized. The inbound tracker
-and the registers were synthesized again on this revision's RTL.
+RTL of the first redesign round, the last ones this revision's RTL. The
+remote filter was synthesized on the revision before the last merges, whose
+filter RTL is the same.
 
 | unit | cells before | slack before, ps | cells | slack, ps | register to register, ps | worst path |
 |---|---|---|---|---|---|---|
-| remote filter | 160,615 | -2,886.6 | 156,091 | -1,230.2 | -1,230.2 | snoop tracker entry table through the home-side pick into the wake flag |
-| link receive | 225,711 | -332.2 | 331,282 | -305.0 | +54.1 | `i_flush` into the header pool entries |
-| inbound tracker | 167,486 | -794.1 | 176,945 | +43.0 | +85.9 | `i_drain` through the drain's line removal into the free count |
-| outbound tracker | 88,642 | -758.5 | 90,438 | -281.6 | +222.3 | `i_sent` through the state select into the answer flags |
-| conflict unit | 250,971 | -957.2 | 269,083 | -29.1 | +481.1 | port B's registered commit entry to `o_b_res_outcome` |
-| link transmit | 76,352 | -924.5 | 82,634 | -111.2 | -111.2 | registered drain through the credit choice into the spendable credit |
-| containment | 81,488 | -607.3 | 79,225 | -498.4 | +623.6 | `i_tx_err_valid` to `o_rec_lost` |
+| remote filter | 160,615 | -2,886.6 | 156,237 | -1,328.9 | -1,328.9 | snoop tracker entry table through the entry next state into the take-down flag |
+| link receive | 225,711 | -332.2 | 356,167 | +25.2 | +229.0 | `i_dat_out_ready` into the credit return's pending count |
+| inbound tracker | 167,486 | -794.1 | 175,930 | +63.7 | +88.8 | `i_drain` into the free count |
+| outbound tracker | 88,642 | -758.5 | 109,514 | +115.3 | +280.2 | `i_look_res_entry` into the send unit's spare register |
+| conflict unit | 250,971 | -957.2 | 270,392 | +65.7 | +496.4 | port B's registered result address to `o_b_res_outcome` |
+| link transmit | 76,352 | -924.5 | 92,637 | +108.1 | +182.2 | `i_dat_in_valid` into the data unit's last opcode |
+| containment | 81,488 | -607.3 | 90,917 | +98.7 | +389.6 | the Cancel schedule's count to `o_out_cancel_valid` |
 | fabric input | 17,482 | -188.7 | 17,128 | +412.6 | +1,378.9 | `i_req_ready` to `o_req_ready` |
 | fabric output | 20,982 | +197.5 | 20,982 | +197.5 | +966.1 | `i_in_dat_valid` into the data hold registers |
 | registers | 7,092 | -125.3 | 7,061 | +140.4 | +1,242.4 | `i_apb_paddr` to `o_log_pop` |
@@ -166,33 +165,20 @@ wrong and unpoisoned (below).
   before such a reset, so that the drain poisons those lines. `reset_mid` and
   `reset_first_access` reset without a drain and expect the loss.
 - Timing at 575 MHz is not met. The miss was first listed with -1,198 ps
-  after two attempts at flow settings. Two rounds of RTL redesign followed.
-  The first (per-entry table updates, the split filter result stage, the
-  one-hot header pool) measures -2,630.5 ps at full size (`make synth`,
-  1,095,852 cells), its worst path running from the data pool's read
-  register through the snoop tracker's far-answer judgement into the entry
-  update and the wake flag. The second, in this revision, registers the
-  crossings between units and the snoop tracker's inputs, applies the
-  conflict unit's table updates a cycle after their results and precomputes
-  link transmit's spendable credit. It brings every unit to within 500 ps
-  except the remote filter (-1,230.2 ps), and the conflict unit to -29.1 ps
-  (unit table above). The full-size synthesis and `make gl-sta` have not run
-  on it, because the full-size run takes about three hours. Paths still
-  failing: the snoop tracker's home-side pick of 32 entries (a ripple chain
-  in that run, and since then the shared `dcb_pick` finds the lowest set bit
-  through the conflict unit's log-depth prefix OR, not yet synthesized) into
-  an unbuffered net of fanout 159 and the entry next state, the pin ways
-  into the filter's far result, containment's record-lost count, link
-  transmit's drain into its credit choice, and the outbound tracker's
-  data-flit-sent free through its state select. The outbound tracker's send
-  path for parked requests (a 128-entry pick, a RAM read) has not been
-  timed. Unit synthesis takes no buffering of high-fanout nets, so nets of
-  fanout 80 to 160 cost 350 to 750 ps each in these figures. None of the
-  RTL changes of this revision has been synthesized. They add logic to the
-  REQ send queue's head (withdrawal of expired requests and answered
-  Cancels, with a stale lookup across every outbound entry and
-  generation), to containment's Cancel schedule, to the request registers'
-  age counters and to the snoop tracker's entry next state.
+  after two attempts at flow settings, and RTL redesign followed. At full
+  size the first redesign round measured -2,630.5 ps (`make synth`,
+  1,095,852 cells). The full-size synthesis and `make gl-sta` have not run
+  since, because the full-size run takes about three hours. Unit by unit
+  (`make synth-units`, table above) every unit now meets 575 MHz alone
+  except the remote filter, at -1,328.9 ps. Its failing logic is the snoop
+  tracker's entry next state, in which the far answer's judgement, the
+  home-side pick of 32 entries and the joins set each entry's next state and,
+  from it, the free, wake and take-down flags in one cycle. Two redesigns of
+  that logic reached -1,125.4 ps at best and were not kept, so after two
+  attempts the miss is listed at -1,328.9 ps. Unit synthesis takes no
+  buffering of high-fanout nets, so nets of fanout 80 to 160 cost 350 to
+  750 ps each in these figures, and a path through a unit port depends on
+  the delay the unit SDC gives that port.
 - The unit constraint port lists (`syn/units/constraint.sdc`) were corrected
   by reading the RTL for the ports that no longer exist and for the outbound
   tracker's fabric request ports, and an unknown port name is now an error.
@@ -200,7 +186,8 @@ wrong and unpoisoned (below).
   revision fall to the default delay of a registered crossing.
 - Link receive grew from 225,711 to 331,282 cells (33,900 to 43,300 µm²)
   when the header pool's entry writes and queue-head reads moved into their
-  own modules, because each is mapped on its own. Its logic did not change.
+  own modules, because each is mapped on its own, and to 356,167 cells with
+  the registered output queues and the held cut bursts of this revision.
 - In the far-fault contention seeds every link down is a WriteBack that
   expired while its answer was held by the test or waited behind the far
   home's load, and the record check expects the link-down record of the
@@ -260,14 +247,34 @@ wrong and unpoisoned (below).
   corner). The registers signed off at both corners with the previous
   minimum output delay of 20 ps (4,573 cells, worst setup slack 115.7 ps at
   WC, worst hold slack 38.6 ps at BC) and have not been laid out again.
-  A layout of the fabric output with the new constraint had not finished
-  routing when this revision was made, so it has no result.
+  On this revision the fabric output passes layout at both corners
+  (`make pnr-fab_out`, 18,083 cells, worst setup slack 360.7 ps at WC, worst
+  hold slack 25.3 ps at BC, no DRC violation, every net routed, 0.7 hours).
   `make pnr-check` as a whole fails, because the other units have not
-  finished layout.
+  finished layout on this revision.
 - Gate level: `make gl-test` compiles the netlist model without C++
   optimization and has not built or run. `make gl-netlist` and `make gl-x`
   passed on an older revision (808,725 cells, every control output known
   after 8 reset cycles) and have not run on this one.
+- A CancelAck for a generation whose mark an earlier CancelAck cleared is
+  dropped without a record, because a Cancel copy can cross its answer on
+  the link. A CancelAck that arrives after its generation has been
+  allocated again is still logged as a duplicate response, which needs
+  seven further allocations of one entry within a link round trip.
+- The inbound tracker drops its queued error records at a full log as the
+  other units do, but no test makes several of its sources report in one
+  cycle, so that drop has run only in a simulation of the queue alone. The
+  `no_backlog_when_closed` assertions of containment, link receive, the
+  outbound tracker and the snoop tracker restate their own branch, and no
+  check compares the records found with those logged plus those counted
+  lost.
+- The registers keep their own copy of the error log's valid flag to gate
+  the pop off the APB decode. It follows containment's push and pop rules,
+  and `a_head_tracked` compares it with the log in simulation only.
+- Verible's formatter, run with its default options, would change 31 of the
+  87 RTL files (port alignment and line wrapping). Formatting is not checked
+  in CI, and the mutant rows name their lines by text, so a reformat must
+  keep those lines.
 - M07 and M23 are waived with their reasons in `dv/mutants/waivers.tsv`.
 - Conflict rows 5 and 13 are now hit in random traffic by the faulty-far-side
   seeds. Row 9 is hit only by `race_d100_s65_far_faults_stall`, and the printed counts of rows 3, 4, 5, 6 and 11 in those seeds were too
