@@ -21,7 +21,7 @@ PNR_CORES ?= 4
 pnr_flow = TERM=xterm TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk NUM_CORES=$(PNR_CORES) \
   WORK_HOME=$(PNR_WORK) UNIT=dcb_$(1) SIZE=$(call pnr_size,$(1)) PARAMS="$(PNR_PARAMS_$(1))"
 
-.PHONY: pnr pnr-check gl-netlist gl-sta gl-x gl-test $(addprefix pnr-,$(PNR_UNITS)) \
+.PHONY: pnr pnr-check gl-netlist gl-sta gl-x gl-cells gl-test $(addprefix pnr-,$(PNR_UNITS)) \
   $(addprefix pnr-synth-,$(PNR_UNITS))
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))
@@ -85,8 +85,9 @@ gl-x: gl-netlist
 # platform leaves out. The netlist has no parameters, so the sizes the
 # testbench passes are ignored, and the property binds, which look inside the
 # RTL, are left out.
-GL_SIM_CELLS = $(filter-out %_SEQ_RVT_TT_220101.v,$(GL_CELLS)) \
-  $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/,dff.v empty.v) dv/gl/dffhq.sv
+GL_STDCELL := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GL_SIM_CELLS = $(addprefix $(GL_STDCELL)/,dff.v empty.v) dv/gl/dffhq.sv
+GL_LIBERTY = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_TT_nldm_2*.lib.gz)
 GL_TB_PARAMS := -GTRACKER_DEPTH=32 -GFILTER_SETS=256 -GPA_WIDTH=52
 
 # The model's C++ is compiled without optimization, because at -Os the build
@@ -94,11 +95,29 @@ GL_TB_PARAMS := -GTRACKER_DEPTH=32 -GFILTER_SETS=256 -GPA_WIDTH=52
 # runs at gate level, so the slower model costs little.
 GL_CXX_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
-gl-test: gl-netlist
+# every combinational cell type of the netlist, platform model against liberty function
+gl-cells: gl-netlist
+	@mkdir -p $(BUILD)/gl
+	python3 scripts/gl_cells.py --bench $(GL_NETLIST) $(BUILD)/gl/cells_tb.sv $(GL_STDCELL) $(GL_LIBERTY)
+	iverilog -g2012 -o $(BUILD)/gl/cells.vvp $(BUILD)/gl/cells_tb.sv \
+	  $(filter-out %_SEQ_RVT_TT_220101.v,$(GL_CELLS)) 2>&1 | grep -v "sorry: ifnone" | tee $(BUILD)/gl/cells_build.log
+	@! grep -qi "error" $(BUILD)/gl/cells_build.log
+	vvp -n $(BUILD)/gl/cells.vvp | tee $(BUILD)/gl/cells.log
+	@grep -q "^gl-cells: pass" $(BUILD)/gl/cells.log
+
+# Verilator's preprocessor takes at most 40,000 tokens on a line, and the
+# netlist's widest port connections run to about 11,000 bits on one line, so
+# long lines are broken after every comma. Each combinational cell is then
+# written as one assignment of its liberty function (checked by gl-cells),
+# because Verilator's memory for the cell instances themselves outgrew the
+# machine.
+gl-test: gl-netlist gl-cells
 	@mkdir -p $(BUILD)/gl_tb
+	awk 'length($$0) > 20000 { gsub(/ , /, " ,\n") } 1' $(GL_NETLIST) > $(BUILD)/gl_tb/netlist.v
+	python3 scripts/gl_cells.py $(BUILD)/gl_tb/netlist.v $(BUILD)/gl_tb/cells.v $(GL_LIBERTY)
 	$(VERILATOR) --binary --timing -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-PINNOTFOUND \
 	  -Wno-TIMESCALEMOD --no-decoration -MAKEFLAGS "$(GL_CXX_OPT)" -j $(JOBS) -Idv/tb --top-module tb_top \
 	  -Mdir $(BUILD)/gl_tb $(GL_TB_PARAMS) \
 	  $(filter %_pkg.sv,$(shell cat rtl/dcb_top.f)) $(filter-out formal/%,$(TB_FILES)) $(GL_MACROS) \
-	  $(GL_NETLIST) $(GL_SIM_CELLS) > $(BUILD)/gl_tb/build.log
+	  $(BUILD)/gl_tb/cells.v $(GL_SIM_CELLS) > $(BUILD)/gl_tb/build.log
 	$(BUILD)/gl_tb/Vtb_top $$(grep "^$(GL_TEST) " dv/tests/tests.list | cut -d' ' -f2-)
