@@ -1,10 +1,5 @@
 #!/usr/bin/env python3
-"""Rewrite a mapped ASAP7 netlist for Verilator: each combinational cell
-becomes one continuous assignment built from its liberty function. Flops,
-submodules and RAM macros are left as instances. With --bench, write an
-Icarus testbench instead that drives every input combination of each cell type
-in the netlist and compares the platform's Verilog model with the liberty
-function.
+"""Netlist rewrite for Verilator and cell check against the liberty.
 
 usage: gl_cells.py NETLIST OUT LIBERTY...
        gl_cells.py --bench NETLIST OUT MODELS_DIR LIBERTY...
@@ -21,6 +16,9 @@ DIR_RE = re.compile(r"^\s*direction\s*:\s*(\w+)")
 FUNC_RE = re.compile(r"^\s*function\s*:\s*\"([^\"]*)\"")
 INST_RE = re.compile(r"^  ([A-Za-z0-9_]+_ASAP7_75t_R) (.+) \($")
 CONN_RE = re.compile(r"^    \.([A-Za-z0-9_]+)\((.*)\),?$")
+
+# flops with their clock, data and output pins
+FLOPS = {"DFFHQx4_ASAP7_75t_R": ("CLK", "D", "Q")}
 
 
 def read_liberty(paths):
@@ -66,6 +64,11 @@ def substitute(func, conns):
 
 
 def emit(out, cells, kind, name, conns):
+    if kind in FLOPS:
+        clock, data, q = FLOPS[kind]
+        if conns.get(q):
+            out.write(f"  always @(posedge {conns[clock]}) {conns[q]} <= {conns[data]};\n")
+        return
     if kind not in cells or not cells[kind]:
         raise SystemExit(f"gl_cells: no liberty function for {kind} ({name})")
     for pin, func in cells[kind].items():
@@ -146,7 +149,7 @@ def main():
                 continue
             if inst is None:
                 match = INST_RE.match(line)
-                if match and not match.group(1).startswith("DFF"):
+                if match and (match.group(1) in FLOPS or not match.group(1).startswith("DFF")):
                     inst = (match.group(1), match.group(2), {})
                 else:
                     out.write(line)

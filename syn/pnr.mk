@@ -80,13 +80,9 @@ gl-x: gl-netlist
 	vvp -n $(BUILD)/gl/reset.vvp | tee $(BUILD)/gl/reset.log
 	@grep -q "^gl-x: pass" $(BUILD)/gl/reset.log
 
-# Verilator takes no UDP tables, so the flops come from the platform's plain
-# models, and dv/gl/dffhq.sv adds the DFFHQx4 that the mapping picks and the
-# platform leaves out. The netlist has no parameters, so the sizes the
-# testbench passes are ignored, and the property binds, which look inside the
-# RTL, are left out.
+# The netlist has no parameters, so the sizes the testbench passes are
+# ignored, and the property binds, which look inside the RTL, are left out.
 GL_STDCELL := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-GL_SIM_CELLS = $(addprefix $(GL_STDCELL)/,dff.v empty.v) dv/gl/dffhq.sv
 GL_LIBERTY = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_TT_nldm_2*.lib.gz)
 GL_TB_PARAMS := -GTRACKER_DEPTH=32 -GFILTER_SETS=256 -GPA_WIDTH=52
 
@@ -110,14 +106,21 @@ gl-cells: gl-netlist
 # long lines are broken after every comma. Each combinational cell is then
 # written as one assignment of its liberty function (checked by gl-cells),
 # because Verilator's memory for the cell instances themselves outgrew the
-# machine.
+# machine. Each flop is written as a clocked assignment to its net, which
+# Verilator must be told to accept, because Verilator takes no UDP tables and
+# its inlining pass counts every flop instance for every other, which made no
+# progress in a quarter of an hour over the 95,000 flops. The dataflow
+# optimization is turned off to keep the model's build short. Verilation and
+# the C++ build are separate steps, so that Verilator's 8 GiB are freed
+# before the compilers start.
 gl-test: gl-netlist gl-cells
 	@mkdir -p $(BUILD)/gl_tb
 	awk 'length($$0) > 20000 { gsub(/ , /, " ,\n") } 1' $(GL_NETLIST) > $(BUILD)/gl_tb/netlist.v
 	python3 scripts/gl_cells.py $(BUILD)/gl_tb/netlist.v $(BUILD)/gl_tb/cells.v $(GL_LIBERTY)
-	$(VERILATOR) --binary --timing -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-PINNOTFOUND \
-	  -Wno-TIMESCALEMOD --no-decoration -MAKEFLAGS "$(GL_CXX_OPT)" -j $(JOBS) -Idv/tb --top-module tb_top \
-	  -Mdir $(BUILD)/gl_tb $(GL_TB_PARAMS) \
+	$(VERILATOR) --cc --exe --main --timing -fno-dfg -Wno-fatal -Wno-lint -Wno-style -Wno-PROCASSWIRE \
+	  -Wno-SPECIFYIGN -Wno-PINNOTFOUND -Wno-TIMESCALEMOD --no-decoration -j $(JOBS) -Idv/tb \
+	  --top-module tb_top -Mdir $(BUILD)/gl_tb $(GL_TB_PARAMS) \
 	  $(filter %_pkg.sv,$(shell cat rtl/dcb_top.f)) $(filter-out formal/%,$(TB_FILES)) $(GL_MACROS) \
-	  $(BUILD)/gl_tb/cells.v $(GL_SIM_CELLS) > $(BUILD)/gl_tb/build.log
+	  $(BUILD)/gl_tb/cells.v > $(BUILD)/gl_tb/build.log
+	$(MAKE) -C $(BUILD)/gl_tb -f Vtb_top.mk -j $(JOBS) $(GL_CXX_OPT) >> $(BUILD)/gl_tb/build.log
 	$(BUILD)/gl_tb/Vtb_top $$(grep "^$(GL_TEST) " dv/tests/tests.list | cut -d' ' -f2-)

@@ -1,9 +1,0 @@
-module DFFHQx4_ASAP7_75t_R (
-    output logic Q,
-    input  logic D,
-    input  logic CLK
-);
-
-  always_ff @(posedge CLK) Q <= D;
-
-endmodule

@@ -86,10 +86,10 @@ synthesis at the default size with the units kept as modules, then
 slow-corner timing), `make synth-units` (each unit synthesized alone at the
 default sizes and timed at the slow corner against `syn/units/constraint.sdc`),
 `make pnr` and `make pnr-check` (unit-by-unit layout at reduced sizes),
-`make gl-netlist`, `make gl-sta`, `make gl-x` and `make gl-test` (the reduced
-top at gate level), `make formal-one PROOF=<file>:<task>` (one proof) and
-`make formal-sim` (the formal properties as concurrent assertions in
-Verilator). The test runner takes `TEST_LIMIT` (seconds per test, 600 by
+`make gl-netlist`, `make gl-sta`, `make gl-x`, `make gl-cells` and
+`make gl-test` (the reduced top at gate level), `make formal-one
+PROOF=<file>:<task>` (one proof) and `make formal-sim` (the formal
+properties as concurrent assertions in Verilator). The test runner takes `TEST_LIMIT` (seconds per test, 600 by
 default, 1,200 in `.ci/run` because its tests run instrumented) and
 `TEST_JOBS` (tests run at once). On an otherwise idle 8-core machine,
 `.ci/run` took 886 s on a clean clone with an empty HOME (tests 886 s,
@@ -111,7 +111,7 @@ mutants 577 s, formal 125 s, side by side).
 | worst setup slack at 575 MHz, slow corner, after synthesis, default sizes | 0 ps or more | -2,630.5 ps, 1,095,852 cells (2.08E+05 µm²), on the RTL of the first redesign round (before the pipeline registers of this revision), ABC area script | `make synth` |
 | worst setup slack at 575 MHz, slow corner, reduced top (TRACKER_DEPTH 32, FILTER_SETS 256, PA_WIDTH 52), ABC area script | 0 ps or more | -2,835 ps, 808,725 cells, on an older revision | `make gl-sta` |
 | worst setup slack per unit at 575 MHz, slow corner, default sizes, unit SDC | 0 ps or more | see the unit table below | `make synth-units` |
-| gate-level reset from X in Icarus, reduced top | every control output known | known after 8 reset cycles, on an older revision | `make gl-x` |
+| gate-level reset from X in Icarus, reduced top | every control output known | known after 8 reset cycles | `make gl-x` |
 
 Each unit synthesized alone at the default sizes (`make synth-units`, ABC
 area script for every unit so that the figures compare with the full-size
@@ -269,10 +269,17 @@ wrong and unpoisoned (below).
   routing when this revision was made, so it has no result.
   `make pnr-check` as a whole fails, because the other units have not
   finished layout.
-- Gate level: `make gl-test` compiles the netlist model without C++
-  optimization and has not built or run. `make gl-netlist` and `make gl-x`
-  passed on an older revision (808,725 cells, every control output known
-  after 8 reset cycles) and have not run on this one.
+- Gate level: on this revision `make gl-netlist` gives 901,283 cells in
+  14.5 minutes with a 2.4 GiB peak, and `make gl-x` passes (every control
+  output known after 8 reset cycles, 3 minutes, 9.1 GiB peak in Icarus).
+  `make gl-cells` passes for the 68 combinational cell types the netlist
+  uses. `make gl-test` has not run to the end. In a run that was stopped
+  in the C++ build, the verilation of the converted netlist with both
+  bridges took about 9 minutes and 8.4 GiB and wrote 842 C++ files
+  (598 MB). Three of those files, compiled alone at -O0, took 15 to 20 s
+  and up to 0.75 GB each, so the whole build is expected to take over an
+  hour at two jobs. Half of the C++ sets the initial value of every net,
+  and whether `--x-initial 0` removes it has not been tried.
 - M07 and M23 are waived with their reasons in `dv/mutants/waivers.tsv`.
 - Conflict rows 5 and 13 are now hit in random traffic by the faulty-far-side
   seeds. Row 9 is hit only by `race_d100_s65_far_faults_stall`, and the printed counts of rows 3, 4, 5, 6 and 11 in those seeds were too
