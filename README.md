@@ -278,8 +278,7 @@ wrong and unpoisoned (below).
   bridges took about 9 minutes and 8.4 GiB and wrote 842 C++ files
   (598 MB). Three of those files, compiled alone at -O0, took 15 to 20 s
   and up to 0.75 GB each, so the whole build is expected to take over an
-  hour at two jobs. Half of the C++ sets the initial value of every net,
-  and whether `--x-initial 0` removes it has not been tried.
+  hour at two jobs.
 - M07 and M23 are waived with their reasons in `dv/mutants/waivers.tsv`.
 - Conflict rows 5 and 13 are now hit in random traffic by the faulty-far-side
   seeds. Row 9 is hit only by `race_d100_s65_far_faults_stall`, and the printed counts of rows 3, 4, 5, 6 and 11 in those seeds were too
