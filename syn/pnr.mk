@@ -110,16 +110,18 @@ gl-cells: gl-netlist
 # Verilator must be told to accept, because Verilator takes no UDP tables and
 # its inlining pass counts every flop instance for every other, which made no
 # progress in a quarter of an hour over the 95,000 flops. The dataflow
-# optimization is turned off to keep the model's build short. Verilation and
-# the C++ build are separate steps, so that Verilator's 8 GiB are freed
-# before the compilers start.
+# optimization is turned off to keep the model's build short. Verilator
+# would join its 842 C++ files into one compile unit per build job (about
+# 150 MB each), and each compiler passed 4 GiB within two minutes, so the
+# files are compiled one by one. Verilation and the C++ build are separate
+# steps, so that Verilator's 8 GiB are freed before the compilers start.
 gl-test: gl-netlist gl-cells
 	@mkdir -p $(BUILD)/gl_tb
 	awk 'length($$0) > 20000 { gsub(/ , /, " ,\n") } 1' $(GL_NETLIST) > $(BUILD)/gl_tb/netlist.v
 	python3 scripts/gl_cells.py $(BUILD)/gl_tb/netlist.v $(BUILD)/gl_tb/cells.v $(GL_LIBERTY)
 	$(VERILATOR) --cc --exe --main --timing -fno-dfg -Wno-fatal -Wno-lint -Wno-style -Wno-PROCASSWIRE \
-	  -Wno-SPECIFYIGN -Wno-PINNOTFOUND -Wno-TIMESCALEMOD --no-decoration -j $(JOBS) -Idv/tb \
-	  --top-module tb_top -Mdir $(BUILD)/gl_tb $(GL_TB_PARAMS) \
+	  -Wno-SPECIFYIGN -Wno-PINNOTFOUND -Wno-TIMESCALEMOD --no-decoration -j $(JOBS) --output-groups 0 \
+	  -Idv/tb --top-module tb_top -Mdir $(BUILD)/gl_tb $(GL_TB_PARAMS) \
 	  $(filter %_pkg.sv,$(shell cat rtl/dcb_top.f)) $(filter-out formal/%,$(TB_FILES)) $(GL_MACROS) \
 	  $(BUILD)/gl_tb/cells.v > $(BUILD)/gl_tb/build.log
 	$(MAKE) -C $(BUILD)/gl_tb -f Vtb_top.mk -j $(JOBS) $(GL_CXX_OPT) >> $(BUILD)/gl_tb/build.log

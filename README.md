@@ -276,7 +276,9 @@ wrong and unpoisoned (below).
   uses. `make gl-test` has not run to the end. In a run that was stopped
   in the C++ build, the verilation of the converted netlist with both
   bridges took about 9 minutes and 8.4 GiB and wrote 842 C++ files
-  (598 MB). Three of those files, compiled alone at -O0, took 15 to 20 s
+  (598 MB). Verilator had joined them into four compile units, and each
+  compiler passed 4 GiB within two minutes, so the target now compiles the
+  files one by one. Three of them, compiled alone at -O0, took 15 to 20 s
   and up to 0.75 GB each, so the whole build is expected to take over an
   hour at two jobs.
 - M07 and M23 are waived with their reasons in `dv/mutants/waivers.tsv`.
