@@ -609,21 +609,19 @@ revision gave the figures below.
      - measured
    * - RTL lines
      - 90%
-     - 97.4% (2,085 of 2,141)
+     - 97.4% (2,399 of 2,462)
    * - RTL branches
      - 90%
-     - 98.2% (1,488 of 1,516)
+     - 98.2% (1,652 of 1,682)
    * - cover points
      - all hit
      - 93 hit, 1 missed
 
-``linkdown_sweep_drop`` reaches the outbound DROP point. The inbound POISON
-point was missed in that run, because the pipeline registers moved the cycles
-that ``linkdown_poison_full`` was set for. ``linkdown_poison_held`` was added
-after it. Run alone on the coverage build, it reached the point at link
-delays of 1, 5, 20, 60 and 100 cycles and with seed 7 at 40 cycles, and
-``linkdown_poison_full`` alone still missed it. The full coverage run has not
-been repeated since.
+``linkdown_sweep_drop`` reaches the outbound DROP point and
+``linkdown_poison_held`` the inbound POISON point. The inbound RETRY point was
+missed, and it is listed as a known miss. It was reached before the filter's
+registered far result and parked far requests were merged, and no link-down
+test now starts the drain while an inbound entry retries its filter access.
 
 The contention tests with a faulty far side were run one at a time on this
 revision and printed the row counts below. Row 5 is hit wherever far tags are

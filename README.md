@@ -108,14 +108,14 @@ its first top-level test 699 s after it began.
 | link data flit to fabric data, local-home snoop answered at once with SnpRespData | at most 8 cycles | 8 cycles | `make test` (test `latency_snoop_data`) |
 | read data cycles, 128 reads outstanding, 100-cycle round trip, footprint within the far filter | at least 95% | 95.2% (20.0 lines per header flit, 128 reads outstanding) | `make test` (test `throughput`) |
 | read data cycles with the far filter full (every read costs a back-invalidation) | reported only | 41.7% (1.0 line per header flit, one back-invalidation per read) | `make test` (test `throughput_filter_full`) |
-| injected bad messages logged with the right cause | at least 99% | 237 of 237 (seed 1), 241 of 241 (seed 2), with the testbench link keeping the link's order | `make test` (tests `faults`, `faults_s2`) |
-| RTL line and branch coverage over the CI test list | at least 90% each | 97.4% of lines (2,085 of 2,141), 98.2% of branches (1,488 of 1,516) | `make test` then `make coverage-report` |
-| test plan cover points | every point hit | 93 of 94 hit, `down.in.poison` listed as a known miss | `make test` then `make coverage-report` |
+| injected bad messages logged with the right cause | at least 99% | 225 of 225 (seed 1), 231 of 231 (seed 2), with the testbench link keeping the link's order | `make test` (tests `faults`, `faults_s2`) |
+| RTL line and branch coverage over the CI test list | at least 90% each | 97.4% of lines (2,399 of 2,462), 98.2% of branches (1,652 of 1,682) | `make test` then `make coverage-report` |
+| test plan cover points | every point hit | 93 of 94 hit, `down.in.retry` listed as a known miss | `make test` then `make coverage-report` |
 | mutant rows killed by the test named in their row | every row killed or proved equivalent, at most two waived | 27 of 30 killed, 1 proved equivalent (M34), 2 waived | `make mutants` |
 | worst setup slack at 575 MHz, slow corner, after synthesis, default sizes | 0 ps or more | -2,630.5 ps, 1,095,852 cells (2.08E+05 µm²), on the RTL of the first redesign round (before the pipeline registers of this revision), ABC area script | `make synth` |
 | worst setup slack at 575 MHz, slow corner, reduced top (TRACKER_DEPTH 32, FILTER_SETS 256, PA_WIDTH 52), ABC area script | 0 ps or more | -2,835 ps, 808,725 cells, on an older revision | `make gl-sta` |
 | worst setup slack per unit at 575 MHz, slow corner, default sizes, unit SDC | 0 ps or more | see the unit table below | `make synth-units` |
-| gate-level reset from X in Icarus, reduced top | every control output known | known after 8 reset cycles | `make gl-x` |
+| gate-level reset from X in Icarus, reduced top | every control output known | known after 8 reset cycles, on the tree before the last merges | `make gl-x` |
 
 Each unit synthesized alone at the default sizes (`make synth-units`, ABC
 area script for every unit so that the figures compare with the full-size
@@ -192,9 +192,13 @@ wrong and unpoisoned (below).
   expired while its answer was held by the test or waited behind the far
   home's load, and the record check expects the link-down record of the
   other bridge and the orphan record of far WriteData that arrives after its
-  entry expired. `race_heavy_s62_far_faults` still fails, because its error
-  log overflows between the testbench's reads and 6 of 29 injected faults are
-  counted in `ERR_COUNT` but never read as records.
+  entry expired. `race_heavy_s62_far_faults` still fails. Bridge 0 logs one
+  pool overrun that the fault matcher links to no injected fault (the
+  injected repeated far tags add requests that the far bridge's credits do
+  not cover, which is a likely cause the matcher does not count), and 9 of
+  44 repeated far tags are not among the records read, because the error log
+  overflows between the testbench's reads and those records count only in
+  `ERR_COUNT` and `OVERFLOW`.
 - Open findings of the design review of this revision (`doc/design_review.rst`,
   rows R4-2 to R4-5 and R4-8). A data flit lost or repeated inside a burst
   without a flag leaves the next line of the burst out of step, and that
@@ -247,12 +251,16 @@ wrong and unpoisoned (below).
   corner). The registers signed off at both corners with the previous
   minimum output delay of 20 ps (4,573 cells, worst setup slack 115.7 ps at
   WC, worst hold slack 38.6 ps at BC) and have not been laid out again.
-  On this revision the fabric output passes layout at both corners
-  (`make pnr-fab_out`, 18,083 cells, worst setup slack 360.7 ps at WC, worst
-  hold slack 25.3 ps at BC, no DRC violation, every net routed, 0.7 hours).
+  On this revision the fabric output and input pass layout at both corners
+  with no DRC violation and every net routed: `make pnr-fab_out` (18,083
+  cells, worst setup slack 360.7 ps at WC, worst hold slack 25.3 ps at BC,
+  0.7 hours) and `make pnr-fab_in` (15,256 cells, 527.6 ps at WC, 1.1 ps at
+  BC, 0.8 hours).
   `make pnr-check` as a whole fails, because the other units have not
   finished layout on this revision.
-- Gate level: on this revision `make gl-netlist` gives 901,283 cells in
+- Gate level: on the tree before this revision's last merges (the link
+  receive ack hold, the inbound tracker's record drop and timing, the Cancel
+  answer mask and the drain's clear) `make gl-netlist` gives 901,283 cells in
   14.5 minutes with a 2.4 GiB peak, and `make gl-x` passes (every control
   output known after 8 reset cycles, 3 minutes, 9.1 GiB peak in Icarus).
   `make gl-cells` passes for the 68 combinational cell types the netlist
@@ -297,11 +305,13 @@ wrong and unpoisoned (below).
   the small corner `make corner-small` passed all 39 of its tests two
   revisions ago, and at the large corner `make corner-large` passed all 41
   with 1,800 s per test on an older one.
-- Cover point `down.in.poison` was missed in the coverage run of the
-  table above, because `linkdown_poison_full` no longer starts the drain
-  with the inbound entry in POISON. `linkdown_poison_held`, added since,
-  reaches it when run alone on the coverage build, and the full coverage run
-  has not been repeated. `down.out.drop` is reached by `linkdown_sweep_drop`.
+- Cover point `down.in.retry` is missed in the coverage run of `make test`
+  and listed as a known miss. It was reached before the filter's registered
+  far result and parked far requests were merged. An inbound entry now
+  enters RETRY only when every snoop-tracker spare is in use, its victims are
+  pinned or a back-invalidation of its line is live, and no link-down test
+  holds one of these when the drain starts. `down.in.poison` is reached by
+  `linkdown_poison_held` and `down.out.drop` by `linkdown_sweep_drop`.
 - The message-level rumur model runs its WriteBack-in-fabric variant in
   `make model` with one requesting core in socket 0 (391,882 states). The cut
   leaves out the states where both cores of socket 0 hold or request the line
