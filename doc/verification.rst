@@ -683,10 +683,11 @@ testbench is built once for the tests and coverage, and ``make mutants``
 builds its own copy with the deliberate test bugs armed.
 
 A whole ``.ci/run`` of this revision, on a clean clone with an empty HOME,
-took 36 minutes (tests 2,174 s, mutants 1,775 s, formal 310 s), while one
-layout with two threads ran beside it. The instrumented testbench build takes
-about 10 minutes, and the slowest instrumented tests were ``faults`` (458 s)
-and ``faults_s2`` (444 s).
+took 1,234 s (tests 1,211 s, mutants 1,231 s, formal 195 s), while one
+layout with two threads and one testbench build ran beside it. The unit
+testbenches and the register header check run while the instrumented
+testbench builds, and the slowest instrumented tests were ``faults`` (328 s)
+and ``faults_s2`` (321 s).
 
 Protocol models
 ---------------

@@ -94,10 +94,10 @@ PROOF=<file>:<task>` (one proof) and `make formal-sim` (the formal
 properties as concurrent assertions in Verilator). The test runner takes `TEST_LIMIT` (seconds per test, 600 by
 default, 1,200 in `.ci/run` because its tests run instrumented) and
 `TEST_JOBS` (tests run at once), and each unit simulation is cut off after
-`UNIT_LIMIT` seconds (600 by default). With two unit builds at a time, on an 8-core machine shared with other
-jobs (one-minute load 11 to 17), with `JOBS=4` and `TEST_JOBS=4`,
-`make test-unit` took 342 s on a clean build folder, and `make test` started
-its first top-level test 699 s after it began.
+`UNIT_LIMIT` seconds (600 by default). On an 8-core machine, `.ci/run` took
+1,234 s on a clean clone with an empty HOME (tests 1,211 s, mutants 1,231 s,
+formal 195 s, side by side), while one two-thread layout and one testbench
+build ran beside it.
 
 ## Measured results
 
