@@ -154,7 +154,8 @@ filter RTL is the same.
 Tests that fail stay in the suite. Each is listed with its reason in
 `dv/tests/known_failures.list`; they run in CI and do not fail it. This
 revision is not releasable: timing at 575 MHz is not met, only the
-registers have signed off in layout, the gate-level test has not run, and a
+fabric input and output have passed layout on it, the gate-level test has
+not run, and a
 data flit lost inside a burst without a flag can still deliver one line
 wrong and unpoisoned (below).
 
