@@ -257,8 +257,10 @@ wrong and unpoisoned (below).
   cells, worst setup slack 360.7 ps at WC, worst hold slack 25.3 ps at BC,
   0.7 hours) and `make pnr-fab_in` (15,256 cells, 527.6 ps at WC, 1.1 ps at
   BC, 0.8 hours).
-  `make pnr-check` as a whole fails, because the other units have not
-  finished layout on this revision.
+  A layout of link transmit was stopped in detailed routing at 70% with
+  10,254 violations and 18 GB in use, when the machine ran out of memory
+  beside other jobs, so it has no result. `make pnr-check` as a whole fails,
+  because the other units have not finished layout on this revision.
 - Gate level: on the tree before this revision's last merges (the link
   receive ack hold, the inbound tracker's record drop and timing, the Cancel
   answer mask and the drain's clear) `make gl-netlist` gives 901,283 cells in
