@@ -911,6 +911,10 @@ task automatic run_test(string cases_dir);
     fork
       test_linkdown_clear_held();
     join
+    "linkdown_retry":
+    fork
+      test_linkdown_retry();
+    join
     "snoop_behind_data":
     fork
       test_snoop_behind_data();

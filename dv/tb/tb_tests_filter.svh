@@ -598,3 +598,92 @@ task automatic test_linkdown_sweep_poison();
   drain_log(1);
   final_checks();
 endtask
+
+// The far socket shares three full sets, and new far reads of those sets evict its lines. Each
+// eviction takes a snoop-tracker entry for its back-invalidation, whose far snoop waits at the
+// far socket's fabric, so the reads beyond the 32 entries retry. The link goes down at a
+// different time in each round, and the far fabric takes the snoops again once the drain has
+// started.
+task automatic test_linkdown_retry();
+  int sets;
+  int offsets[6] = '{150, 250, 400, 600, 900, 1400};
+  int extra[6] = '{2, 8, 4, 6, 3, 5};
+  int n_err;
+  int n_ok;
+  wait_link(200);
+  read_filter_sets(0, sets);
+  n_err = 0;
+  n_ok = 0;
+
+  foreach (offsets[r]) begin
+    int base = 29 + 53 * r;
+    tb_line_t lines[$];
+    tb_op far_reads[$];
+    tb_op after[$];
+    longint t0;
+    bit ok;
+
+    // far socket shares the three sets
+    for (int k = 0; k < 48; k++) begin
+      lines.push_back(set_line(0, sets, base + k % 3, k / 3));
+      sock[1].cores[k % 2].queue_op(new_op(OP_RS, lines[k], 0));
+    end
+    wait_idle_bounded(20000, $sformatf("sharing the sets, offset %0d", offsets[r]));
+
+    // evictions beyond the snoop tracker
+    sock[1].hold_snp_out = 1;
+    for (int k = 0; k < 32 + extra[r]; k++) begin
+      tb_line_t line = set_line(0, sets, base + k % 3, 16 + k / 3);
+      tb_op op = new_op(k % 2 ? OP_RU : OP_RS, line, 0);
+      sock[1].cores[k % 2].queue_op(op);
+      far_reads.push_back(op);
+      lines.push_back(line);
+    end
+    t0 = cycle;
+    while (cycle - t0 < longint'(offsets[r])) @(negedge clk);
+
+    link.force_down = 1;
+    cycles(30);
+    sock[1].hold_snp_out = 0;
+    wait_idle_bounded(30000, $sformatf("requests at link down, offset %0d", offsets[r]));
+    for (int s = 0; s < 2; s++)
+      poll_reg(s, 12'h020, 32'h6, 32'h4, 20000, $sformatf(
+               "offset %0d: s%0d drain ends quiesced", offsets[r], s), ok);
+    foreach (far_reads[k]) begin
+      check(far_reads[k].done && far_reads[k].outcome inside {OUT_OK, OUT_ERR, OUT_POISON},
+            $sformatf("offset %0d: far read of line %0h ended with outcome %0d", offsets[r],
+                      far_reads[k].line, far_reads[k].outcome));
+      if (far_reads[k].outcome == OUT_ERR || far_reads[k].outcome == OUT_POISON) begin
+        far_reads[k].expect_err = 1;
+        n_err++;
+      end else n_ok++;
+    end
+
+    // the far socket reads every line again over the new link
+    link.force_down = 0;
+    enable_link(0);
+    enable_link(1);
+    wait_link(100);
+    foreach (lines[k]) begin
+      tb_op op = new_op(OP_RS, lines[k], 0);
+      sock[1].cores[k % 2].queue_op(op);
+      after.push_back(op);
+    end
+    wait_idle_bounded(20000, $sformatf("reads after relink, offset %0d", offsets[r]));
+    // a line the far socket may have taken E before the drain is poisoned at its home
+    foreach (after[k]) begin
+      bit may_be_e = 0;
+      foreach (far_reads[j]) if (far_reads[j].line == after[k].line && far_reads[j].outcome == OUT_OK) may_be_e = 1;
+      if (may_be_e && after[k].outcome == OUT_POISON) after[k].expect_err = 1;
+      check(after[k].done && (after[k].outcome == OUT_OK || may_be_e && after[k].outcome == OUT_POISON),
+            $sformatf("offset %0d: far read of line %0h after relink ended with outcome %0d",
+                      offsets[r], after[k].line, after[k].outcome));
+    end
+  end
+
+  $display("linkdown_retry: %0d far reads answered with data, %0d with an error or poison", n_ok,
+           n_err);
+  drain_log(0);
+  drain_log(1);
+  final_checks();
+endtask
