@@ -622,6 +622,13 @@ revision gave the figures below.
 missed, and it is listed as a known miss. It was reached before the filter's
 registered far result and parked far requests were merged, and no link-down
 test now starts the drain while an inbound entry retries its filter access.
+``linkdown_retry`` was added after that run to reach it. The far socket shares
+three full filter sets while its fabric holds back every far snoop, so new far
+reads of those sets take all 32 snoop-tracker entries with back-invalidations
+and the rest retry. The link goes down at six offsets from 150 to 1,400 cycles
+after the reads, and the snoops are released 30 cycles later. Run alone on the
+instrumented build, it passed and hit the RETRY point in each of its six
+rounds. The full coverage run has not been repeated with it.
 
 The contention tests with a faulty far side were run one at a time on this
 revision and printed the row counts below. Row 5 is hit wherever far tags are

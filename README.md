@@ -310,7 +310,9 @@ wrong and unpoisoned (below).
   far result and parked far requests were merged. An inbound entry now
   enters RETRY only when every snoop-tracker spare is in use, its victims are
   pinned or a back-invalidation of its line is live, and no link-down test
-  holds one of these when the drain starts. `down.in.poison` is reached by
+  holds one of these when the drain starts. The new test `linkdown_retry`
+  hits the point in each of its six rounds when run alone on the instrumented
+  build, and the full coverage run has not been repeated with it. `down.in.poison` is reached by
   `linkdown_poison_held` and `down.out.drop` by `linkdown_sweep_drop`.
 - The message-level rumur model runs its WriteBack-in-fabric variant in
   `make model` with one requesting core in socket 0 (391,882 states). The cut
