@@ -615,20 +615,15 @@ revision gave the figures below.
      - 98.2% (1,652 of 1,682)
    * - cover points
      - all hit
-     - 93 hit, 1 missed
+     - 94 hit
 
-``linkdown_sweep_drop`` reaches the outbound DROP point and
-``linkdown_poison_held`` the inbound POISON point. The inbound RETRY point was
-missed, and it is listed as a known miss. It was reached before the filter's
-registered far result and parked far requests were merged, and no link-down
-test now starts the drain while an inbound entry retries its filter access.
-``linkdown_retry`` was added after that run to reach it. The far socket shares
-three full filter sets while its fabric holds back every far snoop, so new far
-reads of those sets take all 32 snoop-tracker entries with back-invalidations
-and the rest retry. The link goes down at six offsets from 150 to 1,400 cycles
-after the reads, and the snoops are released 30 cycles later. Run alone on the
-instrumented build, it passed and hit the RETRY point in each of its six
-rounds. The full coverage run has not been repeated with it.
+``linkdown_sweep_drop`` reaches the outbound DROP point,
+``linkdown_poison_held`` the inbound POISON point and ``linkdown_retry`` the
+inbound RETRY point. In ``linkdown_retry`` the far socket shares three full
+filter sets while its fabric holds back every far snoop, so new far reads of
+those sets take all 32 snoop-tracker entries with back-invalidations and the
+rest retry. The link goes down at six offsets from 150 to 1,400 cycles after
+the reads, and the snoops are released 30 cycles later.
 
 The contention tests with a faulty far side were run one at a time on this
 revision and printed the row counts below. Row 5 is hit wherever far tags are
@@ -689,12 +684,10 @@ coverage run. The proofs start longest first. The two-socket
 testbench is built once for the tests and coverage, and ``make mutants``
 builds its own copy with the deliberate test bugs armed.
 
-A whole ``.ci/run`` of this revision, on a clean clone with an empty HOME,
-took 1,234 s (tests 1,211 s, mutants 1,231 s, formal 195 s), while one
-layout with two threads and one testbench build ran beside it. The unit
-testbenches and the register header check run while the instrumented
-testbench builds, and the slowest instrumented tests were ``faults`` (328 s)
-and ``faults_s2`` (321 s).
+A whole ``.ci/run`` of this revision, on a clean clone with an empty HOME
+and an otherwise idle 8-core machine, took 826 s (tests 824 s, mutants 500 s,
+formal 125 s). The unit testbenches and the register header check run while
+the instrumented testbench builds.
 
 Protocol models
 ---------------

@@ -94,10 +94,9 @@ PROOF=<file>:<task>` (one proof) and `make formal-sim` (the formal
 properties as concurrent assertions in Verilator). The test runner takes `TEST_LIMIT` (seconds per test, 600 by
 default, 1,200 in `.ci/run` because its tests run instrumented) and
 `TEST_JOBS` (tests run at once), and each unit simulation is cut off after
-`UNIT_LIMIT` seconds (600 by default). On an 8-core machine, `.ci/run` took
-1,234 s on a clean clone with an empty HOME (tests 1,211 s, mutants 1,231 s,
-formal 195 s, side by side), while one two-thread layout and one testbench
-build ran beside it.
+`UNIT_LIMIT` seconds (600 by default). On an otherwise idle 8-core machine,
+`.ci/run` took 826 s on a clean clone with an empty HOME (tests 824 s,
+mutants 500 s, formal 125 s, side by side).
 
 ## Measured results
 
@@ -110,7 +109,7 @@ build ran beside it.
 | read data cycles with the far filter full (every read costs a back-invalidation) | reported only | 41.7% (1.0 line per header flit, one back-invalidation per read) | `make test` (test `throughput_filter_full`) |
 | injected bad messages logged with the right cause | at least 99% | 225 of 225 (seed 1), 231 of 231 (seed 2), with the testbench link keeping the link's order | `make test` (tests `faults`, `faults_s2`) |
 | RTL line and branch coverage over the CI test list | at least 90% each | 97.4% of lines (2,399 of 2,462), 98.2% of branches (1,652 of 1,682) | `make test` then `make coverage-report` |
-| test plan cover points | every point hit | 93 of 94 hit, `down.in.retry` listed as a known miss | `make test` then `make coverage-report` |
+| test plan cover points | every point hit | 94 of 94 hit | `make test` then `make coverage-report` |
 | mutant rows killed by the test named in their row | every row killed or proved equivalent, at most two waived | 27 of 30 killed, 1 proved equivalent (M34), 2 waived | `make mutants` |
 | worst setup slack at 575 MHz, slow corner, after synthesis, default sizes | 0 ps or more | -2,630.5 ps, 1,095,852 cells (2.08E+05 µm²), on the RTL of the first redesign round (before the pipeline registers of this revision), ABC area script | `make synth` |
 | worst setup slack at 575 MHz, slow corner, reduced top (TRACKER_DEPTH 32, FILTER_SETS 256, PA_WIDTH 52), ABC area script | 0 ps or more | -2,835 ps, 808,725 cells, on an older revision | `make gl-sta` |
@@ -308,15 +307,13 @@ wrong and unpoisoned (below).
   the small corner `make corner-small` passed all 39 of its tests two
   revisions ago, and at the large corner `make corner-large` passed all 41
   with 1,800 s per test on an older one.
-- Cover point `down.in.retry` is missed in the coverage run of `make test`
-  and listed as a known miss. It was reached before the filter's registered
-  far result and parked far requests were merged. An inbound entry now
-  enters RETRY only when every snoop-tracker spare is in use, its victims are
-  pinned or a back-invalidation of its line is live, and no link-down test
-  holds one of these when the drain starts. The new test `linkdown_retry`
-  hits the point in each of its six rounds when run alone on the instrumented
-  build, and the full coverage run has not been repeated with it. `down.in.poison` is reached by
-  `linkdown_poison_held` and `down.out.drop` by `linkdown_sweep_drop`.
+- Cover point `down.in.retry` is reached only by `linkdown_retry`, in which
+  back-invalidations hold every snoop-tracker entry while far reads retry.
+  That test accepts poison after relink for lines whose far read got data
+  before the drain, as drain step 5 writes them. Far reads whose victims are
+  all pinned were seen to wait in FILTER_WAIT rather than RETRY, which the
+  microarchitecture's text on pinned ways does not say; the RTL was not
+  checked against it.
 - The message-level rumur model runs its WriteBack-in-fabric variant in
   `make model` with one requesting core in socket 0 (391,882 states). The cut
   leaves out the states where both cores of socket 0 hold or request the line
