@@ -1748,9 +1748,9 @@ takes the link down when an entry frees with every generation stale
 snoop-tracker entry expires a second time or cannot resend its snoop
 (timeout), and when a local WriteBack times out while the link is up, sent or
 not (timeout), and on no other expiry. At the start of every drain
-``o_link_en`` falls and the bridge clears ``CTRL.LINK_EN``. From then on
-nothing is sent and received flits are ignored, also while the link
-controller still holds ``i_link_up`` high. ``o_link_en`` follows
+``o_link_en`` falls and the bridge clears ``CTRL.LINK_EN``. No flit is sent after
+the cycle in which ``o_link_en`` falls, and received flits are ignored from
+then on, also while the link controller still holds ``i_link_up`` high. ``o_link_en`` follows
 ``CTRL.LINK_EN`` and stays low until software sets it again. A write of 1 to
 ``CTRL.LINK_EN`` before the drain has finished is ignored, and the bridge's
 own clear wins over a write of 1 in the same cycle.
@@ -1768,7 +1768,9 @@ The drain runs these steps:
    more cycles before that cycle is parsed. When software clears
    ``CTRL.LINK_EN``, the access phase of its APB write counts as that cycle
    even while ``i_link_up`` stays high, so every flit received from the second
-   cycle before the access phase on is dropped. A flit dropped unparsed takes
+   cycle before the access phase on is dropped. When the bridge takes the link
+   down itself, the cycle in which ``o_link_en`` falls counts as that cycle. A
+   flit dropped unparsed takes
    no pool entry and returns no credit. Its messages are not counted in
    ``RX_COUNT``, raise no record and update no tracker, and far data among
    them reaches the home as poison.
@@ -1829,7 +1831,8 @@ local requests are accepted and wait, each bounded by its timer. A
 ReadShared, ReadUnique or WriteBack is not queued for the transmitter before
 the link is up, so one that expires while the link is down is answered
 without being sent and needs no Cancel. Requests held this way are sent once
-the link is up, ahead of requests whose lookup finishes later.
+the link is up, in any order among themselves, ahead of requests whose
+lookup finishes later.
 
 Quiesce
 ~~~~~~~
