@@ -810,20 +810,25 @@ A row marked open is in the known-issues list.
        unpoisoned. The rest of the burst is poisoned and the next header flit
        brings the receiver back in step.
      - high
-     - Open. A wider check per line needs more bits than the compact header
-       has at 20 lines per header flit. A link controller that flags the
-       flit after any flit it drops would close it.
-     - ``flit_lost_data`` passes on its seed, which does not meet the
-       one-in-128 case
+     - The Ports section of the interface specification now requires the
+       link controller to deliver each flit at most once and to flag the
+       first flit it delivers after a loss. That flagged flit poisons the
+       rest of its burst, or cuts the burst short when it is a header flit,
+       so a lost data flit or interleaved header flit never reaches the
+       CRC-7 alone.
+     - ``unit-link_rx.default`` and ``unit-link_rx.32_32`` (lost data and
+       header flits with the next flit flagged, where the next line passes
+       the lost line's check)
    * - R4-3
      - A header flit is delivered twice without a flag. The repeat is parsed
        again, takes a pool entry, and drives the running-count difference
        negative, which the receiver takes as lost messages and returns as
        credits, so the far bridge later overruns the pool.
      - medium
-     - Open. A difference above the credits outstanding could be taken as
-       inserted messages.
-     - none
+     - The Ports section of the interface specification now requires the
+       link controller to deliver each flit at most once, so a flit
+       repeated without a flag is outside the link's contract.
+     - none, the condition is on the integrator
    * - R4-4
      - The far socket holds a line E and clean. The first snoop of a
        local-home SnpUnique reaches the far caches after its SnpCancel, their

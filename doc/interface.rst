@@ -394,7 +394,7 @@ Flush, link and APB
    * - ``i_link_rx_err``
      - in
      - 1
-     - the link's own checks flag this flit as bad
+     - the link's own checks flag this flit as bad, or a flit was lost before it
    * - ``o_link_crd_ret``
      - out
      - 15
@@ -441,9 +441,12 @@ Flush, link and APB
      - level interrupt, high while an unmasked bit of ``IRQ_STATUS`` is set
 
 The link controller delivers flits in the order the far transmitter sent
-them. It can lose a flit or flag it with ``i_link_rx_err``, but it never
-reorders flits, so one class can be held back only inside the far transmitter,
-before its messages are packed.
+them, and each flit at most once. It can lose a flit or flag it with
+``i_link_rx_err``. After it has lost a flit, it must raise ``i_link_rx_err``
+with the first flit it delivers, because a burst of data flits can be kept in
+step only through that flag (`Flit classification`_). The link controller
+never reorders flits, so one class can be held back only inside the far
+transmitter, before its messages are packed.
 
 Both credit return ports hold a 3-bit count per credit type. Type *t* sits at
 bits [3\ *t*\ +2 : 3\ *t*] and carries 0 to 7 credits of that type in the
@@ -968,8 +971,10 @@ a header flit, flagged flits included, and advances at every other flit
 received with ``i_link_rx_valid``. While ``i_link_up`` is low, *s* is
 0x0123456789ABCDEF, which matters only until the first header flit.
 
-A flit lost on the link leaves the receiver out of step for at most the rest
-of one burst, because the next header flit reseeds both ends.
+After a lost flit the receiver's state differs from the transmitter's until
+the next header flit reseeds both ends. The flit that follows the loss is
+flagged, so every line descrambled in that time is delivered poisoned, as
+stated under `Flit classification`_.
 
 CRCs
 ~~~~
@@ -1037,6 +1042,13 @@ cycle after that header flit, and none of them sets a response-arrived mark.
 One wrong beat count is logged, and the header flit is then handled as when
 no data is expected, or dropped whole when it is flagged.
 
+While data is expected, a flit that is not flagged, whose sync matches and
+whose control CRC fails is taken as a header flit with a damaged control word
+when any of its four slots, read as a full slot, passes its slot CRC, whatever
+the slot format bits say. It cuts the burst short as above and is then handled
+as a bad control word. It does not reseed the scrambler, because no data is
+expected after it until the next header flit.
+
 A burst cut short while the poisoned lines of earlier cut bursts are still
 being delivered waits for them, so every line of every cut burst is delivered
 once and in announcement order. A cut burst is held until its own delivery
@@ -1058,12 +1070,18 @@ progress. A flagged flit that is not a header flit is taken as the next data
 flit and delivered poisoned when data is expected, and every remaining data
 flit of its burst is also delivered poisoned while still taking its flit,
 because the flagged flit may have been an interleaved header flit that
-reseeded the far scrambler. When no data is expected it is dropped.
+reseeded the far scrambler. When no data is expected it is dropped. The link
+controller flags the first flit after a lost one (`Ports`_), so a data flit or
+an interleaved header flit lost inside a burst poisons the rest of that burst
+in the same way, or cuts it short when the flagged flit is a header flit.
 
 A poisoned delivery sets both poison bits and carries zero data. A data flit
-passes the sync and control CRC tests by chance one time in 2\ :sup:`40`.
+passes the sync and control CRC tests by chance one time in 2\ :sup:`40`,
+and the sync test with a passing slot CRC about one time in 2\ :sup:`30`.
 While data is expected it then cuts the burst short unless it also passes
-the strict test, so the lines are poisoned and never silently corrupted.
+the strict test, so the lines are poisoned and never silently corrupted. A
+header flit whose control word and every used slot are damaged is taken as
+data inside a burst and is guarded by the line's CRC-7 alone.
 
 Within a header flit the slots are decoded in order 0 to 3, and that order is
 the arrival order of their messages.

@@ -265,9 +265,13 @@ does the same in its output stage, where the select is whether the stage
 holds a header flit and the seed comes from the header flit's registered
 control word.
 
-In the classification stage the header test alone decides between header
-and data. The strict test, registered with the other checks, only decides
-whether a header flit keeps a burst going, and a header flit that fails it
+In the classification stage the header test decides between header and data.
+Inside a burst, a flit with the sync, a failing control CRC and any passing
+slot CRC is also taken as a header flit, one with a damaged control word. The
+check stage registers the OR of the four slot CRC results beside them, so the
+new term is a few gates on registered inputs in front of the cut. The strict
+test, registered with the other checks, only decides whether a header flit
+keeps a burst going, and a header flit that fails it
 while data is expected starts the flush of the lines still owed. A burst cut
 while another is being flushed waits behind it in a queue of four, which holds
 the burst's header groups so that its lines can still be named. The data pool
@@ -276,9 +280,10 @@ flush id, and the classifier gives it the id of the next flushed line a cycle
 early, so the pool selects the record from registers. A data line that the
 receiver poisons (flagged flit, check mismatch, or the rest of a burst after
 one) carries a zero flag into the data pool, which clears the data at its
-output as it does for flushed lines. A flagged header flit that
+output as it does for flushed lines. A flagged or damaged header flit that
 cuts a burst decodes no slot, so its wrong beat count record goes on the
-first slot's record lane beside the flagged-flit record on the flit lane.
+first slot's record lane beside the flagged-flit or bad-control record on the
+flit lane.
 
 Link receive takes ``CTRL.LINK_EN`` straight from the register's flop. While
 it is low, every stage acts as at link down, and the outputs of the decode

@@ -129,29 +129,31 @@ module dcb_link_rx
   logic                       chk_sync_ok;
   logic                       chk_ctrl_ok;
   logic       [NUM_SLOTS-1:0] chk_slot_ok;
+  logic                       chk_any_slot_ok;
   logic                       chk_group_ok;
   logic                       chk_strict;
   logic       [  CHECK_W-1:0] chk_check;
   logic       [    SUM_W-1:0] chk_sum;
 
   dcb_link_rx_check u_check (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_link_up   (link_up),
-      .i_flit_valid(i_flit_valid),
-      .i_flit      (i_flit),
-      .i_flit_err  (i_flit_err),
-      .o_valid     (chk_valid),
-      .o_err       (chk_err),
-      .o_hdr       (chk_hdr),
-      .o_data      (chk_data),
-      .o_sync_ok   (chk_sync_ok),
-      .o_ctrl_ok   (chk_ctrl_ok),
-      .o_slot_ok   (chk_slot_ok),
-      .o_group_ok  (chk_group_ok),
-      .o_strict    (chk_strict),
-      .o_check     (chk_check),
-      .o_sum       (chk_sum)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_link_up    (link_up),
+      .i_flit_valid (i_flit_valid),
+      .i_flit       (i_flit),
+      .i_flit_err   (i_flit_err),
+      .o_valid      (chk_valid),
+      .o_err        (chk_err),
+      .o_hdr        (chk_hdr),
+      .o_data       (chk_data),
+      .o_sync_ok    (chk_sync_ok),
+      .o_ctrl_ok    (chk_ctrl_ok),
+      .o_slot_ok    (chk_slot_ok),
+      .o_any_slot_ok(chk_any_slot_ok),
+      .o_group_ok   (chk_group_ok),
+      .o_strict     (chk_strict),
+      .o_check      (chk_check),
+      .o_sum        (chk_sum)
   );
 
   // classification and decode
@@ -197,6 +199,7 @@ module dcb_link_rx
       .i_sync_ok       (chk_sync_ok),
       .i_ctrl_ok       (chk_ctrl_ok),
       .i_slot_ok       (chk_slot_ok),
+      .i_any_slot_ok   (chk_any_slot_ok),
       .i_group_ok      (chk_group_ok),
       .i_strict        (chk_strict),
       .i_check         (chk_check),

@@ -20,6 +20,7 @@ module dcb_link_rx_check
     output logic                       o_sync_ok,
     output logic                       o_ctrl_ok,
     output logic       [NUM_SLOTS-1:0] o_slot_ok,
+    output logic                       o_any_slot_ok,
     output logic                       o_group_ok,
     output logic                       o_strict,
     output logic       [  CHECK_W-1:0] o_check,
@@ -168,6 +169,7 @@ module dcb_link_rx_check
   logic sync_ok_r;
   logic ctrl_ok_r;
   logic [NUM_SLOTS-1:0] slot_ok_r;
+  logic any_slot_ok_r;
   logic group_ok_r;
   logic strict_r;
   logic [CHECK_W-1:0] check_r;
@@ -185,15 +187,16 @@ module dcb_link_rx_check
 
   always_ff @(posedge i_clk) begin
     if (in_valid_r) begin
-      hdr_r      <= hdr;
-      data_r     <= data;
-      sync_ok_r  <= sync_ok;
-      ctrl_ok_r  <= ctrl_ok;
-      slot_ok_r  <= slot_ok;
-      group_ok_r <= group_ok;
-      strict_r   <= strict;
-      check_r    <= check;
-      sum_r      <= sum;
+      hdr_r         <= hdr;
+      data_r        <= data;
+      sync_ok_r     <= sync_ok;
+      ctrl_ok_r     <= ctrl_ok;
+      slot_ok_r     <= slot_ok;
+      any_slot_ok_r <= (slot_ok != '0);
+      group_ok_r    <= group_ok;
+      strict_r      <= strict;
+      check_r       <= check;
+      sum_r         <= sum;
     end
   end
 
@@ -204,6 +207,7 @@ module dcb_link_rx_check
   assign o_sync_ok = sync_ok_r;
   assign o_ctrl_ok = ctrl_ok_r;
   assign o_slot_ok = slot_ok_r;
+  assign o_any_slot_ok = any_slot_ok_r;
   assign o_group_ok = group_ok_r;
   assign o_strict = strict_r;
   assign o_check = check_r;

@@ -19,6 +19,7 @@ module dcb_link_rx_classify
     input logic                       i_sync_ok,
     input logic                       i_ctrl_ok,
     input logic       [NUM_SLOTS-1:0] i_slot_ok,
+    input logic                       i_any_slot_ok,
     input logic                       i_group_ok,
     input logic                       i_strict,
     input logic       [  CHECK_W-1:0] i_check,
@@ -150,6 +151,7 @@ module dcb_link_rx_classify
   // classification
   logic                       expecting;
   logic                       is_hdr;
+  logic                       damaged_hdr;
   logic                       keep;
   logic                       take_hdr;
   logic                       take_data;
@@ -164,9 +166,14 @@ module dcb_link_rx_classify
   assign is_hdr = i_sync_ok && i_ctrl_ok;
   assign keep = i_strict && !i_err && (i_hdr.ctrl.data_count == '0);
   assign take_hdr = i_valid && is_hdr && !i_err;
-  assign take_data = i_valid && expecting && !is_hdr;
   assign new_burst = take_hdr && (i_hdr.ctrl.data_count != '0);
-  assign cut = i_valid && expecting && is_hdr && !keep;
+
+  // Inside a burst, a flit with the sync, a failing control CRC and any passing slot CRC is
+  // taken as a header flit with a damaged control word, so it cuts the burst instead of reaching
+  // the line's CRC-7. A data flit looks like that about once in 2^30.
+  assign damaged_hdr = i_sync_ok && !i_ctrl_ok && i_any_slot_ok && !i_err;
+  assign take_data = i_valid && expecting && !is_hdr && !damaged_hdr;
+  assign cut = i_valid && expecting && (is_hdr || damaged_hdr) && !keep;
   assign count_bad = take_hdr && !data_count_ok;
 
   // slot decode
@@ -284,7 +291,8 @@ module dcb_link_rx_classify
   err_rec_t flit_err;
   err_rec_t cut_err;
 
-  // a flagged header flit decodes no slot, so slot lane 0 carries the record of the burst it cuts
+  // a flagged or damaged header flit decodes no slot, so slot lane 0 carries the record of the
+  // burst it cuts
   assign cut_err = make_err(ERR_WRONG_BEAT_COUNT, CLS_DAT, '0, '0, '0, flit_num_r);
 
   always_comb begin
@@ -303,7 +311,7 @@ module dcb_link_rx_classify
           cur_line.line.gen,
           flit_num_r
         );
-      end else if (cut || count_bad) begin
+      end else if ((cut && is_hdr) || count_bad) begin
         flit_err_valid = 1'b1;
         flit_err.cause = ERR_WRONG_BEAT_COUNT;
         flit_err.cls = CLS_DAT;
@@ -462,7 +470,7 @@ module dcb_link_rx_classify
       grp_kept_r       <= take_hdr ? grp_kept : '0;
       dline_valid_r    <= take_data && cur_line.kept;
       fline_valid_r    <= flush_active_r && flush_line.kept;
-      slot_err_valid_r <= take_hdr ? slot_err_valid : NUM_SLOTS'(cut && i_err);
+      slot_err_valid_r <= take_hdr ? slot_err_valid : NUM_SLOTS'(cut);
       flit_err_valid_r <= flit_err_valid;
     end
   end
@@ -552,6 +560,10 @@ module dcb_link_rx_classify
     @(posedge i_clk) disable iff (!i_rst_n) i_valid && i_sync_ok && i_ctrl_ok |-> !take_data;
   endproperty
 
+  property p_damaged_header_cuts;
+    @(posedge i_clk) disable iff (!i_rst_n) i_valid && expecting && damaged_hdr |-> cut && !take_data;
+  endproperty
+
   property p_flush_in_range;
     @(posedge i_clk) disable iff (!i_rst_n) flush_active_r |-> flush_pos_r < flush_end_r;
   endproperty
@@ -570,6 +582,8 @@ module dcb_link_rx_classify
   assert property (p_burst_in_range);
   a_header_never_data :
   assert property (p_header_never_data);
+  a_damaged_header_cuts :
+  assert property (p_damaged_header_cuts);
   a_flush_in_range :
   assert property (p_flush_in_range);
   a_wait_in_range :

@@ -1398,6 +1398,189 @@ module tb_link_rx #(
     end
   endtask
 
+  // mask of the flit that follows a given scrambler state
+  function automatic bit [511:0] mask_from(input longint unsigned state);
+    bit [511:0] m;
+    longint unsigned x;
+    x = state;
+    for (int w = 0; w < 8; w++) begin
+      x = xs(x);
+      m[64*w+:64] = x;
+    end
+    return m;
+  endfunction
+
+  // a header flit built before the call, queued as send_hdr queues it
+  function automatic int push_hdr(input bit [511:0] f);
+    int fn;
+    fn = next_fn;
+    rc_next = (rc_next + 1) % 5;
+    send_q.push_back('{raw: f, is_data: 1'b0, err: 1'b0, lost: 1'b0});
+    next_fn++;
+    return fn;
+  endfunction
+
+  // An interleaved ReadShared arrives with its control CRC damaged and its sync and slot intact.
+  // Its address is searched until the flit, descrambled as the first line, passes that line's
+  // check, so only the slot CRC tells it from data.
+  task automatic t_damaged_control();
+    localparam int TRIES = 20000;
+    slots_t s;
+    slots_t h;
+    hopt_t o;
+    int fn;
+    int fn_h;
+    int rc_t;
+    int rc_c;
+    int tries;
+    bit found;
+    bit [511:0] f;
+    bit [511:0] mask0;
+    link_cycle();
+    for (int i = 0; i < 4; i++) begin
+      s[i] = empty_slot();
+      h[i] = empty_slot();
+    end
+
+    // two CompData_S lines in one header flit
+    s[0] = grp_slot(3'd1, 2, 8'd10);
+    s[0].lpois = '0;
+    fn = send_hdr(s, no_opt(), 1'b0, 1'b1);
+    count_lines_parsed(s);
+    credit_released(s);
+    mask0 = mask_from(send_q[send_q.size()-1].raw[63:0] ^ SEED);
+
+    h[0] = full_slot(5'h01, 1'b0, 8'd20, 3'd1);
+    o = no_opt();
+    o.bad_ctrl = 1'b1;
+    count_sent(h);
+    found = 1'b0;
+    tries = 0;
+    while (!found && tries < TRIES) begin
+      h[0].addr = {$urandom, $urandom};
+      f = build_hdr(h, o, rc_t, rc_c);
+      found = (ref_crc7(f ^ mask0) == ref_crc7(s[0].ldata[0]));
+      tries++;
+    end
+    if (!found) fail("no slot address makes the damaged flit pass the first line's check");
+    fn_h = push_hdr(f);
+    expect_err(ERR_WRONG_BEAT_COUNT, fn_h, 1'b0, 8'd0, 3'd0);
+    expect_err(ERR_BAD_CONTROL, fn_h, 1'b0, 8'd0, 3'd0);
+    expect_cut_lines(s, fn, 0);
+
+    // the far side goes on with the burst, whose flits are now unannounced
+    for (int j = 0; j < 2; j++) send_data(s[0].ldata[j], 1'b0);
+    expect_err(ERR_WRONG_BEAT_COUNT, next_fn - 2, 1'b0, 8'd0, 3'd0);
+
+    s[0] = grp_slot(3'd2, 3, 8'd30);
+    fn   = send_hdr(s, no_opt(), 1'b0, 1'b1);
+    count_lines_parsed(s);
+    send_lines(s, fn, 1'b1);
+    credit_released(s);
+
+    // the lost ReadShared comes back through the running counts
+    for (int n = 0; n < 5; n++) begin
+      s[0] = full_slot(5'h14, 1'b0, 8'(100 + n), 3'd0);
+      fn   = send_hdr(s, no_opt(), 1'b0, 1'b1);
+      credit_released(s);
+    end
+    for (int t = 0; t < 5; t++) ret_exp[t] += sent_count[t] - parsed_count[t];
+    $display("tb_link_rx: damaged control word found after %0d slot addresses", tries);
+    end_test("interleaved header flit with a damaged control word cuts the burst");
+  endtask
+
+  // The link controller flags the first flit it delivers after a loss. A lost data flit is
+  // followed by the next line's flit, chosen to pass the lost line's check under the lost
+  // line's mask, and a lost interleaved header flit by the line after it. The mask follows from
+  // the checks of both lines through the group CRC, so both lines are drawn afresh each try.
+  task automatic t_lost_flagged();
+    localparam int TRIES = 20000;
+    slots_t s;
+    slots_t h;
+    int fn;
+    int fn2;
+    int rc_t;
+    int rc_c;
+    int tries;
+    bit found;
+    bit [511:0] f;
+    bit [511:0] line;
+    bit [511:0] mask0;
+    bit [511:0] mask1;
+    link_cycle();
+    for (int i = 0; i < 4; i++) begin
+      s[i] = empty_slot();
+      h[i] = empty_slot();
+    end
+
+    // lost data flit, next line flagged
+    s[0] = grp_slot(3'd1, 2, 8'd40);
+    s[0].lpois = '0;
+    count_sent(s);
+    found = 1'b0;
+    tries = 0;
+    while (!found && tries < TRIES) begin
+      for (int j = 0; j < 2; j++) begin
+        for (int w = 0; w < 16; w++) line[32*w+:32] = $urandom;
+        s[0].ldata[j] = line;
+      end
+      f = build_hdr(s, no_opt(), rc_t, rc_c);
+      mask0 = mask_from(f[63:0] ^ SEED);
+      mask1 = mask_from(mask0[511:448]);
+      found = (ref_crc7(s[0].ldata[1] ^ mask1 ^ mask0) == ref_crc7(s[0].ldata[0])) &&
+          ((s[0].ldata[1][15:0] ^ mask1[15:0]) != SYNC);
+      tries++;
+    end
+    if (!found) fail("no second line passes the first line's check one mask step out");
+    fn = push_hdr(f);
+    count_lines_parsed(s);
+    credit_released(s);
+    lose_data(s[0].ldata[0]);
+    send_data(s[0].ldata[1], 1'b1);
+    expect_err(ERR_FLAGGED_FLIT, next_fn - 1, 1'b0, 8'd0, 3'd0);
+    expect_line(3'd1, s[0].ltag[0], s[0].lgen[0], 2'b11, '0, fn, 1'b0);
+    mark_exp.push_back({s[0].ltag[0], s[0].lgen[0]});
+
+    // the next burst cuts the line the receiver still expects
+    h[0] = grp_slot(3'd2, 2, 8'd50);
+    fn2  = send_hdr(h, no_opt(), 1'b0, 1'b1);
+    count_lines_parsed(h);
+    credit_released(h);
+    expect_err(ERR_WRONG_BEAT_COUNT, fn2, 1'b0, 8'd0, 3'd0);
+    expect_line(3'd1, s[0].ltag[1], s[0].lgen[1], 2'b11, '0, fn, 1'b1);
+    send_lines(h, fn2, 1'b1);
+
+    // lost interleaved header flit, next line flagged
+    s[0] = grp_slot(3'd1, 2, 8'd60);
+    s[0].lpois = '0;
+    fn = send_hdr(s, no_opt(), 1'b0, 1'b1);
+    count_lines_parsed(s);
+    credit_released(s);
+    send_first_lines(s, fn, 1);
+    h[0] = full_slot(5'h01, 1'b0, 8'd70, 3'd2);
+    lose_hdr(h);
+    send_data(s[0].ldata[1], 1'b1);
+    expect_err(ERR_FLAGGED_FLIT, next_fn - 1, 1'b0, 8'd0, 3'd0);
+    expect_line(3'd1, s[0].ltag[1], s[0].lgen[1], 2'b11, '0, fn, 1'b0);
+    mark_exp.push_back({s[0].ltag[1], s[0].lgen[1]});
+
+    s[0] = grp_slot(3'd3, 3, 8'd80);
+    fn   = send_hdr(s, no_opt(), 1'b0, 1'b1);
+    count_lines_parsed(s);
+    send_lines(s, fn, 1'b1);
+    credit_released(s);
+
+    // the lost ReadShared comes back through the running counts
+    for (int n = 0; n < 5; n++) begin
+      s[0] = full_slot(5'h14, 1'b0, 8'(110 + n), 3'd0);
+      fn   = send_hdr(s, no_opt(), 1'b0, 1'b1);
+      credit_released(s);
+    end
+    for (int t = 0; t < 5; t++) ret_exp[t] += sent_count[t] - parsed_count[t];
+    $display("tb_link_rx: second line found after %0d data words", tries);
+    end_test("lost data and header flits with the next flit flagged");
+  endtask
+
   // A cut burst that waits behind an older flush enters its lines behind newer data, and an ack
   // announced after it must still wait for them.
   task automatic t_ack_behind_cut();
@@ -1778,6 +1961,8 @@ module tb_link_rx #(
     t_errors();
     t_burst_faults();
     t_repeated_cuts();
+    t_damaged_control();
+    t_lost_flagged();
     t_ack_behind_cut();
     t_ack_behind_many_cuts();
     t_error_flood();
