@@ -105,9 +105,10 @@ Link model
 
 The testbench link between the two bridges delays every flit by the link delay
 of the test, and it can drop, duplicate, flag or corrupt a message and insert
-messages and flits of its own. Like the specification's link controller, it can
-also lose a flit, and it can place a header flit with one damaged full slot
-between a header flit and its first data flit. It encodes every flit it passes
+messages and flits of its own. It can also lose or repeat a flit without
+flagging the next one, which the specification's link controller never does,
+so the receiver is tried beyond that condition too. It can place a header flit
+with one damaged full slot between a header flit and its first data flit. It encodes every flit it passes
 on again, and its own model of the receiver's flit classification and scrambler
 predicts the records that the receiving bridge must log. It checks that no
 CompData_E answers a ReadShared, and it matches each answer to the request of
