@@ -465,6 +465,23 @@ failures gives the token of the first one that fails.
        flush is done and no sooner than a sweep of every filter set after
        the clear. ``o_link_en`` stays low until software sets it again,
        and reads then cross the link both ways.
+   * - ``quiesce_writeback_held``
+     - Software sets ``CTRL.QUIESCE`` and waits for ``STATUS.QUIESCED``.
+       A local cache then offers the WriteBack of a far line it wrote, and
+       the quiesce stays set for the answer bound plus 100 cycles (timeout
+       4 ticks of 16 cycles, link delay 4).
+     - ``o_req_in_ready`` stays low from 8 cycles after the write of
+       ``CTRL`` until the clear. The WriteBack is then answered CompDBID
+       within the answer bound, no timeout is counted, the link stays up,
+       and the far home holds the written value.
+   * - ``expire_at_port_record``
+     - The requesters hold their CompAcks, so 32 reads fill the CompAck
+       table and 128 more hold every outbound entry with decoded data. A
+       ReadShared and a ReadUnique then wait at the request port for an
+       entry (timeout 8 ticks of 64 cycles).
+     - Both are answered ErrResp within the answer bound and never sent.
+       ``ERR_COUNT[13]`` rises by 2, and the log holds exactly two timeout
+       records, of class REQ with the opcodes of the two requests.
 
 The list of known failures names the bound tests that fail on this
 revision, with the token of the first failing check. The ErrResp of a read
