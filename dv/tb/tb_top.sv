@@ -701,7 +701,7 @@ module tb_top #(
   `include "tb_tests_flit.svh"
   `include "tb_tests_snoop.svh"
   `include "tb_tests_verify.svh"
-  `include "tb_tests_v_two.svh"
+  `include "tb_tests_port.svh"
 
   initial begin
     string cases_dir;
