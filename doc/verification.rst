@@ -465,6 +465,39 @@ failures gives the token of the first one that fails.
        flush is done and no sooner than a sweep of every filter set after
        the clear. ``o_link_en`` stays low until software sets it again,
        and reads then cross the link both ways.
+   * - ``drain_held_far_requests``
+     - Software sets ``CTRL.QUIESCE``, and three far reads of local lines
+       reach bridge 0. Software then clears ``CTRL.LINK_EN`` with
+       ``QUIESCE`` still set, waits for ``QUIESCED`` and writes ``CTRL`` = 1.
+     - No read reaches the home while quiesced, the far reads end in
+       ErrResp from their own bridge's drain, and bridge 0 neither gives
+       its home a request for their lines after the drain started nor
+       sends CompData for their tags.
+   * - ``drain_held_far_requests_quiesced``
+     - The scene of ``drain_held_far_requests``, with ``CTRL`` = 3 at the
+       relink and ``QUIESCE`` cleared 300 cycles after the credit grant.
+     - The same checks, and the whole capacity of bridge 0's pools is
+       granted within 400 cycles of link up while ``QUIESCE`` is set.
+   * - ``drain_held_far_requests_full``
+     - 128 far ReadUniques of local lines while bridge 0's home holds its
+       request input, so eight wait outside the inbound tracker. Software
+       clears ``CTRL.LINK_EN``, and the home takes requests again 300 cycles
+       into the drain.
+     - No more lines reach the home after the drain started than inbound
+       entries were live at its start, none after the drain ended, and no
+       CompData leaves after the relink.
+   * - ``cancel_resend_spacing``
+     - Eight reads of far lines kept outstanding for five timeouts while the
+       link loses every CompData and CancelAck of the far bridge (timeout 2
+       ticks of 10 cycles), so each outbound entry piles up stale
+       generations. The answers pass again 20 timeouts later.
+     - At least one entry has Cancels of three generations, and every copy
+       of a generation leaves more than (``TICK_COUNT`` - 1) times
+       ``TICK_PERIOD`` cycles after that generation's copy before.
+   * - ``cancel_resend_starved``
+     - The scene of ``cancel_resend_spacing``.
+     - Every generation still unanswered has a copy within the last 10
+       timeouts before the answers pass again.
 
 The list of known failures names the bound tests that fail on this
 revision, with the token of the first failing check. The ErrResp of a read

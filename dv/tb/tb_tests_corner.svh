@@ -11,6 +11,8 @@ function automatic void pre_config();
     // TIMEOUT is sampled at link up, and only bridge 0's credit waits are under test
     "credit_timeout", "credit_timeout_rsp": cfg_timeout_bridge[0] = {8'd0, 8'd8, 16'd32};
     "cancel_starved": cfg_timeout_bridge[0] = {8'd0, 8'd4, 16'd16};
+    // only bridge 0's Cancels are under test, and the far bridge must outlast the held answers
+    "cancel_resend_spacing": cfg_timeout_bridge[0] = {8'd0, 8'd2, 16'd10};
     // the requester side of a snoop before read outlives two home-side snoop timeouts
     "late_before_read": cfg_timeout_bridge[1] = {8'd0, 8'd255, 16'd16};
     "snoop_answer_writeback_held": cfg_timeout_bridge[1] = {8'd0, 8'd255, 16'd16};
