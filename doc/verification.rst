@@ -466,7 +466,6 @@ failures gives the token of the first one that fails.
        flush is done and no sooner than a sweep of every filter set after
        the clear. ``o_link_en`` stays low until software sets it again,
        and reads then cross the link both ways.
-<<<<<<< HEAD
    * - ``quiesce_writeback_held``
      - Software sets ``CTRL.QUIESCE`` and waits for ``STATUS.QUIESCED``.
        A local cache then offers the WriteBack of a far line it wrote, and
@@ -484,7 +483,6 @@ failures gives the token of the first one that fails.
      - Both are answered ErrResp within the answer bound and never sent.
        ``ERR_COUNT[13]`` rises by 2, and the log holds exactly two timeout
        records, of class REQ with the opcodes of the two requests.
-=======
    * - ``drain_held_far_requests``
      - Software sets ``CTRL.QUIESCE``, and three far reads of local lines
        reach bridge 0. Software then clears ``CTRL.LINK_EN`` with
@@ -518,7 +516,6 @@ failures gives the token of the first one that fails.
      - The scene of ``cancel_resend_spacing``.
      - Every generation still unanswered has a copy within the last 10
        timeouts before the answers pass again.
->>>>>>> h-v-one
 
 The list of known failures names the bound tests that fail on this
 revision, with the token of the first failing check. The ErrResp of a read

@@ -967,11 +967,12 @@ task automatic run_test(string cases_dir);
       end
       if (!found) begin
         fork
-<<<<<<< HEAD
           run_port_test(found);
-=======
-          run_v_one_test(found);
->>>>>>> h-v-one
+        join
+      end
+      if (!found) begin
+        fork
+          run_drain_cancel_test(found);
         join
       end
       if (!found) begin

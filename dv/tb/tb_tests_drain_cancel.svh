@@ -361,7 +361,7 @@ task automatic test_cancel_resend_spacing(bit starved_check);
   final_checks();
 endtask
 
-task automatic run_v_one_test(output bit found);
+task automatic run_drain_cancel_test(output bit found);
   found = 1;
   case (test_name)
     "drain_held_far_requests":

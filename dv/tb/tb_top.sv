@@ -701,11 +701,8 @@ module tb_top #(
   `include "tb_tests_flit.svh"
   `include "tb_tests_snoop.svh"
   `include "tb_tests_verify.svh"
-<<<<<<< HEAD
   `include "tb_tests_port.svh"
-=======
   `include "tb_tests_drain_cancel.svh"
->>>>>>> h-v-one
 
   initial begin
     string cases_dir;
