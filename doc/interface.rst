@@ -1660,13 +1660,17 @@ names no live transaction is answered at once, after any such queued message.
 
 A Cancel without an answer is sent again a timeout after its last copy left,
 until it is answered or the link goes down. The resend timer is kept per
-outbound entry, and a resend covers every generation of the entry that is
-still marked stale. Once the CancelAck has cleared the mark, no further copy
-is sent and a copy still queued is withdrawn. The mark clears 6 cycles after
-the CancelAck's header flit is received (``i_link_rx_valid``), later by every
-cycle in which the CancelAck waits behind messages received before it, and a
-copy already taken for sending can still leave on the link up to 4 cycles
-after that. The far bridge answers every copy, also one that left before the
+outbound entry and restarts whenever a Cancel of that entry leaves, the first
+Cancel of a newly stale generation included. A resend covers every generation
+of the entry that is still marked stale. An expiry of the timer while a Cancel
+of the entry is still queued to leave is ignored, and that Cancel restarts the
+timer when it leaves. No copy therefore leaves less than a timeout after the
+last copy of its generation. Once the CancelAck has cleared the mark, no
+further copy is sent and a copy still queued is withdrawn. The mark clears 6
+cycles after the CancelAck's header flit is received (``i_link_rx_valid``),
+later by every cycle in which the CancelAck waits behind messages received
+before it, and a copy already taken for sending can still leave on the link up
+to 4 cycles after that. The far bridge answers every copy, also one that left before the
 CancelAck arrived, and such an answer is dropped as stated under
 `Generations`_.
 

@@ -1257,7 +1257,12 @@ when a copy is handed to the tracker and restarted when link transmit reports
 it sent. A mark that finds the queue full starts the timer at once. A copy
 whose mark has cleared, or clears in the same cycle, is dropped before the
 handover, and a cleared mark that leaves others restarts the timer, because
-a copy withdrawn later never reports as sent.
+a copy withdrawn later never reports as sent. A second mask per entry holds
+the generations with a copy queued or on its way. A bit is set at the push
+into the queue or when a resend starts, and cleared when link transmit reports
+the copy sent or the mark clears. An expiry that finds its entry's mask
+nonzero is dropped, because the timer can run out while a later copy waits in
+the send queue, and that copy restarts it when it leaves.
 
 RAM mapping
 -----------

@@ -98,11 +98,11 @@ module dcb_contain_cancel
     if (i_stale_set_valid) o_exhausted_idx <= i_stale_set_idx;
   end
 
-  // Resend timer per entry. It is stopped while a copy is on its way and started
-  // again when the copy leaves, so the next copy follows a whole timeout after the
-  // last one sent. A mark that finds the fresh queue full starts it at once. A
-  // cleared mark that leaves others restarts it, because a copy withdrawn for that
-  // mark never reports leaving.
+  // Resend timer per entry. It is stopped when a copy is handed over and started
+  // again when any copy of the entry leaves, so the next copy follows a whole
+  // timeout after the last one sent. A mark that finds the fresh queue full starts
+  // it at once. A cleared mark that leaves others restarts it, because a copy
+  // withdrawn for that mark never reports leaving.
   localparam int unsigned CANCEL_STOPS = 3;
   localparam int unsigned CANCEL_RESTARTS = 3;
 
@@ -138,10 +138,7 @@ module dcb_contain_cancel
   /* verilator lint_off UNUSEDSIGNAL */
   gen_t resend_gen_unused;
   logic resend_flag_unused;
-  gen_t sent_gen_unused;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  assign sent_gen_unused = i_report.cancel_sent.gen;
 
   dcb_contain_timers #(
       .DEPTH   (DEPTH),
@@ -196,6 +193,47 @@ module dcb_contain_cancel
       .o_count    (fresh_count_unused)
   );
 
+  // Copies queued or on their way, per generation. An expiry that finds any copy of
+  // its entry here is dropped, because the timer can have run out while a later copy
+  // waited, and that copy's leaving restarts the timer.
+  gen_mask_t [DEPTH-1:0] pending_r;
+  gen_mask_t [DEPTH-1:0] pending_nxt;
+  logic [DEPTH-1:0] pending_any;
+  logic [IDX_W-1:0] sent_idx;
+  gen_mask_t sent_mask;
+  logic resend_load;
+
+  assign sent_idx = IDX_W'(i_report.cancel_sent.tag);
+  assign resend_load = resend_valid && resend_ready && !pending_any[resend_idx];
+
+  always_comb begin
+    for (int e = 0; e < DEPTH; e++) pending_any[e] = pending_r[e] != '0;
+  end
+
+  always_comb begin
+    sent_mask = '0;
+    if (i_report.cancel_sent.valid) sent_mask[i_report.cancel_sent.gen] = 1'b1;
+    for (int e = 0; e < DEPTH; e++) begin
+      pending_nxt[e] = pending_r[e];
+      if (i_report.cancel_sent.valid && (sent_idx == IDX_W'(e))) begin
+        pending_nxt[e] = pending_nxt[e] & ~sent_mask;
+      end
+      if (fresh_push && (i_stale_set_idx == IDX_W'(e))) pending_nxt[e] = pending_nxt[e] | set_mask;
+      if (resend_load && (resend_idx == IDX_W'(e))) pending_nxt[e] = pending_nxt[e] | stale_r[e];
+      if (i_stale_clear_valid && (i_stale_clear_idx == IDX_W'(e))) begin
+        pending_nxt[e] = pending_nxt[e] & ~clear_mask;
+      end
+      if (withdraw_valid && (withdraw_idx == IDX_W'(e))) begin
+        pending_nxt[e] = pending_nxt[e] & ~withdraw_mask;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear_all) pending_r <= '0;
+    else pending_r <= pending_nxt;
+  end
+
   // resend of every generation still stale, one per cycle
   logic seq_valid_r;
   logic [IDX_W-1:0] seq_idx_r;
@@ -223,7 +261,7 @@ module dcb_contain_cancel
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear_all) begin
       seq_valid_r <= 1'b0;
-    end else if (resend_valid && resend_ready) begin
+    end else if (resend_load) begin
       seq_valid_r <= 1'b1;
     end else if (seq_valid_r) begin
       seq_valid_r <= seq_left != '0;
@@ -231,7 +269,7 @@ module dcb_contain_cancel
   end
 
   always_ff @(posedge i_clk) begin
-    if (resend_valid && resend_ready) begin
+    if (resend_load) begin
       seq_idx_r  <= resend_idx;
       seq_mask_r <= stale_r[resend_idx];
     end else begin
@@ -275,11 +313,31 @@ module dcb_contain_cancel
     @(posedge i_clk) disable iff (!i_rst_n) handover |-> stale_nxt[o_cancel_idx][o_cancel_gen];
   endproperty
 
+  // every copy that leaves was counted, so no resend starts while it waits
+  logic [DEPTH-1:0] pending_unmarked;
+
+  always_comb begin
+    for (int e = 0; e < DEPTH; e++) pending_unmarked[e] = (pending_r[e] & ~stale_r[e]) != '0;
+  end
+
+  property p_pending_marked;
+    @(posedge i_clk) disable iff (!i_rst_n) pending_unmarked == '0;
+  endproperty
+
+  property p_sent_pending;
+    @(posedge i_clk) disable iff (!i_rst_n) i_report.cancel_sent.valid
+        |-> pending_r[sent_idx][i_report.cancel_sent.gen] || !stale_r[sent_idx][i_report.cancel_sent.gen];
+  endproperty
+
   a_set_once :
   assert property (p_set_once);
   a_clear_marked :
   assert property (p_clear_marked);
   a_handover_marked :
   assert property (p_handover_marked);
+  a_pending_marked :
+  assert property (p_pending_marked);
+  a_sent_pending :
+  assert property (p_sent_pending);
 
 endmodule
