@@ -1775,7 +1775,11 @@ The drain runs these steps:
 2. Receive-pool entries that no consumer holds are flushed, and held entries
    are released by their consumers. A response that its consumer holds when
    the drain starts is judged after the drain has answered its entry, so it
-   can be logged as a duplicate, orphan or late response.
+   can be logged as a duplicate, orphan or late response. A far request or
+   snoop that has not taken an inbound tracker entry by the second cycle of
+   the drain, one held back by quiesce included, is discarded without a
+   record. No far request or snoop received before a drain therefore reaches
+   the local home after it.
 3. Outbound ReadShared and ReadUnique entries answer ErrResp. An outbound
    WriteBack entry that has not given CompDBID answers Comp, and one that has
    takes the requester's WriteData or WriteDataCancel and drops it. The
@@ -1836,7 +1840,8 @@ Quiesce
 
 While ``CTRL.QUIESCE`` is 1, the bridge takes no new local request into its
 trackers. It takes at most two far requests out of its receive pool and
-returns their credits, and they wait and are served once quiesce ends.
+returns their credits, and they wait and are served once quiesce ends, unless
+a drain discards them first.
 Requests already accepted at the request port wait there with their timers
 running, so one that waits past the timeout is answered ErrResp, and a
 WriteBack among them also takes the link down (Timeouts). Snoops, responses and data still

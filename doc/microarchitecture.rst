@@ -749,7 +749,11 @@ Pins and held marks clear from the registered free state, a cycle after the
 entry frees. A free entry reads neither, and its way stays pinned for that
 cycle only. A removal that the filter tells to retry returns to its own state
 by that entry's own update. The hold for quiesce is registered in the allocation, as in the
-outbound tracker. Fault records from the six sources are registered before
+outbound tracker, and so is the drain. From the drain's second cycle the input
+queues of far REQ and SNP pop one message per cycle without judging it, push
+nothing, and keep their readies high, so link receive can release the message
+it holds for them. A message given an entry in the drain's first cycle is
+finished by the drain with the other entries. Fault records from the six sources are registered before
 they enter the eight-record queue, which passes its head on every cycle.
 While containment reports the log closed (``contain_log_closed``), the queue
 keeps only the records entering in that cycle, the head still leaves, and

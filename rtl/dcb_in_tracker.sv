@@ -187,6 +187,7 @@ module dcb_in_tracker
       .o_lsnp_ready     (o_lsnp_ready),
       .i_lsnp           (i_lsnp),
       .i_hold           (i_hold),
+      .i_drain          (i_drain),
       .o_freq_valid     (o_freq_valid),
       .i_freq_ready     (i_freq_ready),
       .o_freq           (o_freq),

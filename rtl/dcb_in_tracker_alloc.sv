@@ -19,6 +19,7 @@ module dcb_in_tracker_alloc
     output logic    o_lsnp_ready,
     input  rx_msg_t i_lsnp,
     input  logic    i_hold,
+    input  logic    i_drain,
 
     // requests to local homes, snoops of local caches
     output logic     o_freq_valid,
@@ -120,8 +121,23 @@ module dcb_in_tracker_alloc
   logic [FREQ_CNT_W-1:0] freq_count;
   logic [FSNP_CNT_W-1:0] fsnp_count;
 
-  assign o_lreq_ready = i_rst_n && !req_full;
-  assign o_lsnp_ready = i_rst_n && !snp_full;
+  // Far messages without an entry when the drain starts are discarded, and so is every
+  // one offered while it runs, so none reaches the home after the drain. The drain is
+  // registered, as the hold is, so one message can still take an entry in the drain's
+  // first cycle, and the drain finishes that entry like any other.
+  logic drop_r;
+  logic req_push;
+  logic snp_push;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) drop_r <= 1'b0;
+    else drop_r <= i_drain;
+  end
+
+  assign o_lreq_ready = i_rst_n && (!req_full || drop_r);
+  assign o_lsnp_ready = i_rst_n && (!snp_full || drop_r);
+  assign req_push     = i_lreq_valid && o_lreq_ready && !drop_r;
+  assign snp_push     = i_lsnp_valid && o_lsnp_ready && !drop_r;
 
   dcb_fifo #(
       .DEPTH(IN_DEPTH),
@@ -129,7 +145,7 @@ module dcb_in_tracker_alloc
   ) u_req_in (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_push     (i_lreq_valid && o_lreq_ready),
+      .i_push     (req_push),
       .i_push_data(i_lreq),
       .o_full     (req_full),
       .i_pop      (req_pop),
@@ -144,7 +160,7 @@ module dcb_in_tracker_alloc
   ) u_snp_in (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_push     (i_lsnp_valid && o_lsnp_ready),
+      .i_push     (snp_push),
       .i_push_data(i_lsnp),
       .o_full     (snp_full),
       .i_pop      (snp_pop),
@@ -256,7 +272,7 @@ module dcb_in_tracker_alloc
 
   // a tag live under another generation waits for that transaction to end
   always_comb begin
-    if (req_empty) req_go = 1'b0;
+    if (req_empty || drop_r) req_go = 1'b0;
     else if (req_is_alloc) req_go = req_same || (!req_other && req_room);
     else if (req_is_cancel) req_go = i_ack_room;
     else req_go = 1'b1;
@@ -279,7 +295,7 @@ module dcb_in_tracker_alloc
   assign snp_room = i_free_valid && o_room_snp && look_room;
 
   always_comb begin
-    if (snp_empty) snp_go = 1'b0;
+    if (snp_empty || drop_r) snp_go = 1'b0;
     else if (!snp_tag_ok) snp_go = 1'b1;
     else if (snp_is_alloc) snp_go = snp_same || (!snp_other && snp_room);
     else if (snp_is_cancel) snp_go = i_ack_room;
@@ -301,8 +317,8 @@ module dcb_in_tracker_alloc
       .o_grant_idx(grant_idx)
   );
 
-  assign req_pop = grant[0];
-  assign snp_pop = grant[1];
+  assign req_pop = grant[0] || (drop_r && !req_empty);
+  assign snp_pop = grant[1] || (drop_r && !snp_empty);
 
   // winner
   rx_msg_t               win_msg;
@@ -515,6 +531,15 @@ module dcb_in_tracker_alloc
     @(posedge i_clk) disable iff (!i_rst_n) win_cancel |-> i_ack_room;
   endproperty
 
+  property p_drop_none_taken;
+    @(posedge i_clk) disable iff (!i_rst_n) drop_r |-> (grant == '0) && !req_push && !snp_push;
+  endproperty
+
+  property p_drop_empties;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      drop_r && $past(drop_r) && $past(drop_r, 2) |-> req_empty && snp_empty;
+  endproperty
+
   property p_mark_live;
     @(posedge i_clk) disable iff (!i_rst_n) o_mark_valid |-> (grant[1] ? smap_live : rmap_live[0]);
   endproperty
@@ -541,6 +566,10 @@ module dcb_in_tracker_alloc
   assert property (p_ack_room);
   a_mark_live :
   assert property (p_mark_live);
+  a_drop_none_taken :
+  assert property (p_drop_none_taken);
+  a_drop_empties :
+  assert property (p_drop_empties);
 
   if (SNOOP_FLOOR >= TRACKER_DEPTH) begin : g_bad_floor
     $error("snoop floor leaves no entry for requests");

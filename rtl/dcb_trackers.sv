@@ -593,4 +593,21 @@ module dcb_trackers
       .o_err_lost      (o_filter_err_lost)
   );
 
+  // assertions
+  logic after_drain_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) after_drain_r <= 1'b0;
+    else if (i_drain_req) after_drain_r <= 1'b1;
+    else if (i_link_up) after_drain_r <= 1'b0;
+  end
+
+  property p_no_far_message_after_drain;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      after_drain_r && !i_drain_req && !i_link_up |-> !i_rx_req_valid && !i_rx_snp_valid;
+  endproperty
+
+  a_no_far_message_after_drain :
+  assert property (p_no_far_message_after_drain);
+
 endmodule
