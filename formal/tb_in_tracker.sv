@@ -101,6 +101,22 @@ module tb_in_tracker;
     ldat_fired <= ldat_valid && u_props.u_harness.u_dut.o_ldat_ready;
   end
 
+  // A filter result names only a request that has left for the filter and waits for it.
+  // An entry in the tracker's line register already waits, but its request has not left.
+  logic [DEPTH-1:0] far_open;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      far_open <= '0;
+    end else begin
+      far_open <= far_open & u_props.u_harness.u_dut.flt_wait_vec;
+      if (far_res_valid) far_open[ENTRY_W'(far_res.entry)] <= 1'b0;
+      if (u_props.u_harness.u_dut.o_far_valid && ready[7]) begin
+        far_open[ENTRY_W'(u_props.u_harness.u_dut.o_far.entry)] <= 1'b1;
+      end
+    end
+  end
+
   int first;
   int entry;
   logic [2:0] kind;
@@ -226,9 +242,17 @@ module tb_in_tracker;
           sent.handle = handle_t'(ENTRY_W'(first + step));
         end
       end
-      far_res_valid = $urandom_range(1) == 0;
+      far_res_valid = 1'b0;
       far_res = far_res_t'({$urandom, $urandom});
-      far_res.entry = in_idx_t'($urandom_range(DEPTH - 1));
+      first = $urandom_range(DEPTH - 1);
+      for (int step = 0; step < DEPTH; step++) begin
+        if (!far_res_valid && far_open[ENTRY_W'(first + step)]
+            && u_props.u_harness.u_dut.flt_wait_vec[ENTRY_W'(first + step)]
+            && ($urandom_range(1) == 0)) begin
+          far_res_valid = 1'b1;
+          far_res.entry = in_idx_t'(ENTRY_W'(first + step));
+        end
+      end
       if (u_props.u_harness.u_dut.state_r[ENTRY_W'(far_res.entry)] == 5'd16) begin
         far_res.outcome = FRES_REMOVED;
       end else if (u_props.u_harness.u_dut.kind_r[ENTRY_W'(far_res.entry)] == 3'd2) begin
