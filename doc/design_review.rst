@@ -831,9 +831,11 @@ A row marked open is in the known-issues list.
        SnpResp_I. The snooper sees the SnpCancelAck with no answer of the old
        generation and answers the home poisoned, although memory was good.
      - medium
-     - Open. A needless poison, never a lost write. Sending dataless results
-       of cancelled snoops as well would close it.
-     - none
+     - A cancelled far snoop sends its dataless result ahead of the
+       SnpCancelAck, and one cancelled before its issue sends SnpResp_I, so
+       the snooper meets an answer of the old generation and lets the resent
+       snoop's answer stand.
+     - ``snoop_cancel_clean``
    * - R4-5
      - A back-invalidation waits for a local-home snoop of its line and
        expires before its own snoop has left. Its timer restarts, the snoop

@@ -1646,17 +1646,19 @@ Cancel
 A Cancel names the outbound tag and generation of a request that timed out,
 and a SnpCancel the snoop-tracker tag and generation of a snoop. The receiver
 retires the named transaction. When it is live, only its local side is
-finished, and no link response is sent for it other than snoop data as stated
-below. A far read completes at the local home and its data is discarded. A far
-WriteBack that was given CompDBID writes a poisoned line. A far snoop that has
-been issued to the local caches completes there. When the caches answer with
-data, SnpRespData_I or SnpRespData_S, as the caches answered, is sent under
-the cancelled tag and generation ahead of the SnpCancelAck, because it may be
-the only copy of a dirty line. A dataless result is discarded. A far snoop
-cancelled before it was issued to the local caches is never issued. The
-CancelAck or SnpCancelAck echoes the tag and generation and is sent after
-every message already queued for that transaction has left. A Cancel that
-names no live transaction is answered at once, after any such queued message.
+finished, and no link response is sent for it other than the snoop result
+stated below. A far read completes at the local home and its data is
+discarded. A far WriteBack that was given CompDBID writes a poisoned line. A
+far snoop that has been issued to the local caches completes there, and its
+result (SnpRespData_I, SnpRespData_S, SnpResp_I or SnpResp_S, as the caches
+answered) is sent under the cancelled tag and generation ahead of the
+SnpCancelAck. Data is sent because it may be the only copy of a dirty line,
+and a dataless result so that the snooper can tell it from a lost answer. A
+far snoop cancelled before it was issued to the local caches is never issued,
+and SnpResp_I is sent for it in the same way. The CancelAck or SnpCancelAck
+echoes the tag and generation and is sent after every message already queued
+for that transaction has left. A Cancel that names no live transaction is
+answered at once, after any such queued message.
 
 A Cancel without an answer is sent again a timeout after its last copy left,
 until it is answered or the link goes down. The resend timer is kept per
@@ -1673,23 +1675,26 @@ CancelAck arrived, and such an answer is dropped as stated under
 The snooping bridge uses SnpRespData of a cancelled snoop as late data, as
 stated under `Generations`_. The far transmitter can hold that data behind the
 resent snoop's SnpResp while DAT lacks credits, but the SnpCancelAck for the
-old generation always follows it. When the filter held the line E and the
-resent snoop is answered without data while the old generation is still marked
-stale, the entry keeps that answer and waits. Late SnpRespData of the old
-generation is then used, and the line is written to the home once. When the
-SnpCancelAck for the old generation arrives and no answer of that generation
-has arrived, the dataless answer does not stand, because the first snoop's
-data may have been lost on the link. The line is then answered poisoned, and
-the link stays up. A local-home snoop gets poisoned SnpRespData_S when the
-resent snoop was answered SnpResp_S, because the far socket keeps its copy,
-and poisoned SnpRespData_I otherwise. A back-invalidation or snoop before read
-writes a poisoned WriteBack. The same holds when that SnpCancelAck arrives
-first and the resent snoop's dataless answer follows it. A late dataless
-answer of the old generation, which a clean copy gives, lets the resent
-snoop's answer stand. Note that this
-poisons the line needlessly when the far socket wrote the line back while the
-first snoop was outstanding. The entry timer keeps running while the entry
-waits, and a second expiry is handled as under `Unanswered snoops`_.
+old generation always follows it. A dataless answer of the old generation is
+logged as a late response and only shows that no data of that generation is
+still on its way. The resent snoop's answer gives the state of the line. When
+the filter held the line E and the resent snoop is answered without data while
+the old generation is still marked stale, the entry keeps that answer and
+waits. Late SnpRespData of the old generation is then used, and the line is
+written to the home once. A late dataless answer of the old generation lets
+the resent snoop's answer stand, whether it arrives before or after that
+answer. When the SnpCancelAck for the old generation arrives and no answer of
+that generation has arrived, that answer was lost on the link and may have
+carried the only copy of the line, so the dataless answer does not stand. The
+line is then answered poisoned, and the link stays up. A local-home snoop gets
+poisoned SnpRespData_S when the resent snoop was answered SnpResp_S, because
+the far socket keeps its copy, and poisoned SnpRespData_I otherwise. A
+back-invalidation or snoop before read writes a poisoned WriteBack. The same
+holds when that SnpCancelAck arrives first and the resent snoop's dataless
+answer follows it. Note that the line is also answered poisoned when the first
+snoop itself was lost on the link, although the far caches never saw it. The
+entry timer keeps running while the entry waits, and a second expiry is
+handled as under `Unanswered snoops`_.
 
 Poisoning
 ~~~~~~~~~

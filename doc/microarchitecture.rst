@@ -671,9 +671,7 @@ The same line is compared in the same cycle with the WriteBacks held in the
 tracker's request registers, which wait there while the tracker is full or
 quiesced. The spare entry of the request skid (``dcb_skid_spare``) is compared
 as well. A match marks the request, and the tracker
-answers a marked WriteBack Comp from its allocation on. A cancelled snoop names no entry,
-because its data is discarded and the WriteBack then holds the only copy of
-the line.
+answers a marked WriteBack Comp from its allocation on.
 
 The inbound tracker holds far requests and far snoops. A count of free entries
 keeps eight of them for far snoops. A reverse map of 256 entries, indexed by
@@ -706,8 +704,9 @@ requests that name it and applies them in a fixed order.
        to the home
    * - ``dcb_in_tracker_write``
      - far WriteData and WriteDataCancel, the service register for poisoned
-       writes, CancelAck and
-       stale Comp, the write data queue to the home, the link response queue
+       writes, CancelAck, stale Comp and the SnpResp_I of a snoop cancelled
+       before its issue, the write data queue to the home, the link response
+       queue
    * - ``dcb_in_tracker_map``, ``dcb_in_tracker_queue``
      - reverse map, and a queue that takes several pushes per cycle
 
@@ -721,7 +720,11 @@ before the request enters the fabric request queue. The conflict unit keeps
 the lines and reads both into registers of its own, so the tracker gives it
 the entry that each of the two registers will hold in the next cycle. A far
 snoop that proceeds goes from its lookup result straight into the fabric snoop
-queue.
+queue. One already marked cancelled is not issued and moves to
+``ST_CANCEL_RESP``, where the service register sends its SnpResp_I and moves
+it to ``ST_CANCEL_ACK``. A cancelled snoop answered by the caches sends its
+result as for a live one and also moves to ``ST_CANCEL_ACK``, so its reverse
+map slot is cleared only with the SnpCancelAck.
 
 Every output to another unit leaves a register, and every ready is either
 registered or the ready of a skid buffer, with one exception. The line-read
@@ -1161,10 +1164,13 @@ resent snoop without a further answer, and an entry still writing goes on.
 
 A resent snoop of a line held E that is answered without data while the
 first generation is still stale sets the answered bit and waits in the sent
-state. If the SnpCancelAck of the first generation arrives first, the entry
-answers for the line as at a final expiry (poisoned SnpRespData_I or a
-poisoned WriteBack, and a joiner gets poisoned data), without taking the link
-down.
+state. A late dataless answer of the first generation sets the first-answered
+bit, and the kept answer then stands at the SnpCancelAck. If the SnpCancelAck
+of the first generation arrives with neither that answer nor the late data,
+the entry answers for the line as at a final expiry (poisoned SnpRespData_I or
+a poisoned WriteBack, and a joiner gets poisoned data), without taking the
+link down. A SnpCancelAck of that kind that arrives before the resent snoop's
+answer sets the first-lost bit, and that answer is then handled the same way.
 
 An entry that expires before its snoop has left sets its expired bit and asks
 for a timer start. It also sets its first generation to the current one,

@@ -209,7 +209,7 @@ module dcb_in_tracker
       .i_issue_req_op   (req_issue_op),
       .i_issue_req_entry(req_issue_idx),
       .i_issue_req_addr (i_line_rd_addr[1]),
-      .i_issue_snp_valid(issue_snp),
+      .i_issue_snp_valid(issue_snp && !cancel_r[issue_idx]),
       .i_issue_snp_op   ((issue_kind == KIND_SNP_UNIQUE) ? FSNP_UNIQUE : FSNP_SHARED),
       .i_issue_snp_entry(issue_idx),
       .i_issue_snp_addr (i_look_res_addr),

@@ -117,13 +117,17 @@ module dcb_in_tracker_home
           hrsp_take = !kind_snoop(hrsp_kind);
           hrsp_op   = hrsp_cancel ? LOP_CANCEL_ACK : LOP_ERR_RESP;
         end
+        // A cancelled snoop still sends its dataless result, so that the snooper can tell
+        // it from lost data. The SnpCancelAck follows from the service register.
         FRSP_SNP_RESP_I: begin
           hrsp_take = kind_snoop(hrsp_kind);
-          hrsp_op   = hrsp_cancel ? LOP_SNP_CANCEL_ACK : LOP_SNP_RESP_I;
+          hrsp_next = hrsp_cancel ? ST_CANCEL_ACK : ST_FREE;
+          hrsp_op   = LOP_SNP_RESP_I;
         end
         FRSP_SNP_RESP_S: begin
           hrsp_take = kind_snoop(hrsp_kind);
-          hrsp_op   = hrsp_cancel ? LOP_SNP_CANCEL_ACK : LOP_SNP_RESP_S;
+          hrsp_next = hrsp_cancel ? ST_CANCEL_ACK : ST_FREE;
+          hrsp_op   = LOP_SNP_RESP_S;
         end
         default: hrsp_take = 1'b0;
       endcase

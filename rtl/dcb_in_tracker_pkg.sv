@@ -19,7 +19,8 @@ package dcb_in_tracker_pkg;
     ST_ISSUE,
     ST_STALE_COMP,
     ST_REMOVE,
-    ST_REMOVE_WAIT
+    ST_REMOVE_WAIT,
+    ST_CANCEL_RESP
   } entry_state_e;
 
   typedef enum logic [2:0] {

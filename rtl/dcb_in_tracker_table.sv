@@ -205,8 +205,10 @@ module dcb_in_tracker_table
     for (int e = 0; e < TRACKER_DEPTH; e++) begin
       // updates that replace the state outright
       over[e] = issue_hit[e] || alloc_hit[e] || req_hit[e] || i_go_hit[e];
-      if (issue_hit[e]) over_state[e] = i_issue_far ? ST_FILTER : ST_LOCAL;
-      else if (alloc_hit[e]) over_state[e] = ST_LOOKUP;
+      if (issue_hit[e]) begin
+        if (i_issue_far) over_state[e] = ST_FILTER;
+        else over_state[e] = cancel_r[e] ? ST_CANCEL_RESP : ST_LOCAL;
+      end else if (alloc_hit[e]) over_state[e] = ST_LOOKUP;
       else if (req_hit[e]) over_state[e] = ST_LOCAL;
       else over_state[e] = ST_ISSUE;
 

@@ -108,7 +108,7 @@ module dcb_in_tracker_write
   always_comb begin
     for (int e = 0; e < TRACKER_DEPTH; e++) begin
       due_vec[e] = ((i_state[e] == ST_POISON) || (i_state[e] == ST_CANCEL_ACK)
-                    || (i_state[e] == ST_STALE_COMP))
+                    || (i_state[e] == ST_STALE_COMP) || (i_state[e] == ST_CANCEL_RESP))
                    && !(svc_valid_r && (svc_idx_r == ENTRY_W'(e)));
     end
   end
@@ -135,6 +135,8 @@ module dcb_in_tracker_write
   // service work
   entry_state_e svc_state;
   logic         svc_comp;
+  logic         svc_snoop_resp;
+  link_op_e     svc_op;
   logic         fdat_full;
   logic         rsp_room_r;
   msg_hdr_t     svc_msg;
@@ -144,22 +146,31 @@ module dcb_in_tracker_write
 
   // a far WriteBack of a line not held E is answered Comp, or CancelAck once cancelled
   assign svc_comp = (svc_state == ST_STALE_COMP) && !i_cancel[svc_idx_r];
-  assign o_svc_ack = svc_valid_r && ((svc_state == ST_CANCEL_ACK) || (svc_state == ST_STALE_COMP))
-                     && rsp_room_r;
+  assign svc_snoop_resp = svc_state == ST_CANCEL_RESP;
+  assign o_svc_ack = svc_valid_r && ((svc_state == ST_CANCEL_ACK) || (svc_state == ST_STALE_COMP)
+                                     || svc_snoop_resp) && rsp_room_r;
 
   // far write data that is actually written goes first
   assign o_svc_poison = svc_valid_r && (svc_state == ST_POISON) && !fdat_full && !o_ldat_upd;
   assign svc_done = o_svc_ack || o_svc_poison;
-  assign o_svc_next = ((svc_state == ST_CANCEL_ACK) && i_held[svc_idx_r]) ? ST_REMOVE : ST_FREE;
-  assign o_svc_clear = o_svc_ack && i_mapped[svc_idx_r];
+
+  // a far snoop cancelled before its issue answers SnpResp_I, then its SnpCancelAck
+  always_comb begin
+    if (svc_snoop_resp) o_svc_next = ST_CANCEL_ACK;
+    else if ((svc_state == ST_CANCEL_ACK) && i_held[svc_idx_r]) o_svc_next = ST_REMOVE;
+    else o_svc_next = ST_FREE;
+  end
+
+  always_comb begin
+    if (svc_comp) svc_op = LOP_COMP;
+    else if (svc_snoop_resp) svc_op = LOP_SNP_RESP_I;
+    else if (kind_snoop(i_kind[svc_idx_r])) svc_op = LOP_SNP_CANCEL_ACK;
+    else svc_op = LOP_CANCEL_ACK;
+  end
+
+  assign o_svc_clear = o_svc_ack && !svc_snoop_resp && i_mapped[svc_idx_r];
   assign svc_msg = '{
-          opcode:
-          svc_comp
-          ?
-          LOP_COMP
-          : (
-          kind_snoop(i_kind[svc_idx_r]) ? LOP_SNP_CANCEL_ACK : LOP_CANCEL_ACK
-          ),
+          opcode: svc_op,
           shared: 1'b0,
           tag: i_tag[svc_idx_r],
           gen: i_gen[svc_idx_r],
@@ -338,7 +349,7 @@ module dcb_in_tracker_write
   property p_svc_due;
     @(posedge i_clk) disable iff (!i_rst_n)
       svc_valid_r |-> (svc_state == ST_POISON) || (svc_state == ST_CANCEL_ACK)
-                      || (svc_state == ST_STALE_COMP);
+                      || (svc_state == ST_STALE_COMP) || (svc_state == ST_CANCEL_RESP);
   endproperty
 
   property p_svc_once;
