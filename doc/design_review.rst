@@ -862,11 +862,14 @@ A row marked open is in the known-issues list.
    * - R4-8
      - ``CTRL.QUIESCE`` stays set for longer than the timeout while a local
        WriteBack waits at the request port. It expires, is answered ErrResp
-       and takes the link down, although the link never failed.
+       and takes the link down, although the link never failed. No timeout
+       record is logged for a request that expires there, so the take-down
+       has no cause that software can read.
      - medium
-     - Open. A quiesce longer than the timeout takes the link down when a
-       WriteBack waits, and the Quiesce section states it.
-     - ``quiesced_request_bound`` (a read)
+     - The request port accepts no local request while quiesced, and the
+       requests accepted before take entries and complete. A local request
+       that expires while it waits for an entry logs its timeout record.
+     - ``quiesce_writeback_held``, ``expire_at_port_record``
    * - R4-9
      - A far ReadUnique is granted E and a local-home SnpShared then finds
        the far cache clean. Its first snoop expires and the dataless SnpResp_S

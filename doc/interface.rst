@@ -562,8 +562,8 @@ as owner. It is also answered Comp, and its entry frees without sending it,
 when a far snoop of the line is answered with data by the local caches after
 the WriteBack was accepted at the request port and while it still waits for a
 tracker entry or on its conflict lookup. A WriteBack waits for a tracker entry
-while the tracker is full or quiesced. After Comp or ErrResp to a WriteBack
-the requester drops its write.
+while the tracker is full. After Comp or ErrResp to a WriteBack the requester
+drops its write.
 
 WriteDataCancel answers a CompDBID in place of WriteData, as stated under
 `Fabric rules`_. The bridge sends it on the link as WriteDataCancel with zero
@@ -1522,8 +1522,8 @@ response or data output (valid high, ready low) are not counted.
 
 The timer of an outbound entry starts when its request is accepted at the
 fabric port and runs in every state: while the request waits for an entry
-(during a quiesce, while every entry is busy, or behind parked requests after
-a link up), while it waits on another entry, in a send queue, or for the far
+(while every entry is busy, or behind parked requests after a link up), while
+it waits on another entry, in a send queue, or for the far
 response. It stops when the far response has been decoded, for CompData when
 its data flit arrives. Read data that has been decoded is delivered once a
 CompAck-table entry is free, however long that takes. The timer of a
@@ -1834,16 +1834,19 @@ the link is up, ahead of requests whose lookup finishes later.
 Quiesce
 ~~~~~~~
 
-While ``CTRL.QUIESCE`` is 1, the bridge takes no new local request into its
-trackers. It takes at most two far requests out of its receive pool and
-returns their credits, and they wait and are served once quiesce ends.
-Requests already accepted at the request port wait there with their timers
-running, so one that waits past the timeout is answered ErrResp, and a
-WriteBack among them also takes the link down (Timeouts). Snoops, responses and data still
-flow, and every transaction in flight completes. ``STATUS.QUIESCED`` is set
-when no drain is running and no transaction is in flight in either tracker,
-the CompAck table or the snoop tracker. Clearing ``CTRL.QUIESCE`` resumes
-service.
+While ``CTRL.QUIESCE`` is 1, the request port accepts no local request.
+``o_req_in_ready`` is low from the third cycle after the access phase of the
+APB write that sets ``CTRL.QUIESCE`` up to the third cycle after the access
+phase of the write that clears it. A request accepted before then takes a
+tracker entry and completes as any other. A quiesce of any length therefore
+holds back no accepted request and takes no link down. The bridge takes at
+most two far requests out of its receive pool and returns their credits, and
+they wait and are served once quiesce ends. Snoops, responses and data still
+flow, and every transaction in flight completes.
+``STATUS.QUIESCED`` is set when no drain is running and no transaction is in
+flight in either tracker, the CompAck table or the snoop tracker. A local
+request that waits for an outbound entry counts as in flight. Clearing
+``CTRL.QUIESCE`` resumes service.
 
 Error causes
 ------------
@@ -1974,8 +1977,8 @@ cycle *t* + 9. Link transmit finds an excess credit refused from a return at
      - from the message
    * - 13
      - timeout
-     - an entry expires
-     - class and opcode of its link message, its own tag and generation (for a far-request entry waiting for WriteData, RSP and CompDBID with the far tag and generation)
+     - an entry expires, or a local request expires while it waits for an entry and is answered ErrResp
+     - class and opcode of its link message, its own tag and generation (for a far-request entry waiting for WriteData, RSP and CompDBID with the far tag and generation, and for a local request without an entry tag and generation zero)
    * - 14
      - generations exhausted
      - an entry frees with every generation stale

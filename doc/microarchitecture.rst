@@ -620,8 +620,8 @@ them from logic. Write data is checked against the entry that it names by
 that entry alone, without a search of the entries that await data.
 
 The lookup request to port A is formed from registers of the tracker alone:
-the request register, the offer register, and copies of containment's hold and
-link enable registered once more in the tracker. It is offered without regard
+the request register, the offer register, and a copy of containment's link
+enable registered once more in the tracker. It is offered without regard
 to the port's ready, and the entry is allocated in the cycle the ready takes
 it. Port A offers its result whatever the tracker's hold, and the tracker
 takes it only in a cycle without hold, so the hold goes into the conflict unit
@@ -642,20 +642,28 @@ start. The inbound tracker then registers the expiry once more, and an entry
 whose timer start leaves in the cycle of that register ignores it, because
 the entry was not yet waiting when the expiry was sent.
 
+Containment's hold for quiesce, registered once more in the tracker, drives
+the request port's ready low and leaves allocation alone. The requests that
+the hold finds in the request registers therefore take entries as usual, and
+while the link is enabled they keep the tracker from reporting idle, so
+quiesced waits for them.
+
 Each request register counts the ticks seen since its request was accepted,
 from the cycle after acceptance, and marks the request expired at the
 ``TICK_COUNT``-th tick. An expired request is answered at once without an
-entry and without a lookup, whatever the hold for quiesce: Comp for a
-WriteBack whose data a far snoop took, ErrResp otherwise. A request that gets
+entry and without a lookup: Comp for a WriteBack whose data a far snoop took,
+ErrResp otherwise. An ErrResp given this way offers its timeout record, with
+tag and generation zero, to the error queue. A request that gets
 an entry sends its count with the timer start. The outbound timers load it,
 count the tick of the start cycle as well, and are due at once when the count
 is already reached, so an entry expires as if its timer had started at
 acceptance. The other timers start from zero and ignore the tick of their
 start cycle.
 
-The error queue holds four records for each of the link response, link data
-and timeout sources. Records are registered before their queues. A record
-that finds its queue full is dropped, and the number dropped in a cycle is
+The error queue holds four records for each of its four sources: link
+responses, link data, entry timeouts and timeouts in the request registers.
+Records are registered before their queues. A record that finds its queue
+full is dropped, and the number dropped in a cycle is
 sent to containment one cycle later. While the log is closed, each queue
 keeps only the record registered in the cycle, and the older records that
 are not granted are dropped and counted at once.
@@ -668,9 +676,8 @@ match goes to the outbound tracker, which answers that WriteBack Comp and frees
 the entry without sending it. The compare runs at data time rather than at the
 snoop's lookup, so a WriteBack that arrives between the two is also caught.
 The same line is compared in the same cycle with the WriteBacks held in the
-tracker's request registers, which wait there while the tracker is full or
-quiesced. The spare entry of the request skid (``dcb_skid_spare``) is compared
-as well. A match marks the request, and the tracker
+tracker's request registers, which wait there while the tracker is full.
+The spare entry of the request skid (``dcb_skid_spare``) is compared as well. A match marks the request, and the tracker
 answers a marked WriteBack Comp from its allocation on. A cancelled snoop names no entry,
 because its data is discarded and the WriteBack then holds the only copy of
 the line.

@@ -170,7 +170,28 @@ module dcb_out_tracker
       .o_next_idx    (next_idx)
   );
 
-  // request registers
+  // The hold for quiesce and the link enable are registered again here, so the
+  // request port's ready and the lookup request leave from registers of this
+  // unit. Containment allows for the extra cycle before it reports quiesced or
+  // starts the drain.
+  logic hold_new_r;
+  logic link_en_r;
+  logic link_up_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_new_r <= 1'b0;
+      link_en_r  <= 1'b0;
+      link_up_r  <= 1'b0;
+    end else begin
+      hold_new_r <= i_hold_new;
+      link_en_r  <= i_link_en;
+      link_up_r  <= i_link_up;
+    end
+  end
+
+  // Request registers. The hold closes the request port only, and the requests
+  // it finds in the registers take entries as usual.
   logic req_valid;
   logic req_take;
   fab_req_t req;
@@ -186,6 +207,7 @@ module dcb_out_tracker
       .i_rst_n       (i_rst_n),
       .i_tick        (i_tick),
       .i_tick_count  (i_tick_count),
+      .i_hold        (hold_new_r),
       .i_req_valid   (i_req_valid),
       .o_req_ready   (o_req_ready),
       .i_req         (i_req),
@@ -209,35 +231,21 @@ module dcb_out_tracker
   fab_rsp_t at_once_rsp;
   gen_t alloc_gen;
 
-  // The hold for quiesce and the link enable are registered again here, so the
-  // lookup request leaves from registers of this unit. Containment allows for
-  // the extra cycle before it reports quiesced or starts the drain.
-  logic hold_new_r;
-  logic link_en_r;
-  logic link_up_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      hold_new_r <= 1'b0;
-      link_en_r  <= 1'b0;
-      link_up_r  <= 1'b0;
-    end else begin
-      hold_new_r <= i_hold_new;
-      link_en_r  <= i_link_en;
-      link_up_r  <= i_link_up;
-    end
-  end
-
   // The lookup is offered without regard to the conflict unit's ready, and the
   // entry is taken in the cycle the ready accepts it.
   assign req_at_once = (req.opcode == FREQ_EVICT) || !link_en_r || req_expired;
-  assign o_look_valid = req_valid && !req_at_once && next_valid && !hold_new_r;
+  assign o_look_valid = req_valid && !req_at_once && next_valid;
   assign alloc_fire = o_look_valid && i_look_ready;
   assign at_once_fire = req_valid && req_at_once && at_once_ready;
   assign req_take = alloc_fire || at_once_fire;
   assign alloc_gen = gen_t'(gen_after(gen_r[next_idx], stale_r[next_idx]));
 
   assign at_once_comp = (req.opcode == FREQ_EVICT) || (req_expired && req_taken);
+
+  // an expiry answered ErrResp here is logged as an entry's would be
+  logic at_once_timeout;
+
+  assign at_once_timeout = at_once_fire && req_expired && !at_once_comp;
 
   // An expired WriteBack that never left is answered ErrResp while the far home
   // still records this socket as owner, so the link is taken down as for an
@@ -249,8 +257,7 @@ module dcb_out_tracker
     if (!i_rst_n) begin
       req_write_lost_r <= 1'b0;
     end else begin
-      req_write_lost_r <= at_once_fire && req_expired && link_up_r && !req_taken
-          && (req.opcode == FREQ_WRITE_BACK);
+      req_write_lost_r <= at_once_timeout && link_up_r && (req.opcode == FREQ_WRITE_BACK);
     end
   end
 
@@ -263,6 +270,12 @@ module dcb_out_tracker
 
   assign o_look_entry = next_idx;
   assign o_look_addr = req.addr[LINE_W-1:0];
+
+  // A request in the registers while the link is enabled will take an entry, so
+  // the tracker is not idle. Quiesce waits for the requests that the hold found.
+  logic req_waiting;
+
+  assign req_waiting = req_valid && link_en_r;
 
   // lookup stage 2: a request goes to the link only when its line is clear, and
   // an entry already answered leaves without sending
@@ -689,6 +702,7 @@ module dcb_out_tracker
       .i_send_busy(send_busy),
       .i_recv_busy(recv_busy),
       .i_answer_busy(answer_busy),
+      .i_req_waiting(req_waiting),
       .o_drained(o_drained),
       .o_idle(o_idle),
       .o_start_valid(o_start_valid),
@@ -722,20 +736,22 @@ module dcb_out_tracker
   dcb_out_tracker_err #(
       .QUEUE_DEPTH(ERR_QUEUE_DEPTH)
   ) u_err (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_log_closed(i_log_closed),
-      .i_rsp_valid(lrsp_err_valid),
-      .i_rsp      (lrsp_err),
-      .i_dat_valid(ldat_err_valid),
-      .i_dat      (ldat_err),
-      .i_exp_valid(expire_hit),
-      .i_exp_tag  (LTAG_W'(i_expire_idx)),
-      .i_exp_gen  (i_expire_gen),
-      .i_exp_op   (op_r[i_expire_idx]),
-      .o_err_valid(o_err_valid),
-      .o_err      (o_err),
-      .o_lost     (o_err_lost)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_log_closed   (i_log_closed),
+      .i_rsp_valid    (lrsp_err_valid),
+      .i_rsp          (lrsp_err),
+      .i_dat_valid    (ldat_err_valid),
+      .i_dat          (ldat_err),
+      .i_exp_valid    (expire_hit),
+      .i_exp_tag      (LTAG_W'(i_expire_idx)),
+      .i_exp_gen      (i_expire_gen),
+      .i_exp_op       (op_r[i_expire_idx]),
+      .i_req_exp_valid(at_once_timeout),
+      .i_req_exp_op   (req.opcode),
+      .o_err_valid    (o_err_valid),
+      .o_err          (o_err),
+      .o_lost         (o_err_lost)
   );
 
   // assertions
@@ -852,6 +868,18 @@ module dcb_out_tracker
     @(posedge i_clk) disable iff (!i_rst_n) 32'(expired_wait_r) <= TRACKER_DEPTH + 8;
   endproperty
 
+  // quiesce closes the request port
+  property p_closed_while_held;
+    @(posedge i_clk) disable iff (!i_rst_n) i_req_valid && o_req_ready |-> !hold_new_r;
+  endproperty
+
+  // an expiry answered without an entry is queued, or counted lost, a cycle later
+  property p_at_once_expiry_logged;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        at_once_fire && req_expired && (at_once_rsp.opcode == FRSP_ERR_RESP)
+        |=> ##1 $past(u_err.push[3]) || (o_err_lost != '0);
+  endproperty
+
   property p_drained_idle;
     @(posedge i_clk) disable iff (!i_rst_n) o_drained |-> o_idle;
   endproperty
@@ -882,5 +910,9 @@ module dcb_out_tracker
   assert property (p_expired_answered);
   a_look_free_gone :
   assert property (p_look_free_gone);
+  a_closed_while_held :
+  assert property (p_closed_while_held);
+  a_at_once_expiry_logged :
+  assert property (p_at_once_expiry_logged);
 
 endmodule

@@ -2,7 +2,7 @@ module dcb_out_tracker_err
   import dcb_pkg::*;
 #(
     parameter  int unsigned QUEUE_DEPTH = 4,
-    localparam int unsigned NUM_SOURCES = 3,
+    localparam int unsigned NUM_SOURCES = 4,
     localparam int unsigned LOST_W      = OUT_LOST_W
 ) (
     input logic i_clk,
@@ -23,6 +23,10 @@ module dcb_out_tracker_err
     input gen_t        i_exp_gen,
     input fab_req_op_e i_exp_op,
 
+    // requests that expired in the request registers
+    input logic        i_req_exp_valid,
+    input fab_req_op_e i_req_exp_op,
+
     output logic     o_err_valid,
     output err_rec_t o_err,
 
@@ -38,21 +42,29 @@ module dcb_out_tracker_err
     $error("OUT_LOST_W must count every record the queues can hold");
   end
 
-  // timeout record
-  err_rec_t exp_rec;
-
-  always_comb begin
-    exp_rec = '0;
-    exp_rec.cause = ERR_TIMEOUT;
-    exp_rec.cls = CLS_REQ;
-    case (i_exp_op)
-      FREQ_READ_UNIQUE: exp_rec.opcode = LOP_READ_UNIQUE;
-      FREQ_WRITE_BACK:  exp_rec.opcode = LOP_WRITE_BACK;
-      default:          exp_rec.opcode = LOP_READ_SHARED;
+  // timeout records
+  function automatic err_rec_t timeout_rec(input fab_req_op_e op, input ltag_t tag,
+                                           input gen_t gen);
+    err_rec_t rec;
+    rec = '0;
+    rec.cause = ERR_TIMEOUT;
+    rec.cls = CLS_REQ;
+    case (op)
+      FREQ_READ_UNIQUE: rec.opcode = LOP_READ_UNIQUE;
+      FREQ_WRITE_BACK:  rec.opcode = LOP_WRITE_BACK;
+      default:          rec.opcode = LOP_READ_SHARED;
     endcase
-    exp_rec.tag = i_exp_tag;
-    exp_rec.gen = i_exp_gen;
-  end
+    rec.tag = tag;
+    rec.gen = gen;
+    return rec;
+  endfunction
+
+  err_rec_t exp_rec;
+  err_rec_t req_exp_rec;
+
+  // a request without an entry has no tag or generation
+  assign exp_rec     = timeout_rec(i_exp_op, i_exp_tag, i_exp_gen);
+  assign req_exp_rec = timeout_rec(i_req_exp_op, '0, '0);
 
   // one queue per source
   logic     [NUM_SOURCES-1:0] offer;
@@ -71,11 +83,11 @@ module dcb_out_tracker_err
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) offer_r <= '0;
-    else offer_r <= {i_exp_valid, i_dat_valid, i_rsp_valid};
+    else offer_r <= {i_req_exp_valid, i_exp_valid, i_dat_valid, i_rsp_valid};
   end
 
   always_ff @(posedge i_clk) begin
-    rec_r <= {exp_rec, i_dat, i_rsp};
+    rec_r <= {req_exp_rec, exp_rec, i_dat, i_rsp};
   end
 
   assign offer = offer_r;
@@ -134,7 +146,7 @@ module dcb_out_tracker_err
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) lost_r <= '0;
     else if (i_log_closed) lost_r <= flushed;
-    else lost_r <= LOST_W'(drop[0]) + LOST_W'(drop[1]) + LOST_W'(drop[2]);
+    else lost_r <= LOST_W'(drop[0]) + LOST_W'(drop[1]) + LOST_W'(drop[2]) + LOST_W'(drop[3]);
   end
 
   assign o_lost = lost_r;

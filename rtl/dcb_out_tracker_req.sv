@@ -11,6 +11,9 @@ module dcb_out_tracker_req
     input logic             i_tick,
     input logic [AGE_W-1:0] i_tick_count,
 
+    // hold for quiesce, from a register
+    input logic i_hold,
+
     // fabric requests
     input  logic     i_req_valid,
     output logic     o_req_ready,
@@ -29,17 +32,22 @@ module dcb_out_tracker_req
     output logic                 o_head_expired
 );
 
-  // request registers
+  // request registers, closed to new requests while held
   logic     spare_valid;
   fab_req_t spare;
+  logic     skid_valid;
+  logic     skid_ready;
+
+  assign skid_valid  = i_req_valid && !i_hold;
+  assign o_req_ready = skid_ready && !i_hold;
 
   dcb_skid_spare #(
       .WIDTH($bits(fab_req_t))
   ) u_skid (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_valid      (i_req_valid),
-      .o_ready      (o_req_ready),
+      .i_valid      (skid_valid),
+      .o_ready      (skid_ready),
       .i_data       (i_req),
       .o_valid      (o_head_valid),
       .i_ready      (i_head_take),

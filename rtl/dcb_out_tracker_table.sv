@@ -93,6 +93,7 @@ module dcb_out_tracker_table
     input  logic                        i_send_busy,
     input  logic                        i_recv_busy,
     input  logic                        i_answer_busy,
+    input  logic                        i_req_waiting,
     output logic                        o_drained,
     output logic                        o_idle,
     output logic                        o_start_valid,
@@ -510,7 +511,7 @@ module dcb_out_tracker_table
     end else begin
       occ_r     <= occ_sum;
       occ_ack_r <= occ_ack_sum;
-      idle_r    <= (live == '0) && (i_ack_live == '0);
+      idle_r    <= (live == '0) && (i_ack_live == '0) && !i_req_waiting;
       drained_r <= i_drain && (live == '0) && (i_ack_live == '0) && pipe_empty;
     end
   end

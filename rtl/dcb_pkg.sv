@@ -494,7 +494,7 @@ package dcb_pkg;
   // error records a unit can drop in one cycle, which is every record it holds when the log closes
   localparam int unsigned RX_LOST_W = $clog2(4 * (NUM_SLOTS + 1) + 1);
   localparam int unsigned TX_LOST_W = $clog2(3 * (NUM_CREDIT_TYPES + NUM_HDR_CLASSES + 1) + 1);
-  localparam int unsigned OUT_LOST_W = $clog2(3 * 4 + 1);
+  localparam int unsigned OUT_LOST_W = $clog2(4 * 4 + 1);
   localparam int unsigned FILTER_LOST_W = $clog2(4 * 2 + SNOOP_TRACKER_DEPTH + 1);
   localparam int unsigned IN_LOST_W = $clog2(8 + 1);
 
