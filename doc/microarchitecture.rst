@@ -645,8 +645,8 @@ the entry was not yet waiting when the expiry was sent.
 Containment's hold for quiesce, registered once more in the tracker, drives
 the request port's ready low and leaves allocation alone. The requests that
 the hold finds in the request registers therefore take entries as usual, and
-while the link is enabled they keep the tracker from reporting idle, so
-quiesced waits for them.
+while the link is enabled they keep the tracker from reporting idle or
+drained, so quiesced waits for them.
 
 Each request register counts the ticks seen since its request was accepted,
 from the cycle after acceptance, and marks the request expired at the

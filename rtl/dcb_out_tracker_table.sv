@@ -512,7 +512,7 @@ module dcb_out_tracker_table
       occ_r     <= occ_sum;
       occ_ack_r <= occ_ack_sum;
       idle_r    <= (live == '0) && (i_ack_live == '0) && !i_req_waiting;
-      drained_r <= i_drain && (live == '0) && (i_ack_live == '0) && pipe_empty;
+      drained_r <= i_drain && (live == '0) && (i_ack_live == '0) && pipe_empty && !i_req_waiting;
     end
   end
 
