@@ -382,10 +382,10 @@ failures gives the token of the first one that fails.
      - scene
      - checked
    * - ``quiesced_request_bound``
-     - A ReadUnique accepted while ``CTRL.QUIESCE`` is set, which stays set
+     - A ReadUnique offered while ``CTRL.QUIESCE`` is set, which stays set
        for 300 cycles (timeout 4 ticks of 16 cycles).
-     - ErrResp within the answer bound of its acceptance, and no link
-       message.
+     - Accepted only after the clear, then answered with data within the
+       answer bound of its acceptance, and sent on the link once.
    * - ``parked_request_bound``
      - Sixteen ReadShared accepted while link enable is set and the link is
        down, and four ReadUnique just after link up. The far bridge's header

@@ -77,12 +77,14 @@ task automatic one_req_credit_setup();
   wr(1, 12'h000, 32'h1);
 endtask
 
-// a ReadUnique accepted while bridge 0 is quiesced, and quiesce held for 300 cycles
+// a ReadUnique offered while bridge 0 is quiesced, and quiesce held for 300 cycles; the port
+// takes it only after the clear, and it completes within the bound of its acceptance
 task automatic test_quiesced_request_bound();
   tb_line_t line = home_line(1, 'h5a000);
   tb_op op;
   bit ok;
   longint t0;
+  longint t_clear;
   int bound;
   bound = answer_bound();
   wait_link(200);
@@ -91,22 +93,24 @@ task automatic test_quiesced_request_bound();
   poll_reg(0, 12'h020, 32'h4, 32'h4, 2000, "quiesced before the request", ok);
   t0 = cycle;
   op = force_issue(0, 0, OP_RU, line);
-  op.expect_err = 1;
-  while (op.t_accept < t0 && cycle - t0 < 100) @(negedge clk);
   cycles(300);
+  t_clear = cycle;
   wr(0, 12'h000, 32'h1);
-  while (!op.done && cycle - op.t_accept < 4 * bound) @(negedge clk);
+  while (!op.done && cycle - t_clear < 4 * bound) @(negedge clk);
   cycles(200);
 
+  check(op.t_accept >= t_clear, $sformatf(
+        "quiesced_request_held: ReadUnique of line %0h offered at %0d was accepted at %0d, before the clear at %0d",
+        line, t0, op.t_accept, t_clear));
   check(op.done && op.t_done - op.t_accept <= longint'(bound), $sformatf(
-        "quiesced_request_bound: ReadUnique of line %0h accepted at %0d while quiesced answered %0d cycles after acceptance (done %0d), bound %0d",
+        "quiesced_request_bound: ReadUnique of line %0h accepted at %0d after quiesce answered %0d cycles after acceptance (done %0d), bound %0d",
         line, op.t_accept, (op.done ? op.t_done : longint'(cycle)) - op.t_accept, op.done, bound));
-  check(op.outcome == OUT_ERR, $sformatf(
-        "quiesced_request_error: ReadUnique of line %0h accepted while quiesced ended with outcome %0d",
+  check(op.outcome == OUT_OK, $sformatf(
+        "quiesced_request_data: ReadUnique of line %0h held by quiesce ended with outcome %0d",
         line, op.outcome));
-  check(count_sent(0, L_RU, line, t0) == 0, $sformatf(
-        "quiesced_request_unsent: ReadUnique of line %0h left on the link at %0d after its entry expired",
-        line, first_sent(0, L_RU, line, t0)));
+  check(count_sent(0, L_RU, line, t0) == 1, $sformatf(
+        "quiesced_request_sent: ReadUnique of line %0h left on the link %0d times",
+        line, count_sent(0, L_RU, line, t0)));
   final_checks();
 endtask
 
