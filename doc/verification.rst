@@ -383,7 +383,7 @@ failures gives the token of the first one that fails.
      - checked
    * - ``quiesced_request_bound``
      - A ReadUnique offered while ``CTRL.QUIESCE`` is set, which stays set
-       for 300 cycles (timeout 4 ticks of 16 cycles).
+       for 300 cycles (timeout 4 ticks of 16 cycles, link delay 4).
      - Accepted only after the clear, then answered with data within the
        answer bound of its acceptance, and sent on the link once.
    * - ``parked_request_bound``
