@@ -3,6 +3,7 @@ module tb_out_tracker;
 
   localparam int unsigned DEPTH = 32;
   localparam int unsigned IDX_W = $clog2(DEPTH);
+  localparam int unsigned ACK_IDX_W = $clog2(COMPACK_DEPTH);
   localparam int unsigned CYCLES = 20000;
 
   logic clk = 1'b0;
@@ -30,6 +31,7 @@ module tb_out_tracker;
   logic look_res_proceed;
   logic link_en = 1'b1;
   logic drain = 1'b0;
+  logic hold = 1'b0;
   logic expire_valid = 1'b0;
   logic [IDX_W-1:0] expire_idx = '0;
   gen_t expire_gen = '0;
@@ -78,7 +80,7 @@ module tb_out_tracker;
       .i_look_res_addr   (8'h5a),
       .i_link_en         (link_en),
       .i_link_up         (1'b1),
-      .i_hold_new        (1'b0),
+      .i_hold_new        (hold),
       .i_drain           (drain),
       .i_clear_stale     (1'b0),
       .i_expire_valid    (expire_valid),
@@ -127,6 +129,82 @@ module tb_out_tracker;
     wdat_fired <= wdat_valid && u_props.u_harness.u_dut.o_wdat_ready;
   end
 
+  // Transfers out of the tracker that the requester and link transmit answer.
+  // The CompAck and the sent report are registered in the tracker, so an entry
+  // still shows live in the cycle after its one answer and can't be picked from
+  // the tracker's state.
+  logic dbid_fired;
+  logic [IDX_W-1:0] dbid_entry;
+  logic dat_fired;
+  logic [ACK_IDX_W-1:0] dat_entry;
+  logic tx_dat_fired;
+  handle_t tx_dat_handle;
+
+  always @(posedge clk) begin
+    dbid_fired <= rst_n && u_props.u_harness.u_dut.o_rsp_valid && rsp_ready
+        && (u_props.u_harness.u_dut.o_rsp.opcode == FRSP_COMP_DBID);
+    dbid_entry <= IDX_W'(u_props.u_harness.u_dut.o_rsp.idx);
+    dat_fired <= rst_n && u_props.u_harness.u_dut.o_dat_valid && dat_ready;
+    dat_entry <= ACK_IDX_W'(u_props.u_harness.u_dut.o_dat.idx);
+    tx_dat_fired <= rst_n && u_props.u_harness.u_dut.o_tx_dat_valid && ready[3];
+    tx_dat_handle <= u_props.u_harness.u_dut.o_tx_dat.handle;
+  end
+
+  // The tracker registers the hold, so the port closes a cycle after the hold
+  // rises and opens a cycle after it falls.
+  logic hold_seen = 1'b0;
+  int   holds = 0;
+  int   refused = 0;
+
+  always @(posedge clk) begin
+    hold_seen <= rst_n && hold;
+    if (rst_n && hold && !hold_seen) holds++;
+    if (rst_n && hold_seen && req_valid) refused++;
+  end
+
+  a_closed_while_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        hold_seen |-> !(req_valid && u_props.u_harness.u_dut.o_req_ready));
+
+  // One answer per accepted request (Comp, CompDBID, ErrResp or CompData). The
+  // count is taken down before the request port's transfer of the same cycle.
+  fab_id_t rsp_id;
+  fab_id_t dat_id;
+  logic rsp_answer;
+  logic dat_answer;
+  int answers_owed[1 << FAB_ID_W];
+
+  assign rsp_id = u_props.u_harness.u_dut.o_rsp.id;
+  assign dat_id = u_props.u_harness.u_dut.o_dat.id;
+  assign rsp_answer = u_props.u_harness.u_dut.o_rsp_valid && rsp_ready
+      && (u_props.u_harness.u_dut.o_rsp.opcode inside {FRSP_COMP, FRSP_COMP_DBID, FRSP_ERR_RESP});
+  assign dat_answer = u_props.u_harness.u_dut.o_dat_valid && dat_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      answers_owed = '{default: 0};
+    end else begin
+      if (rsp_answer) begin
+        a_rsp_owed :
+        assert (answers_owed[rsp_id] != 0)
+        else $error("response to requester %h, which is owed no answer", rsp_id);
+        if (answers_owed[rsp_id] != 0) answers_owed[rsp_id]--;
+      end
+      if (dat_answer) begin
+        a_dat_owed :
+        assert (answers_owed[dat_id] != 0)
+        else $error("data to requester %h, which is owed no answer", dat_id);
+        if (answers_owed[dat_id] != 0) answers_owed[dat_id]--;
+      end
+      if (req_valid && u_props.u_harness.u_dut.o_req_ready) answers_owed[req.id]++;
+    end
+  end
+
+  // answers owed by the requester and link transmit
+  logic [COMPACK_DEPTH-1:0] ack_owed;
+  logic [DEPTH-1:0] wdat_owed;
+  handle_t sent_queue[$];
+
   int first;
   int entry;
   logic [9:0] next_id = '0;
@@ -151,12 +229,18 @@ module tb_out_tracker;
     look_res_valid = 1'b0;
     look_res_entry = '0;
     look_res_proceed = 1'b0;
+    ack_owed = '0;
+    wdat_owed = '0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
       if (cycle == CYCLES / 2) rst_n = 1'b0;
       if (cycle == CYCLES / 2 + 2) rst_n = 1'b1;
+
+      // quiesce hold from containment, mostly low, cleared by the reset
+      if (!rst_n) hold = 1'b0;
+      else if (hold ? ($urandom_range(31) == 0) : ($urandom_range(127) == 0)) hold = !hold;
 `ifdef OUT_TIMEOUT
       if ($urandom_range(2999) == 0) drain = !drain;
       if ($urandom_range(2999) == 0) link_en = !link_en;
@@ -178,6 +262,9 @@ module tb_out_tracker;
         req.addr = line_addr_t'($urandom);
       end
 
+      // one CompAck for each CompData taken, in any order
+      if (dat_fired) ack_owed[dat_entry] = 1'b1;
+      if (!rst_n) ack_owed = '0;
       ack_valid = 1'b0;
       ack.opcode = FRSP_COMP_ACK;
       ack.idx = fab_id_t'($urandom);
@@ -185,25 +272,31 @@ module tb_out_tracker;
         first = $urandom_range(COMPACK_DEPTH - 1);
         for (int step = 0; step < COMPACK_DEPTH; step++) begin
           entry = (first + step) % COMPACK_DEPTH;
-          if (!ack_valid && u_props.u_harness.u_dut.ack_live[entry]
-              && !(u_props.u_harness.u_dut.u_recv.dat_valid_r
-                   && (u_props.u_harness.u_dut.u_recv.dat_r.idx[4:0] == 5'(entry)))) begin
+          if (!ack_valid && ack_owed[entry]) begin
             ack_valid = 1'b1;
             ack.id = {BID_ACK, 8'(entry)};
+            ack_owed[entry] = 1'b0;
           end
         end
       end
+
+      // one WriteData or WriteDataCancel for each CompDBID taken
+      if (dbid_fired) wdat_owed[dbid_entry] = 1'b1;
+      if (!rst_n) wdat_owed = '0;
       if (!(wdat_valid && !wdat_fired && rst_n)) begin
         wdat_valid  = 1'b0;
+        wdat.opcode = ($urandom_range(7) == 0) ? DAT_WRITE_DATA_CANCEL : DAT_WRITE_DATA;
+        wdat.idx    = fab_id_t'($urandom);
         wdat.data   = {16{$urandom}};
         wdat.poison = poison_t'($urandom);
         if ($urandom_range(1) == 0) begin
           first = $urandom_range(DEPTH - 1);
           for (int step = 0; step < DEPTH; step++) begin
             entry = (first + step) % DEPTH;
-            if (!wdat_valid && (u_props.u_harness.u_dut.state_r[entry] == 4'd5)) begin
+            if (!wdat_valid && wdat_owed[entry]) begin
               wdat_valid = 1'b1;
               wdat.id = {BID_OUT, 8'(entry)};
+              wdat_owed[entry] = 1'b0;
             end
           end
         end
@@ -211,17 +304,19 @@ module tb_out_tracker;
 `ifndef OUT_TIMEOUT
       ready = 4'($urandom);
 `endif
+      // Link transmit reports each data flit it took once, in order, and reports
+      // the inbound tracker's flits on the same port.
+      if (tx_dat_fired) sent_queue.push_back(tx_dat_handle);
+      if (!rst_n) sent_queue.delete();
       sent_valid = 1'b0;
-      sent.src   = SRC_OUT;
-      if ($urandom_range(1) == 0) begin
-        first = $urandom_range(DEPTH - 1);
-        for (int step = 0; step < DEPTH; step++) begin
-          entry = (first + step) % DEPTH;
-          if (!sent_valid && (u_props.u_harness.u_dut.state_r[entry] == 4'd6)) begin
-            sent_valid  = 1'b1;
-            sent.handle = handle_t'(entry);
-          end
-        end
+      sent.src = SRC_OUT;
+      sent.handle = handle_t'($urandom);
+      if ((sent_queue.size() != 0) && ($urandom_range(1) == 0)) begin
+        sent_valid  = 1'b1;
+        sent.handle = sent_queue.pop_front();
+      end else if ($urandom_range(7) == 0) begin
+        sent_valid = 1'b1;
+        sent.src   = SRC_IN;
       end
 
 `ifdef OUT_TIMEOUT
@@ -329,11 +424,12 @@ module tb_out_tracker;
     end
 `ifdef OUT_TIMEOUT
     $display(
-        "tb_out_timeout: %0d cycles, %0d requests watched, %0d answered (%0d before any far response), no assertion failed",
-        CYCLES, watched, answered, undecoded);
+        "tb_out_timeout: %0d cycles, %0d requests watched, %0d answered (%0d before any far response), %0d holds, %0d request cycles held off, no assertion failed",
+        CYCLES, watched, answered, undecoded, holds, refused);
 `else
-    $display("tb_out_tracker: %0d cycles, %0d allocations, %0d frees, no assertion failed", CYCLES,
-             alloc_count, free_count);
+    $display(
+        "tb_out_tracker: %0d cycles, %0d allocations, %0d frees, %0d holds, %0d request cycles held off, no assertion failed",
+        CYCLES, alloc_count, free_count, holds, refused);
 `endif
     $finish;
   end
