@@ -209,6 +209,8 @@ module dcb_out_tracker_recv
       link_rsp_valid_r <= 1'b0;
     end else if (lrsp_advance) begin
       link_rsp_valid_r <= lrsp_take && !lrsp_cancel_ack;
+    end else if (i_link_rsp_taken) begin
+      link_rsp_valid_r <= 1'b0;
     end
   end
 
@@ -402,6 +404,11 @@ module dcb_out_tracker_recv
     );
   endproperty
 
+  property p_link_rsp_once;
+    @(posedge i_clk) disable iff (!i_rst_n) i_link_rsp_taken && !(lrsp_advance && lrsp_take)
+        |=> !link_rsp_valid_r;
+  endproperty
+
   property p_ready_low_in_reset;
     @(posedge i_clk) !i_rst_n |-> !(o_lrsp_ready || o_ldat_ready || o_ack_ready);
   endproperty
@@ -418,6 +425,8 @@ module dcb_out_tracker_recv
   assert property (p_ack_outstanding);
   a_dat_stable :
   assert property (p_dat_stable);
+  a_link_rsp_once :
+  assert property (p_link_rsp_once);
   a_ready_low_in_reset :
   assert property (p_ready_low_in_reset);
 
