@@ -372,6 +372,7 @@ package tb_link_pkg;
       if (!hdr) begin
         if (rcv_expect > 0) begin
           if (is_data) rcv_expect--;
+          else if (!err && damaged_hdr(flit)) rcv_cut(num, exps);
           else rcv_consume(flit, mask, num, exps);
         end else if (is_data || flit[15:0] != TB_SYNC) begin
           // only a data flit of a cut burst has no record of its own
@@ -391,21 +392,37 @@ package tb_link_pkg;
       h = decode_hdr(flit);
 
       // only a clean interleaved header flit keeps the burst going
-      if (rcv_expect > 0 && (err || h.dcount != 0 || !is_header(h, 1))) begin
-        if (cut_pend == null) begin
-          cut_pend = new(K_BEAT_CUT, C_BEAT_COUNT);
-          cut_pend.cls = 3;
-          cut_pend.chk_op = 0;
-          cut_pend.chk_tag = 0;
-          cut_pend.chk_gen = 0;
-          cut_pend.chk_flit = 0;
-        end
-        cut_pend.flit = num;
-        exps.push_back(cut_pend);
-        cut_pend = null;
-        rcv_expect = 0;
-      end
+      if (rcv_expect > 0 && (err || h.dcount != 0 || !is_header(h, 1))) rcv_cut(num, exps);
       if (rcv_expect == 0 && !err) rcv_expect = int'(h.dcount);
+    endfunction
+
+    // the burst cut short by flit num
+    function void rcv_cut(int num, ref tb_fault exps[$]);
+      if (cut_pend == null) begin
+        cut_pend = new(K_BEAT_CUT, C_BEAT_COUNT);
+        cut_pend.cls = 3;
+        cut_pend.chk_op = 0;
+        cut_pend.chk_tag = 0;
+        cut_pend.chk_gen = 0;
+        cut_pend.chk_flit = 0;
+      end
+      cut_pend.flit = num;
+      exps.push_back(cut_pend);
+      cut_pend = null;
+      rcv_expect = 0;
+    endfunction
+
+    // A header flit damaged in its control word: the sync matches, the control CRC fails, and
+    // a slot read as a full slot passes its CRC. While data is expected it cuts the burst
+    // short and is dropped as a bad control word, whose record comes with the flit.
+    function bit damaged_hdr(tb_flit_t flit);
+      if (flit[15:0] != TB_SYNC || hdr_flit(flit)) return 0;
+      for (int i = 0; i < 4; i++) begin
+        bit [105:0] s = flit[TB_SLOT_BASE+TB_SLOT_W*i+:TB_SLOT_W];
+        if (s[105:90] == 16'(crc_bits({422'd0, s[89:0]}, 89, 90, 16, TB_CRC16_POLY, TB_CRC16_INIT)))
+          return 1;
+      end
+      return 0;
     endfunction
 
     // a flit taken as the missing line of a cut burst
@@ -420,8 +437,9 @@ package tb_link_pkg;
       end
     endfunction
 
+    // damage flips bits on the link, after the sender's scrambler has taken the flit
     function void emit(tb_flit_t flit, bit is_data, tb_msg msgs[$], bit err = 0,
-                       tb_fault f = null, bit lost = 0);
+                       tb_fault f = null, bit lost = 0, tb_flit_t damage = '0);
       tb_flit_t mask;
       tb_fault exps[$];
       int num;
@@ -433,6 +451,7 @@ package tb_link_pkg;
       end else begin
         void'(scr_flit(out_scr, flit, hdr_flit(flit)));
       end
+      flit = flit ^ damage;
 
       // the sender sent it, the link controller never presents it
       if (lost) return;

@@ -701,6 +701,7 @@ module tb_top #(
   `include "tb_tests_flit.svh"
   `include "tb_tests_snoop.svh"
   `include "tb_tests_verify.svh"
+  `include "tb_tests_v_three.svh"
 
   initial begin
     string cases_dir;
