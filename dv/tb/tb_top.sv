@@ -703,6 +703,7 @@ module tb_top #(
   `include "tb_tests_verify.svh"
   `include "tb_tests_port.svh"
   `include "tb_tests_drain_cancel.svh"
+  `include "tb_tests_burst_snoop.svh"
 
   initial begin
     string cases_dir;
