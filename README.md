@@ -120,18 +120,21 @@ Each unit synthesized alone at the default sizes (`make synth-units`, ABC
 area script for every unit so that the figures compare with the full-size
 run, slow corner, `syn/units/constraint.sdc`). The first columns are the
 RTL of the first redesign round, the last ones this revision's RTL. The
-remote filter was synthesized on the revision before the last merges, whose
-filter RTL is the same.
+remote filter was synthesized on an earlier revision with the same filter
+RTL, and the units other than link receive, both trackers and containment on
+the previous revision, whose RTL of those units is the same. The outbound
+tracker was synthesized before its response register's clear on a taken
+answer (one more term on one flop's enable).
 
 | unit | cells before | slack before, ps | cells | slack, ps | register to register, ps | worst path |
 |---|---|---|---|---|---|---|
 | remote filter | 160,615 | -2,886.6 | 156,237 | -1,328.9 | -1,328.9 | snoop tracker entry table through the entry next state into the take-down flag |
 | link receive | 225,711 | -332.2 | 356,167 | +25.2 | +229.0 | `i_dat_out_ready` into the credit return's pending count |
-| inbound tracker | 167,486 | -794.1 | 175,930 | +63.7 | +88.8 | `i_drain` into the free count |
-| outbound tracker | 88,642 | -758.5 | 109,514 | +115.3 | +280.2 | `i_look_res_entry` into the send unit's spare register |
+| inbound tracker | 167,486 | -794.1 | 177,566 | +90.0 | +91.6 | `i_far_res` into the filter issue queue |
+| outbound tracker | 88,642 | -758.5 | 109,213 | +98.4 | +268.6 | `i_expire_gen` into the answer unit's Comp register |
 | conflict unit | 250,971 | -957.2 | 270,392 | +65.7 | +496.4 | port B's registered result address to `o_b_res_outcome` |
 | link transmit | 76,352 | -924.5 | 92,637 | +108.1 | +182.2 | `i_dat_in_valid` into the data unit's last opcode |
-| containment | 81,488 | -607.3 | 90,917 | +98.7 | +389.6 | the Cancel schedule's count to `o_out_cancel_valid` |
+| containment | 81,488 | -607.3 | 100,087 | +58.8 | +275.9 | `i_out_cancel_ready` into the Cancel timers' ages |
 | fabric input | 17,482 | -188.7 | 17,128 | +412.6 | +1,378.9 | `i_req_ready` to `o_req_ready` |
 | fabric output | 20,982 | +197.5 | 20,982 | +197.5 | +966.1 | `i_in_dat_valid` into the data hold registers |
 | registers | 7,092 | -125.3 | 7,061 | +140.4 | +1,242.4 | `i_apb_paddr` to `o_log_pop` |
@@ -153,10 +156,9 @@ filter RTL is the same.
 Tests that fail stay in the suite. Each is listed with its reason in
 `dv/tests/known_failures.list`; they run in CI and do not fail it. This
 revision is not releasable: timing at 575 MHz is not met, only the
-fabric input and output have passed layout on it, the gate-level test has
-not run, and a
-data flit lost inside a burst without a flag can still deliver one line
-wrong and unpoisoned (below).
+fabric input and output and the registers have passed layout on it
+(below), the gate-level test has not run, and one test fails
+(`cancel_resend_starved`, below).
 
 - A reset of a bridge alone, without a drain first, loses the lines of its
   socket that the far socket holds E. They read back later with the home's
@@ -199,15 +201,31 @@ wrong and unpoisoned (below).
   44 repeated far tags are not among the records read, because the error log
   overflows between the testbench's reads and those records count only in
   `ERR_COUNT` and `OVERFLOW`.
-- Open findings of the design review of this revision (`doc/design_review.rst`,
-  rows R4-2 to R4-5 and R4-8). A data flit lost or repeated inside a burst
-  without a flag leaves the next line of the burst out of step, and that
-  line passes its CRC-7 one time in 128, so it is delivered wrong and
-  unpoisoned. A header flit repeated without a flag is parsed twice and
-  returns credits it should not. A clean far copy can be answered poisoned
-  after a SnpCancel. A snoop that expired before it left can meet its second
-  expiry after a short far wait. A quiesce longer than the timeout takes the
-  link down when a local WriteBack waits at the request port.
+- Open finding of the design review (`doc/design_review.rst`, row R4-5). A
+  snoop that expired before it left can meet its second expiry after a short
+  far wait.
+- A flit lost or repeated on the link is safe only because the link
+  controller flags the flit after a loss and never repeats one, as the
+  specification's Ports section requires of the integrator. A header flit
+  whose control word and every used slot are damaged on the link, with its
+  sync intact or not, is still taken as a data flit inside a burst, and only
+  the line's CRC-7 guards it.
+- `cancel_resend_starved` fails. With 34 stale generations on ten outbound
+  entries and every CancelAck lost, the Cancel resends serve entries 0 to 6
+  in turn and never resend those of entries 7 to 9. Their requesters are
+  answered within the timeout bound, and the marks clear at link down, but
+  the far bridge is not told to retire those transactions.
+- The Cancel schedule keeps one bit per generation for a copy queued or not
+  yet sent. If a generation's mark clears and the same generation is marked
+  stale again while its old first copy still waits in the send queue, two
+  copies of it are queued and the bit cannot tell them apart. This needs a
+  reallocation and a new timeout within one stall of the send queue.
+- `snoop_cancel_clean` and `snoop_cancel_clean_issued` pass on the RTL
+  before the cancelled snoop's dataless result was sent, because the far
+  bridge's in-order snoop input holds the SnpCancel behind the resent snoop
+  until the first snoop has ended. A far snoop cancelled before its issue
+  was reached only in a throwaway run that dropped the resent snoop, so no
+  test in the list fails without that change.
 - A far read cancelled outside a drain leaves its filter line recorded, so a
   later drain or snoop expiry writes that line poisoned although the far
   socket never received it, as the specification states (`cancelled_read_drain`,
@@ -215,9 +233,7 @@ wrong and unpoisoned (below).
   held for their poisoned delivery. The lines of a sixth are not delivered, and
   their requesters get ErrResp at the timeout, as the specification states.
 - A snoop-tracker entry in a wait cycle with other entries logs a timeout at
-  every period and is not taken down by its timer. When a CancelAck clears
-  one generation while a copy for another generation of the same entry is
-  on its way, that copy can be resent less than a timeout after it left.
+  every period and is not taken down by its timer.
 - The snoop timers carry a 3-bit allocation count, and an expiry is taken
   only when its count matches the entry's. The count could wrap if one entry
   were allocated eight times before any of its new timer starts reached
@@ -248,18 +264,23 @@ wrong and unpoisoned (below).
   under 40,000 cells. The minimum input delay is 32 ps (the fastest flop's
   clock-to-output at the fast corner), and the minimum output delay is now
   -34 ps (the largest hold time of the flop synthesis maps to, at the fast
-  corner). The registers signed off at both corners with the previous
-  minimum output delay of 20 ps (4,573 cells, worst setup slack 115.7 ps at
-  WC, worst hold slack 38.6 ps at BC) and have not been laid out again.
-  On this revision the fabric output and input pass layout at both corners
+  corner). On this revision the fabric output and input pass layout at both corners
   with no DRC violation and every net routed: `make pnr-fab_out` (18,083
   cells, worst setup slack 360.7 ps at WC, worst hold slack 25.3 ps at BC,
   0.7 hours) and `make pnr-fab_in` (15,256 cells, 527.6 ps at WC, 1.1 ps at
-  BC, 0.8 hours).
+  BC, 0.8 hours), on the previous revision whose fabric RTL is the same, and
+  `make pnr-regs` (4,443 cells, worst setup slack 99.7 ps at WC, worst hold
+  slack 27.2 ps at BC, 0.4 hours, 2.2 GB).
   A layout of link transmit was stopped in detailed routing at 70% with
   10,254 violations and 18 GB in use, when the machine ran out of memory
-  beside other jobs, so it has no result. `make pnr-check` as a whole fails,
-  because the other units have not finished layout on this revision.
+  beside other jobs, so it has no result. This revision changes link
+  receive, both trackers and containment, which have not been laid out on
+  it. Their reduced sizes synthesize to 43,577 cells (outbound tracker),
+  68,277 (inbound tracker) and 30,036 (containment) (`make pnr-synth-<unit>`,
+  before the last outbound tracker fix), and the conflict unit to 66,227, so
+  the inbound tracker and the conflict unit need about 18 GB each, which
+  this machine's 23 GiB did not leave beside other work. `make pnr-check` as
+  a whole fails, because these units have no layout on this revision.
 - Gate level: on the tree before this revision's last merges (the link
   receive ack hold, the inbound tracker's record drop and timing, the Cancel
   answer mask and the drain's clear) `make gl-netlist` gives 901,283 cells in
