@@ -140,7 +140,9 @@ mutants:
 	JOBS=$(JOBS) python3 scripts/mutants.py run
 
 # model runs as file or file:NAME=VALUE,...; each setting replaces the value of a constant
-MODEL_RUNS := dcb_messages dcb_messages:WBFABRIC=1,HOMECORES=1 dcb_pipeline
+MODEL_RUNS := dcb_messages dcb_messages:WBFABRIC=1,HOMECORES=1 \
+  dcb_messages:TIMEOUTS=1,NCORE=1,HOMECORES=1,NOUT=1,NIN=1,CLEANSNOOP=1,RESEND=0,REQEXPIRY=0 \
+  dcb_pipeline
 
 model:
 	@set -e; for run in $(MODEL_RUNS); do \

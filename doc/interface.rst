@@ -2363,8 +2363,9 @@ Protocol model results
 Two rumur models check the cross-socket protocol at the smallest sizes at
 which requests collide. ``make model`` translates each with rumur, compiles it
 with ``-O2 -mcx16`` and runs it with a limit of five minutes. It runs the
-message model twice, as written and in its ``WBFABRIC`` variant with one
-requesting core in socket 0 (``HOMECORES`` 1).
+message model three times: as written, in its ``WBFABRIC`` variant with one
+requesting core in socket 0 (``HOMECORES`` 1), and in its ``TIMEOUTS``
+variant at the reduced size given below.
 
 The message model has two sockets with two cores each and one line homed in
 socket 0. Bridge 0 acts only as home side and bridge 1 only as requester side.
@@ -2375,10 +2376,24 @@ A core whose outstanding WriteBack gave its data to a snoop answers a later
 CompDBID with WriteDataCancel. With ``WBFABRIC`` set, a far snoop can also
 miss the WriteBack of core 0 of socket 1 that waits on its lookup, as it would
 miss one still waiting in the fabric, and that WriteBack then goes on to the
-far home. A message that a state does not expect is an error. It checks single writer,
-data value and one transaction per line in each direction as invariants,
-freedom from deadlock, and as a liveness property that every request
-completes.
+far home. A message that a state does not expect is an error.
+
+With ``TIMEOUTS`` set, an outbound entry, a far WriteData wait and a far
+snoop can expire in any state in which their timers run, and the Cancel,
+SnpCancel, resend and link-down rules of `Containment`_ apply. A far snoop
+cancelled after its issue sends the caches' result ahead of the SnpCancelAck,
+and one cancelled before its issue sends SnpResp_I. With ``CLEANSNOOP`` set, a
+far core whose E copy equals memory may also answer a snoop without data,
+which is how a clean copy reaches the rules of `Cancel`_ for dataless
+answers. Late data of a first snoop is held in the entry until the resent
+snoop's answer has been taken, and answers the local home only then, where
+the bridge answers at once. The entry frees at the same point in both.
+
+The model checks single writer, data value and one transaction per line in
+each direction as invariants. A further invariant fails when the snoop
+tracker answers a line poisoned because no answer of its first snoop arrived
+while no message was lost on the link. It also checks freedom from deadlock,
+and as a liveness property that every request completes.
 
 The pipeline model runs the conflict unit and the remote filter cycle by
 cycle, with their tables and the stalls and bypasses stated in this document
@@ -2408,7 +2423,7 @@ names a live blocker, and freedom from deadlock.
    * - messages
      - no link faults, no timeouts
      - 2,721,252
-     - 161 to 215 s
+     - 161 to 278 s
      - 11.1 million rules fired. Every invariant holds, no deadlock, every
        request completes.
    * - messages
@@ -2431,10 +2446,33 @@ names a live blocker, and freedom from deadlock.
      - counterexample of review finding C-14. A far ReadUnique of core 1
        snoops the line from core 0, whose WriteBack then gets CompDBID.
    * - messages
-     - timeouts, Cancel and SnpCancel, link down with drain and flush
+     - ``TIMEOUTS`` set at full size, timeouts, Cancel and SnpCancel, link
+       down with drain and flush
      - over 13.7 million
      - over 5 min
      - stopped unfinished, no error found up to then
+   * - messages
+     - ``TIMEOUTS`` and ``CLEANSNOOP`` set, one core in each socket, one
+       outbound and one far-request entry, no Cancel resend
+     - over 14.5 million
+     - over 5 min
+     - stopped unfinished, no error found up to then. With 3 generations,
+       over 10.9 million states in the same time.
+   * - messages
+     - as above, and no expiry of outbound entries or of far WriteData
+     - 88,324
+     - 2 s
+     - 288,000 rules fired. Every invariant holds, no deadlock, every
+       request completes.
+   * - messages
+     - as above, with a SnpCancel of a far snoop that was never issued
+       answered by the SnpCancelAck alone
+     - 22,337
+     - 1 s
+     - counterexample of review finding R4-4. A back-invalidation's snoop is
+       deferred behind the far core's own read and cancelled there, the
+       resent snoop finds the clean E copy and is answered SnpResp_I, and the
+       line is answered poisoned with no message lost.
    * - messages
      - drop, duplicate and poison faults
      - over 6.5 million
@@ -2451,15 +2489,30 @@ names a live blocker, and freedom from deadlock.
      - over 5 min
      - not checked
 
-Times were taken on 8 threads of a loaded machine and vary with its load. Only the finished runs
-count as checked. Timeouts, Cancel, link down, drain and flush, and link
-faults are therefore written in the message model but not verified.
+Times were taken on 4 to 8 threads of a loaded machine and vary with its
+load. Only the finished
+runs count as checked. Link faults are therefore written in the message model
+but not verified, and timeouts, Cancel, link down, drain and flush are
+verified only at the reduced size.
 
 The message model leaves out a second line, credits and receive pools, Evict,
 the flit format and data check, victim pinning, the credit-wait timeout, link
 down on exhausted generations, and resets. It classifies a duplicate that
 arrives after its entry has freed as orphan, where `Generations`_ calls it a
 duplicate when the entry's last generation matches.
+
+The ``TIMEOUTS`` variant of ``make model`` has one core in each socket, one
+outbound entry and one far-request entry, so no two requests of one socket
+meet on the line while entries expire, and the far socket never holds the
+line shared in two cores. Only snoop-tracker entries expire
+(``REQEXPIRY`` 0), so Cancel, CancelAck and the take-down at the expiry of a
+WriteBack are written but not verified. A SnpCancel is never resent
+(``RESEND`` 0), which only a SnpCancel lost on the link needs, and the
+variant has no link faults. Without them the answer of a first snoop always
+arrives ahead of the resent snoop's answer, so a late dataless answer that
+follows the resent answer, and the poisoned answer of a lost first answer,
+are not reached. A resent Cancel, when enabled, waits until the previous copy
+has been received.
 
 The ``WBFABRIC`` variant of ``make model`` keeps core 1 of socket 0 idle in I.
 The home then never serves two local requesters of the line, and a far

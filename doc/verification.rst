@@ -750,5 +750,10 @@ a far snoop can miss a WriteBack still in the fabric. That variant took
 ``HOMECORES`` set to 1, which keeps core 1 of socket 0 idle and cuts the
 states from 4,521,264 to 391,882. States in which two cores of socket 0 hold
 or request the line together are then checked only by the model as written.
-The specification's Protocol model results section gives every run and what
-each model leaves out.
+The timeouts, Cancel and SnpCancel, and the link down they cause run only in
+the ``TIMEOUTS`` variant, which does not finish in five minutes at the size of
+the model as written. ``make model`` therefore runs it with one core in each
+socket, one outbound entry and one far-request entry, and with only the
+snoop tracker's entries expiring. The specification's
+Protocol model results section gives every run and what each model leaves
+out.

@@ -14,6 +14,9 @@ const
   LINKDOWN : 1;
   WBFABRIC : 0;
   HOMECORES : 2;
+  CLEANSNOOP : 0;
+  RESEND   : 1;
+  REQEXPIRY : 1;
 
 type
   SockId : 0..1;
@@ -120,6 +123,8 @@ type
     wd     : Data;
     first  : GenT;
     kept   : boolean;
+    ksh    : boolean;
+    late   : boolean;
   end;
 
   FiltSt : enum { FI, FS, FE };
@@ -149,6 +154,8 @@ var
   faults  : 0..MAXFAULT;
   anomaly : boolean;
   lastval : Val;
+  lost    : boolean;
+  needless : boolean;
 
 -- helpers
 
@@ -173,6 +180,20 @@ begin
   if !anomaly then
     error "unexpected message in a run with no fault or timeout";
   end;
+end;
+
+-- a resent Cancel waits until the previous copy has been received, which
+-- keeps the number of copies on the link to one
+function Queued(dr : SockId; c : Cls; op : LOp; tag : Tag; gen : GenT) : boolean;
+begin
+  for x : 0..QLEN-1 do
+    if x < q[dr][c].n then
+      if q[dr][c].m[x].op = op & q[dr][c].m[x].tag = tag & q[dr][c].m[x].gen = gen then
+        return true;
+      end;
+    end;
+  end;
+  return false;
 end;
 
 procedure QPush(dr : SockId; c : Cls; m : Msg);
@@ -447,13 +468,16 @@ begin
       end;
     elsif st[m.tag].st = SS_FAR & st[m.tag].gen = m.gen & !st[m.tag].arr then
       st[m.tag].arr := true;
-    elsif sstale[m.tag][m.gen] & HasData(m.op) & st[m.tag].st = SS_FAR & st[m.tag].retry
+    elsif sstale[m.tag][m.gen] & st[m.tag].st = SS_FAR & st[m.tag].retry
           & st[m.tag].first = m.gen & filt = FE then
-      -- late data of the first snoop still answers for the line, and its
-      -- mark waits for the SnpCancelAck that follows it
+      -- late data of the first snoop still answers for the line, and a late
+      -- dataless answer lets the resent snoop's answer stand
       Log(E_LATE);
+      if !HasData(m.op) then
+        st[m.tag].late := true;
+        keep := false;
+      end;
     elsif sstale[m.tag][m.gen] then
-      sstale[m.tag][m.gen] := false;
       Log(E_LATE);
       keep := false;
     elsif st[m.tag].st != SS_FREE & st[m.tag].gen = m.gen then
@@ -485,7 +509,10 @@ begin
     undefine armed.dr;
     undefine armed.c;
     undefine armed.f;
-    if f = FT_DROP then return; end;
+    if f = FT_DROP then
+      lost := true;
+      return;
+    end;
     if f = FT_POISON & HasData(op) then m.d.p := true; end;
     Decode(dr, c, m);
     if f = FT_DUP then Decode(dr, c, m); end;
@@ -616,6 +643,8 @@ begin
   undefine st[j].wd;
   undefine st[j].first;
   undefine st[j].kept;
+  undefine st[j].ksh;
+  st[j].late := false;
   CanonAll();
 end;
 
@@ -662,6 +691,8 @@ begin
   st[j].retry := false;
   st[j].arr := false;
   st[j].kept := false;
+  undefine st[j].ksh;
+  st[j].late := false;
   Send(0, Q_SNP, (k = K_SNPS) ? L_SNPS : L_SNPU, j, st[j].gen, NoData());
 end;
 
@@ -705,6 +736,19 @@ begin
       InToHome(i);
     end;
   end;
+end;
+
+-- late data of the first snoop waits in the entry for the resent snoop's answer
+function Held(j : StId) : boolean;
+begin
+  return st[j].st = SS_FAR & !isundefined(st[j].wd.p);
+end;
+
+-- the answer of the first snoop was lost on the link, or the snoop itself
+procedure AnswerPoisoned(j : StId; sh : boolean);
+begin
+  if !lost & link = LK_UP then needless := true; end;
+  StResult(j, sh, true, PoisonData());
 end;
 
 function FirstFreeSt() : StId;
@@ -804,6 +848,8 @@ begin
   faults := 0;
   anomaly := false;
   lastval := 0;
+  lost := false;
+  needless := false;
 end;
 
 -- cores
@@ -867,8 +913,10 @@ ruleset s : SockId; c : CoreId do
     end;
   end;
 
+  -- WriteData waits in its send queue for a credit, which a WriteData left
+  -- on the link by a timed-out far entry can hold
   rule "core takes response"
-    me.rv
+    me.rv & (s = 1 & me.rk = F_CDBID & link = LK_UP -> Space(1, Q_DAT))
   ==>
     switch me.rk
     case F_CDS, F_CDE:
@@ -936,10 +984,14 @@ ruleset s : SockId; c : CoreId do
   -- answered Comp, or, with WBFABRIC, taken as one still waiting in the fabric,
   -- which goes on and is cancelled at its CompDBID. Only core 0 of socket 1
   -- takes that path, because the cores are symmetric.
-  ruleset found : boolean do
+  -- with CLEANSNOOP, a far core whose E copy equals memory may answer
+  -- without data
+  ruleset found : boolean; clean : boolean do
   rule "core takes snoop"
     me.sv & (s = 0 | Space(1, Q_DAT))
     & (found | (WBFABRIC = 1 & s = 1 & c = 0 & me.busy & me.op = OP_WB & me.st = C_E))
+    & (clean -> CLEANSNOOP = 1 & s = 1 & me.st = C_E & !me.busy & !me.d.p
+                & !home.mem.p & me.d.v = home.mem.v)
   ==>
     var sh : boolean;
         dv : boolean;
@@ -948,7 +1000,15 @@ ruleset s : SockId; c : CoreId do
       sh := false;
       dv := false;
       undefine d;
-      if me.st = C_E then
+      if clean then
+        sh := me.sk = K_SNPS;
+        if sh then
+          me.st := C_S;
+        else
+          me.st := C_I;
+          undefine me.d;
+        end;
+      elsif me.st = C_E then
         dv := true;
         d := me.d;
         if me.sk = K_SNPS & !(me.busy & me.op = OP_WB) then
@@ -988,7 +1048,7 @@ ruleset s : SockId; c : CoreId do
           isn.dv := true;
           isn.d := d;
         end;
-        if !isn.pend[0] & !isn.pend[1] then isn.st := IS_DONE; end;
+        if forall x : CoreId do !isn.pend[x] end then isn.st := IS_DONE; end;
       end;
   end;
   end;
@@ -1044,22 +1104,30 @@ ruleset e : OutId do
   end;
 
   rule "outbound timeout"
-    TIMEOUTS = 1 & link = LK_UP
+    TIMEOUTS = 1 & REQEXPIRY = 1 & link = LK_UP
     & (ob[e].st = OE_WAIT | (ob[e].st = OE_SENT & !ob[e].arr))
     & (ob[e].st = OE_WAIT | Space(1, Q_REQ))
   ==>
+    var wb : boolean;
+    begin
     anomaly := true;
+    wb := ob[e].op = OP_WB;
     CoreResp(1, ob[e].core, F_ERR, NoData());
     if ob[e].st = OE_SENT then
       ostale[e][ob[e].gen] := true;
       Send(1, Q_REQ, L_CANCEL, e, ob[e].gen, NoData());
     end;
     OutFreed(e, false, 0);
+
+    -- the requester drops its data while the far home still records this
+    -- socket as owner, so the far drain must write the line poisoned
+    if wb then TakeLinkDown(); end;
   end;
 
   ruleset g : GenT do
     rule "cancel resent"
-      TIMEOUTS = 1 & link = LK_UP & ostale[e][g] & Space(1, Q_REQ)
+      TIMEOUTS = 1 & RESEND = 1 & link = LK_UP & ostale[e][g] & Space(1, Q_REQ)
+      & !Queued(1, Q_REQ, L_CANCEL, e, g)
     ==>
       Send(1, Q_REQ, L_CANCEL, e, g, NoData());
     end;
@@ -1117,6 +1185,8 @@ end;
 rule "socket 1 takes snoop"
   q[0][Q_SNP].n > 0
   & (q[0][Q_SNP].m[0].op = L_SNPCANCEL -> Space(1, Q_RSP))
+  & (q[0][Q_SNP].m[0].op = L_SNPCANCEL & isn.st = IS_DEFER
+     & isn.tag = q[0][Q_SNP].m[0].tag & isn.gen = q[0][Q_SNP].m[0].gen -> Space2(1, Q_RSP))
   & (q[0][Q_SNP].m[0].op != L_SNPCANCEL ->
        (isn.st = IS_FREE | (isn.tag = q[0][Q_SNP].m[0].tag & isn.gen = q[0][Q_SNP].m[0].gen)))
 ==>
@@ -1127,7 +1197,9 @@ rule "socket 1 takes snoop"
     if m.op = L_SNPCANCEL then
       if isn.st != IS_FREE & isn.tag = m.tag & isn.gen = m.gen then
         if isn.st = IS_DEFER then
+          -- never issued, so the caches are taken to answer I
           FreeIsn();
+          Send(1, Q_RSP, L_SRI, m.tag, m.gen, NoData());
           Send(1, Q_RSP, L_SCACK, m.tag, m.gen, NoData());
         else
           isn.cx := true;
@@ -1161,9 +1233,14 @@ end;
 
 rule "socket 1 snoop response leaves"
   isn.st = IS_DONE & Space(1, Q_RSP) & Space(1, Q_DAT)
+  & (isn.cx & !isn.dv -> Space2(1, Q_RSP))
 ==>
   if isn.cx then
-    if isn.dv then Send(1, Q_DAT, isn.sh ? L_SRDS : L_SRDI, isn.tag, isn.gen, isn.d); end;
+    if isn.dv then
+      Send(1, Q_DAT, isn.sh ? L_SRDS : L_SRDI, isn.tag, isn.gen, isn.d);
+    else
+      Send(1, Q_RSP, isn.sh ? L_SRS : L_SRI, isn.tag, isn.gen, NoData());
+    end;
     Send(1, Q_RSP, L_SCACK, isn.tag, isn.gen, NoData());
   elsif isn.dv then
     Send(1, Q_DAT, isn.sh ? L_SRDS : L_SRDI, isn.tag, isn.gen, isn.d);
@@ -1282,7 +1359,7 @@ ruleset i : InId do
   end;
 
   rule "far write data timeout"
-    TIMEOUTS = 1 & ib[i].st = IE_WDATA
+    TIMEOUTS = 1 & REQEXPIRY = 1 & ib[i].st = IE_WDATA
   ==>
     anomaly := true;
     HomeWData(PoisonData());
@@ -1315,15 +1392,22 @@ rule "socket 0 takes write data or snoop data"
         end;
       end;
       if !found then Log(E_ORPHAN); end;
+    elsif Held(m.tag) & st[m.tag].gen = m.gen then
+      StResult(m.tag, st[m.tag].ksh, true, st[m.tag].wd);
     elsif st[m.tag].st = SS_FAR & st[m.tag].gen = m.gen then
       if m.op = L_SRDS & (st[m.tag].k = K_SNPU | filt = FS) then Log(E_ILLEGAL); end;
       if filt = FS then Log(E_ILLEGAL); end;
       StResult(m.tag, m.op = L_SRDS, true, m.d);
     elsif st[m.tag].st = SS_FAR & st[m.tag].retry & st[m.tag].first = m.gen then
-      -- late data of the first snoop answers for the line, and a resent snoop
-      -- not yet answered is cancelled rather than waited for
-      if !st[m.tag].arr then sstale[m.tag][st[m.tag].gen] := true; end;
-      StResult(m.tag, m.op = L_SRDS, true, m.d);
+      -- late data of the first snoop answers for the line once the resent
+      -- snoop's answer has been taken, which keeps the line from a new far
+      -- owner and that answer from a reused generation
+      if st[m.tag].kept then
+        StResult(m.tag, m.op = L_SRDS, true, m.d);
+      else
+        st[m.tag].wd := m.d;
+        st[m.tag].ksh := m.op = L_SRDS;
+      end;
     else
       -- the entry has already answered from late data
       assert anomaly "snoop data passed decode with no entry";
@@ -1337,12 +1421,19 @@ rule "socket 0 takes snoop response"
   begin
     m := q[1][Q_RSP].m[0];
     QPop(1, Q_RSP);
-    if st[m.tag].st = SS_FAR & st[m.tag].gen = m.gen then
+    if Held(m.tag) & st[m.tag].gen = m.gen then
+      StResult(m.tag, st[m.tag].ksh, true, st[m.tag].wd);
+    elsif st[m.tag].st = SS_FAR & st[m.tag].gen = m.gen then
       if m.op = L_SRS & st[m.tag].k = K_SNPU then Log(E_ILLEGAL); end;
-      if st[m.tag].retry & filt = FE
-         & (sstale[m.tag][st[m.tag].first] | StDataQueued(m.tag)) then
-        -- the first snoop's data may still come, so the dataless answer waits
-        st[m.tag].kept := true;
+      if st[m.tag].retry & filt = FE & !st[m.tag].late then
+        if sstale[m.tag][st[m.tag].first] | StDataQueued(m.tag) then
+          -- the first snoop's data may still come, so the dataless answer waits
+          st[m.tag].kept := true;
+          st[m.tag].ksh := m.op = L_SRS;
+        else
+          -- the SnpCancelAck came first with no answer of the first snoop
+          AnswerPoisoned(m.tag, m.op = L_SRS);
+        end;
       else
         StResult(m.tag, m.op = L_SRS, false, NoData());
       end;
@@ -1353,10 +1444,15 @@ rule "socket 0 takes snoop response"
 end;
 
 ruleset j : StId do
-  rule "kept snoop answer acknowledged without data"
-    st[j].st = SS_FAR & st[j].kept & !sstale[j][st[j].first] & !StDataQueued(j)
+  rule "kept snoop answer settles"
+    st[j].st = SS_FAR & st[j].kept & !StDataQueued(j)
+    & (st[j].late | !sstale[j][st[j].first])
   ==>
-    StResult(j, false, true, PoisonData());
+    if st[j].late then
+      StResult(j, st[j].ksh, false, NoData());
+    else
+      AnswerPoisoned(j, st[j].ksh);
+    end;
   end;
 end;
 
@@ -1389,12 +1485,19 @@ rule "local-home snoop at bridge"
       end;
     end;
     if !joined then
-      if filt = FI then
+      if link != LK_UP then
+        -- the drain answers without a far snoop, and the sweep has nothing
+        -- left to write for the line
+        if filt = FE then
+          HomeSnpResp(2, false, true, PoisonData());
+        else
+          HomeSnpResp(2, false, false, NoData());
+        end;
+        filt := FI;
+      elsif filt = FI then
         HomeSnpResp(2, false, false, NoData());
       elsif filt = FS & b0s.k = K_SNPS then
         HomeSnpResp(2, true, false, NoData());
-      elsif link != LK_UP then
-        HomeSnpResp(2, false, false, NoData());
       else
         StartSnoop(FirstFreeSt(), SK_HOME, b0s.k);
       end;
@@ -1411,7 +1514,8 @@ end;
 
 ruleset j : StId do
   rule "snoop tracker timeout"
-    TIMEOUTS = 1 & link = LK_UP & st[j].st = SS_FAR & !st[j].arr & Space2(0, Q_SNP)
+    TIMEOUTS = 1 & link = LK_UP & st[j].st = SS_FAR & (!st[j].arr | st[j].kept)
+    & Space2(0, Q_SNP)
   ==>
     anomaly := true;
     sstale[j][st[j].gen] := true;
@@ -1422,7 +1526,9 @@ ruleset j : StId do
       st[j].retry := true;
       Send(0, Q_SNP, (st[j].k = K_SNPS) ? L_SNPS : L_SNPU, j, st[j].gen, NoData());
     else
-      if filt = FE then
+      if Held(j) then
+        StResult(j, st[j].ksh, true, st[j].wd);
+      elsif filt = FE then
         StResult(j, false, true, PoisonData());
       else
         StResult(j, false, false, NoData());
@@ -1433,7 +1539,8 @@ ruleset j : StId do
 
   ruleset g : GenT do
     rule "snoop cancel resent"
-      TIMEOUTS = 1 & link = LK_UP & sstale[j][g] & Space(0, Q_SNP)
+      TIMEOUTS = 1 & RESEND = 1 & link = LK_UP & sstale[j][g] & Space(0, Q_SNP)
+      & !Queued(0, Q_SNP, L_SNPCANCEL, j, g)
     ==>
       Send(0, Q_SNP, L_SNPCANCEL, j, g, NoData());
     end;
@@ -1469,7 +1576,9 @@ rule "drain snoop tracker entry"
 ==>
   for j : StId do
     if st[j].st = SS_FAR then
-      if filt = FE then
+      if Held(j) then
+        StResult(j, st[j].ksh, true, st[j].wd);
+      elsif filt = FE then
         StResult(j, false, true, PoisonData());
       else
         StResult(j, false, false, NoData());
@@ -1587,6 +1696,9 @@ invariant "one inbound transaction per line"
   forall i1 : InId do forall i2 : InId do
     (i1 != i2 & InLive(i1)) -> !InLive(i2)
   end end;
+
+invariant "no poison where no data was lost"
+  !needless;
 
 ruleset s : SockId; c : CoreId do
   liveness "every request completes"
