@@ -141,7 +141,7 @@ mutants:
 
 # model runs as file or file:NAME=VALUE,...; each setting replaces the value of a constant
 MODEL_RUNS := dcb_messages dcb_messages:WBFABRIC=1,HOMECORES=1 \
-  dcb_messages:TIMEOUTS=1,NCORE=1,HOMECORES=1,NOUT=1,NIN=1,CLEANSNOOP=1,RESEND=0,REQEXPIRY=0 \
+  dcb_messages:TIMEOUTS=1,NCORE=1,HOMECORES=1,NOUT=1,NIN=1,CLEANSNOOP=1,REQEXPIRY=0 \
   dcb_pipeline
 
 model:

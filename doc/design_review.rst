@@ -235,8 +235,8 @@ that was stopped unfinished covers nothing yet.
        discarding dirty data. Quiesced is reported, and link enable accepted,
        only after the flush and the filter sweep have finished.
      - ``tb_linkdown`` (passes), ``case_linkdown_flush`` (known failure),
-       ``linkdown_busy`` (passes). Message model with link down stopped
-       unfinished.
+       ``linkdown_busy`` (passes). Message model with timeouts at reduced
+       size, where a second snoop expiry takes the link down (passes).
    * - R2-6
      - A local-home SnpUnique times out because the far answer was lost. The
        bridge answers SnpResp_I and drops the filter entry while a far core
@@ -248,7 +248,7 @@ that was stopped unfinished covers nothing yet.
        poisoned data for a line held E and SnpResp_I for a line held S, and
        the link is taken down so the far drain flushes its copies (R2-5).
      - ``case_snoop_unanswered`` (passes). Message model with
-       timeouts stopped unfinished.
+       timeouts at reduced size (passes).
    * - M1
      - Far core A holds a local line E and dirty, and far core B reads it
        shared. The home side snoops the far socket with SnpShared, A answers
@@ -840,7 +840,8 @@ A row marked open is in the known-issues list.
        SnpCancelAck, and one cancelled before its issue sends SnpResp_I, so
        the snooper meets an answer of the old generation and lets the resent
        snoop's answer stand.
-     - ``snoop_cancel_clean``
+     - ``snoop_cancel_clean``. Message model with timeouts at reduced size
+       (passes, and fails with the old answer)
    * - R4-5
      - A back-invalidation waits for a local-home snoop of its line and
        expires before its own snoop has left. Its timer restarts, the snoop

@@ -2430,7 +2430,7 @@ names a live blocker, and freedom from deadlock.
      - ``WBFABRIC`` set, one requesting core in socket 0, no link faults, no
        timeouts
      - 391,882
-     - 80 s, in ``make model`` at a load of about 60
+     - 27 to 80 s
      - 1.2 million rules fired. Every invariant holds, no deadlock, every
        request completes.
    * - messages
@@ -2453,13 +2453,21 @@ names a live blocker, and freedom from deadlock.
      - stopped unfinished, no error found up to then
    * - messages
      - ``TIMEOUTS`` and ``CLEANSNOOP`` set, one core in each socket, one
-       outbound and one far-request entry, no Cancel resend
+       outbound and one far-request entry, every entry expires, no Cancel
+       resend
      - over 14.5 million
      - over 5 min
      - stopped unfinished, no error found up to then. With 3 generations,
        over 10.9 million states in the same time.
    * - messages
-     - as above, and no expiry of outbound entries or of far WriteData
+     - ``TIMEOUTS`` and ``CLEANSNOOP`` set, one core in each socket, one
+       outbound and one far-request entry, only snoop-tracker entries expire
+     - 205,324
+     - 10 s
+     - 680,000 rules fired. Every invariant holds, no deadlock, every
+       request completes.
+   * - messages
+     - as above, no SnpCancel resend
      - 88,324
      - 2 s
      - 288,000 rules fired. Every invariant holds, no deadlock, every
@@ -2467,12 +2475,13 @@ names a live blocker, and freedom from deadlock.
    * - messages
      - as above, with a SnpCancel of a far snoop that was never issued
        answered by the SnpCancelAck alone
-     - 22,337
-     - 1 s
-     - counterexample of review finding R4-4. A back-invalidation's snoop is
-       deferred behind the far core's own read and cancelled there, the
-       resent snoop finds the clean E copy and is answered SnpResp_I, and the
-       line is answered poisoned with no message lost.
+     - 1,890
+     - under 1 s
+     - counterexample of review finding R4-4. The far core's ReadUnique is
+       granted E, and a local-home SnpUnique is deferred behind its CompAck
+       and cancelled there. The resent snoop finds the clean E copy and is
+       answered SnpResp_I, and the line is answered poisoned with no message
+       lost.
    * - messages
      - drop, duplicate and poison faults
      - over 6.5 million
@@ -2506,13 +2515,12 @@ outbound entry and one far-request entry, so no two requests of one socket
 meet on the line while entries expire, and the far socket never holds the
 line shared in two cores. Only snoop-tracker entries expire
 (``REQEXPIRY`` 0), so Cancel, CancelAck and the take-down at the expiry of a
-WriteBack are written but not verified. A SnpCancel is never resent
-(``RESEND`` 0), which only a SnpCancel lost on the link needs, and the
+WriteBack are written but not verified. A resent SnpCancel waits until its
+previous copy has been received, so at most one copy is on the link. The
 variant has no link faults. Without them the answer of a first snoop always
 arrives ahead of the resent snoop's answer, so a late dataless answer that
 follows the resent answer, and the poisoned answer of a lost first answer,
-are not reached. A resent Cancel, when enabled, waits until the previous copy
-has been received.
+are not reached.
 
 The ``WBFABRIC`` variant of ``make model`` keeps core 1 of socket 0 idle in I.
 The home then never serves two local requesters of the line, and a far
