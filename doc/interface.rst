@@ -2463,7 +2463,7 @@ names a live blocker, and freedom from deadlock.
      - ``TIMEOUTS`` and ``CLEANSNOOP`` set, one core in each socket, one
        outbound and one far-request entry, only snoop-tracker entries expire
      - 205,324
-     - 10 s
+     - 5 to 10 s
      - 680,000 rules fired. Every invariant holds, no deadlock, every
        request completes.
    * - messages
@@ -2473,7 +2473,16 @@ names a live blocker, and freedom from deadlock.
      - 288,000 rules fired. Every invariant holds, no deadlock, every
        request completes.
    * - messages
-     - as above, with a SnpCancel of a far snoop that was never issued
+     - ``TIMEOUTS`` and ``CLEANSNOOP`` set, one requesting core in socket 0,
+       only snoop-tracker entries expire, no SnpCancel resend
+     - 4,867,760
+     - 229 s
+     - 20.4 million rules fired. Every invariant holds, no deadlock, every
+       request completes. Run by hand, because it is close to the limit of
+       ``make model``.
+   * - messages
+     - the run of ``make model`` with no SnpCancel resend, and a SnpCancel of
+       a far snoop that was never issued
        answered by the SnpCancelAck alone
      - 1,890
      - under 1 s
@@ -2515,9 +2524,11 @@ outbound entry and one far-request entry, so no two requests of one socket
 meet on the line while entries expire, and the far socket never holds the
 line shared in two cores. Only snoop-tracker entries expire
 (``REQEXPIRY`` 0), so Cancel, CancelAck and the take-down at the expiry of a
-WriteBack are written but not verified. A resent SnpCancel waits until its
-previous copy has been received, so at most one copy is on the link. The
-variant has no link faults. Without them the answer of a first snoop always
+WriteBack are written but not verified. The run by hand with two cores in
+socket 1 and two entries of each kind covers two far requests that meet
+under the same rules, without SnpCancel resend. A resent SnpCancel waits
+until its previous copy has been received, so at most one copy is on the
+link. Neither run has link faults. Without them the answer of a first snoop always
 arrives ahead of the resent snoop's answer, so a late dataless answer that
 follows the resent answer, and the poisoned answer of a lost first answer,
 are not reached.
