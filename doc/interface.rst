@@ -2423,7 +2423,7 @@ names a live blocker, and freedom from deadlock.
    * - messages
      - no link faults, no timeouts
      - 2,721,252
-     - 161 to 278 s
+     - 139 to 278 s
      - 11.1 million rules fired. Every invariant holds, no deadlock, every
        request completes.
    * - messages
