@@ -2515,7 +2515,7 @@ verified only at the reduced size.
 
 The message model leaves out a second line, credits and receive pools, Evict,
 the flit format and data check, victim pinning, the credit-wait timeout, link
-down on exhausted generations, and resets. It classifies a duplicate that
+down on exhausted generations, quiesce, and resets. It classifies a duplicate that
 arrives after its entry has freed as orphan, where `Generations`_ calls it a
 duplicate when the entry's last generation matches.
 
