@@ -341,7 +341,15 @@ fabric input and output and the registers have passed layout on it
   while a WriteBack waits in the fabric, which the model still checks without
   that variant. The pipeline model does not include the per-line waiter
   queues, the registered readies of the conflict unit, the filter's same-set
-  hold or this revision's pipeline registers.
+  hold or this revision's pipeline registers. The message model checks
+  snoop timeouts, SnpCancel and the link down they cause only in its cut-down
+  `TIMEOUTS` run (one core per socket, one outbound and one far-request
+  entry, only snoop-tracker entries expire, 205,324 states). Outbound Cancel
+  and CancelAck, WriteBack and far WriteData expiry, and link faults are
+  written in the model but not checked, because those runs do not finish in
+  five minutes. Quiesce is not modelled. `make model` needs Debian's `rumur`
+  package, which `.ci/run` does not install because CI does not run the
+  models.
 - WriteDataCancel reaches the bridge only from the heavy contention seeds
   (`race_heavy_s7`, `race_heavy_s11`, 7 to 11 cancels each), because the
   directed cases cannot hold a WriteBack in the fabric while a snoop takes its
