@@ -121,8 +121,10 @@ area script for every unit so that the figures compare with the full-size
 run, slow corner, `syn/units/constraint.sdc`). The first columns are the
 RTL of the first redesign round, the last ones this revision's RTL. The
 remote filter was synthesized on an earlier revision with the same filter
-RTL, and the units other than link receive, both trackers and containment on
-the previous revision, whose RTL of those units is the same. The outbound
+RTL, and the units other than both trackers and containment on the previous
+revision, whose RTL of those units is the same except link receive's. Link
+receive was not synthesized again after its classification change (one
+registered OR of the slot CRC results and a few gates before the burst cut). The outbound
 tracker was synthesized before its response register's clear on a taken
 answer (one more term on one flop's enable).
 
