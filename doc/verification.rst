@@ -660,10 +660,10 @@ revision gave the figures below.
      - measured
    * - RTL lines
      - 90%
-     - 97.4% (2,399 of 2,462)
+     - 97.5% (2,422 of 2,485)
    * - RTL branches
      - 90%
-     - 98.2% (1,652 of 1,682)
+     - 98.2% (1,667 of 1,698)
    * - cover points
      - all hit
      - 94 hit
@@ -736,8 +736,8 @@ testbench is built once for the tests and coverage, and ``make mutants``
 builds its own copy with the deliberate test bugs armed.
 
 A whole ``.ci/run`` of this revision, on a clean clone with an empty HOME
-and an otherwise idle 8-core machine, took 826 s (tests 824 s, mutants 500 s,
-formal 125 s). The unit testbenches and the register header check run while
+and an 8-core machine that also ran one unit layout and one unit synthesis,
+took 1,778 s (tests 1,773 s, mutants 1,401 s, formal 193 s). The unit testbenches and the register header check run while
 the instrumented testbench builds.
 
 Protocol models
