@@ -1231,9 +1231,12 @@ are picked one per cycle per tracker and scheduled as ErrResp, Cancel,
 resend or poisoned write. The expiry pick holds one candidate per group of 16
 entries and serves the groups round-robin rather than lowest first, because
 an entry allocated and expiring again at the shortest timeout could otherwise
-hold back an entry of a higher group without bound. The granted candidate is
-checked against its age state and the timer starts and stops of the cycle,
-and the expiry is then registered before it leaves containment. A start or
+hold back an entry of a higher group without bound. Within a group the next
+candidate is the first due entry above the last one picked, wrapping round,
+for the same reason. A due entry therefore waits for at most 15 others of its
+group, each behind at most one candidate of every other group. The granted
+candidate is checked against its age state and the timer starts and stops of
+the cycle, and the expiry is then registered before it leaves containment. A start or
 stop that arrives while an expiry waits in that register does not withdraw
 it, so the trackers check the entry themselves (see Trackers).
 

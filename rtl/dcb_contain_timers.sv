@@ -193,6 +193,8 @@ module dcb_contain_timers
   end
 
   // pick stage: one held candidate per group
+  // Each group picks the first due entry above its last pick, wrapping round,
+  // so an entry that keeps expiring cannot hold back a higher one in its group.
   logic [SPAN-1:0] due_span;
   logic [GROUPS-1:0] slot_valid_r;
   logic [GROUPS-1:0][SUB_W-1:0] slot_sub_r;
@@ -213,14 +215,21 @@ module dcb_contain_timers
     due_span[DEPTH-1:0] = due_r;
     for (int g = 0; g < GROUPS; g++) begin
       logic [GROUP-1:0] cand;
+      logic [GROUP-1:0] upper;
+      logic [SUB_W-1:0] first_any;
+      logic [SUB_W-1:0] first_upper;
       cand = due_span[g*GROUP+:GROUP];
       if (slot_valid_r[g]) cand[slot_sub_r[g]] = 1'b0;
+      for (int i = 0; i < GROUP; i++) upper[i] = cand[i] && (SUB_W'(i) > slot_sub_r[g]);
       slot_take[g] = grant[g] && advance;
       slot_load[g] = (cand != '0) && (!slot_valid_r[g] || slot_take[g]);
-      slot_pick[g] = '0;
+      first_any = '0;
+      first_upper = '0;
       for (int i = GROUP - 1; i >= 0; i--) begin
-        if (cand[i]) slot_pick[g] = SUB_W'(i);
+        if (cand[i]) first_any = SUB_W'(i);
+        if (upper[i]) first_upper = SUB_W'(i);
       end
+      slot_pick[g] = (upper != '0) ? first_upper : first_any;
     end
   end
 
@@ -236,8 +245,12 @@ module dcb_contain_timers
   end
 
   always_ff @(posedge i_clk) begin
-    for (int g = 0; g < GROUPS; g++) begin
-      if (slot_load[g]) slot_sub_r[g] <= slot_pick[g];
+    if (!i_rst_n) begin
+      slot_sub_r <= '0;
+    end else begin
+      for (int g = 0; g < GROUPS; g++) begin
+        if (slot_load[g]) slot_sub_r[g] <= slot_pick[g];
+      end
     end
   end
 
