@@ -1277,12 +1277,14 @@ the snoop-tracker stale marks are kept in the filter, so containment schedules
 Cancels for the outbound tracker only.
 
 The Cancel schedule mirrors the outbound stale masks. The first copy of each
-mark goes through a small queue, and the per-entry resend timer is stopped
-when a copy is handed to the tracker and restarted when link transmit reports
-it sent. A mark that finds the queue full starts the timer at once. A copy
-whose mark has cleared, or clears in the same cycle, is dropped before the
-handover, and a cleared mark that leaves others restarts the timer, because
-a copy withdrawn later never reports as sent. A second mask per entry holds
+mark goes through a four-entry queue, and the per-entry resend timer is
+stopped when a copy is handed to the tracker and restarted when link transmit
+reports it sent. A mark that finds the queue full starts the timer at once. A
+copy whose mark has cleared, or clears in the same cycle, is dropped before
+the handover, and a cleared mark that leaves others restarts the timer,
+because a copy withdrawn later never reports as sent. A queued copy is
+dropped once its mark clears even when the same generation is marked stale
+again before it reaches the head, because the new mark queues its own copy. A second mask per entry holds
 the generations with a copy queued or on its way. A bit is set at the push
 into the queue or when a resend starts, and cleared when link transmit reports
 the copy sent or the mark clears. An expiry that finds its entry's mask

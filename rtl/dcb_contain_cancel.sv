@@ -43,8 +43,6 @@ module dcb_contain_cancel
     gen_t gen;
   } cancel_t;
 
-  localparam int unsigned CANCEL_W = $bits(cancel_t);
-
   // Mirrored stale masks. A mark also clears when its request is withdrawn from the
   // send queue, which the tracker's own mask takes in the same cycle.
   gen_mask_t [DEPTH-1:0] stale_r;
@@ -169,29 +167,68 @@ module dcb_contain_cancel
   );
 
   // first cancel of each mark
+  // A queued copy whose mark clears is dropped at the head even when the same
+  // generation is marked again meanwhile, because the new mark queues its own copy
+  // and the pending bits cannot count two.
+  localparam int unsigned FRESH_PTR_W = (FRESH_DEPTH > 1) ? $clog2(FRESH_DEPTH) : 1;
+  localparam int unsigned FRESH_CNT_W = $clog2(FRESH_DEPTH + 1);
+
+  cancel_t [FRESH_DEPTH-1:0] fresh_r;
+  logic [FRESH_DEPTH-1:0] fresh_live_r;
+  logic [FRESH_PTR_W-1:0] fresh_wr_r;
+  logic [FRESH_PTR_W-1:0] fresh_rd_r;
+  logic [FRESH_CNT_W-1:0] fresh_count_r;
   logic fresh_full;
   logic fresh_pop;
   logic fresh_empty;
   cancel_t fresh_head;
-  logic [$clog2(FRESH_DEPTH+1)-1:0] fresh_count_unused;
+  logic fresh_head_live;
+  logic [FRESH_DEPTH-1:0] fresh_kill;
+
+  function automatic logic [FRESH_PTR_W-1:0] fresh_next(logic [FRESH_PTR_W-1:0] ptr);
+    if (32'(ptr) == FRESH_DEPTH - 1) return '0;
+    return ptr + 1'b1;
+  endfunction
+
+  assign fresh_full = 32'(fresh_count_r) == FRESH_DEPTH;
+  assign fresh_empty = fresh_count_r == '0;
+  assign fresh_head = fresh_r[fresh_rd_r];
+  assign fresh_head_live = fresh_live_r[fresh_rd_r];
 
   // a mark that finds the queue full is left to the resend timer
   assign fresh_push = i_stale_set_valid && (!fresh_full || fresh_pop);
 
-  dcb_fifo #(
-      .DEPTH(FRESH_DEPTH),
-      .WIDTH(CANCEL_W)
-  ) u_fresh (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_push     (fresh_push),
-      .i_push_data({i_stale_set_idx, i_stale_set_gen}),
-      .o_full     (fresh_full),
-      .i_pop      (fresh_pop),
-      .o_pop_data (fresh_head),
-      .o_empty    (fresh_empty),
-      .o_count    (fresh_count_unused)
-  );
+  always_comb begin
+    for (int q = 0; q < FRESH_DEPTH; q++) begin
+      fresh_kill[q] = (i_stale_clear_valid && (fresh_r[q].idx == i_stale_clear_idx)
+          && (fresh_r[q].gen == i_stale_clear_gen))
+          || (withdraw_valid && (fresh_r[q].idx == withdraw_idx)
+          && (fresh_r[q].gen == i_report.withdrawn.gen));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear_all) begin
+      fresh_wr_r <= '0;
+      fresh_rd_r <= '0;
+      fresh_count_r <= '0;
+      fresh_live_r <= '0;
+    end else begin
+      if (fresh_push) fresh_wr_r <= fresh_next(fresh_wr_r);
+      if (fresh_pop) fresh_rd_r <= fresh_next(fresh_rd_r);
+      fresh_count_r <= fresh_count_r + FRESH_CNT_W'(fresh_push) - FRESH_CNT_W'(fresh_pop);
+      for (int q = 0; q < FRESH_DEPTH; q++) begin
+        if (fresh_push && (fresh_wr_r == FRESH_PTR_W'(q))) fresh_live_r[q] <= 1'b1;
+        else if (fresh_kill[q] || (fresh_pop && (fresh_rd_r == FRESH_PTR_W'(q)))) begin
+          fresh_live_r[q] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fresh_push) fresh_r[fresh_wr_r] <= '{idx: i_stale_set_idx, gen: i_stale_set_gen};
+  end
 
   // Copies queued or on their way, per generation. An expiry that finds any copy of
   // its entry here is dropped, because the timer can have run out while a later copy
@@ -288,7 +325,7 @@ module dcb_contain_cancel
   assign seq_ready = seq_valid_r && (seq_mask_r != '0);
   assign out_idx = !fresh_empty ? fresh_head.idx : seq_idx_r;
   assign out_gen = !fresh_empty ? fresh_head.gen : seq_gen;
-  assign out_live = stale_r[out_idx][out_gen]
+  assign out_live = (fresh_empty || fresh_head_live) && stale_r[out_idx][out_gen]
       && !(i_stale_clear_valid && (i_stale_clear_idx == out_idx) && (i_stale_clear_gen == out_gen))
       && !(withdraw_valid && (withdraw_idx == out_idx) && (i_report.withdrawn.gen == out_gen));
   assign o_cancel_valid = !i_hold && (!fresh_empty || seq_ready) && out_live;
@@ -329,6 +366,20 @@ module dcb_contain_cancel
         |-> pending_r[sent_idx][i_report.cancel_sent.gen] || !stale_r[sent_idx][i_report.cancel_sent.gen];
   endproperty
 
+  // one queued first copy per generation
+  logic [FRESH_DEPTH-1:0] fresh_same;
+
+  always_comb begin
+    for (int q = 0; q < FRESH_DEPTH; q++) begin
+      fresh_same[q] = fresh_live_r[q] && (fresh_r[q].idx == i_stale_set_idx)
+          && (fresh_r[q].gen == i_stale_set_gen);
+    end
+  end
+
+  property p_fresh_single;
+    @(posedge i_clk) disable iff (!i_rst_n) fresh_push |-> fresh_same == '0;
+  endproperty
+
   a_set_once :
   assert property (p_set_once);
   a_clear_marked :
@@ -339,5 +390,7 @@ module dcb_contain_cancel
   assert property (p_pending_marked);
   a_sent_pending :
   assert property (p_sent_pending);
+  a_fresh_single :
+  assert property (p_fresh_single);
 
 endmodule
