@@ -1284,7 +1284,11 @@ copy whose mark has cleared, or clears in the same cycle, is dropped before
 the handover, and a cleared mark that leaves others restarts the timer,
 because a copy withdrawn later never reports as sent. A queued copy is
 dropped once its mark clears even when the same generation is marked stale
-again before it reaches the head, because the new mark queues its own copy. A second mask per entry holds
+again before it reaches the head, because the new mark queues its own copy.
+Link transmit's reports (withdrawn requests and Cancels sent) are registered
+on entry, one cycle after the tracker takes them, to keep the input port off
+the timer update. A copy handed over in that cycle for a withdrawn mark is
+dropped by the tracker's own mark check. A second mask per entry holds
 the generations with a copy queued or on its way. A bit is set at the push
 into the queue or when a resend starts, and cleared when link transmit reports
 the copy sent or the mark clears. An expiry that finds its entry's mask

@@ -43,8 +43,18 @@ module dcb_contain_cancel
     gen_t gen;
   } cancel_t;
 
+  // Reports from link transmit are registered here, a cycle after the tracker
+  // takes them. A copy handed over in that cycle for a withdrawn mark is dropped
+  // by the tracker, and a resend timer restarts a cycle after its copy left.
+  req_report_t report_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear_all) report_r <= '0;
+    else report_r <= i_report;
+  end
+
   // Mirrored stale masks. A mark also clears when its request is withdrawn from the
-  // send queue, which the tracker's own mask takes in the same cycle.
+  // send queue.
   gen_mask_t [DEPTH-1:0] stale_r;
   gen_mask_t [DEPTH-1:0] stale_nxt;
   logic [IDX_W-1:0] withdraw_idx;
@@ -52,34 +62,48 @@ module dcb_contain_cancel
   gen_mask_t clear_mask;
   gen_mask_t set_mask;
   gen_mask_t withdraw_mask;
+  gen_mask_t set_row;
+  gen_mask_t clear_row;
+  gen_mask_t withdraw_row;
   gen_mask_t set_after;
   gen_mask_t clear_after;
   gen_mask_t withdraw_after;
 
   // a withdrawal after a faulty early CancelAck finds its mark already clear
-  assign withdraw_idx = IDX_W'(i_report.withdrawn.tag);
-  assign withdraw_valid = i_report.withdrawn.valid
-      && stale_r[withdraw_idx][i_report.withdrawn.gen];
+  assign withdraw_idx = IDX_W'(report_r.withdrawn.tag);
+  assign withdraw_row = stale_r[withdraw_idx];
+  assign withdraw_valid = report_r.withdrawn.valid && withdraw_row[report_r.withdrawn.gen];
 
+  // Clearing a bit that is not set changes nothing, so the withdraw mask needs no
+  // lookup of the mark.
   always_comb begin
     clear_mask = '0;
     set_mask = '0;
     withdraw_mask = '0;
     if (i_stale_clear_valid) clear_mask[i_stale_clear_gen] = 1'b1;
     if (i_stale_set_valid) set_mask[i_stale_set_gen] = 1'b1;
-    if (withdraw_valid) withdraw_mask[i_report.withdrawn.gen] = 1'b1;
-    for (int e = 0; e < DEPTH; e++) begin
-      stale_nxt[e] = stale_r[e];
-      if (i_stale_clear_valid && (i_stale_clear_idx == IDX_W'(e))) begin
-        stale_nxt[e] = stale_nxt[e] & ~clear_mask;
-      end
-      if (withdraw_valid && (withdraw_idx == IDX_W'(e))) stale_nxt[e] = stale_nxt[e] & ~withdraw_mask;
-      if (i_stale_set_valid && (i_stale_set_idx == IDX_W'(e))) stale_nxt[e] = stale_nxt[e] | set_mask;
-    end
-    set_after = stale_nxt[i_stale_set_idx];
-    clear_after = stale_nxt[i_stale_clear_idx];
-    withdraw_after = stale_nxt[withdraw_idx];
+    if (report_r.withdrawn.valid) withdraw_mask[report_r.withdrawn.gen] = 1'b1;
   end
+
+  function automatic gen_mask_t row_next(gen_mask_t row, logic [IDX_W-1:0] idx);
+    gen_mask_t next;
+    next = row;
+    if (i_stale_clear_valid && (i_stale_clear_idx == idx)) next = next & ~clear_mask;
+    if (report_r.withdrawn.valid && (withdraw_idx == idx)) next = next & ~withdraw_mask;
+    if (i_stale_set_valid && (i_stale_set_idx == idx)) next = next | set_mask;
+    return next;
+  endfunction
+
+  always_comb begin
+    for (int e = 0; e < DEPTH; e++) stale_nxt[e] = row_next(stale_r[e], IDX_W'(e));
+  end
+
+  // rows after this cycle's changes, each from its own registered row
+  assign set_row = stale_r[i_stale_set_idx];
+  assign clear_row = stale_r[i_stale_clear_idx];
+  assign set_after = row_next(set_row, i_stale_set_idx);
+  assign clear_after = row_next(clear_row, i_stale_clear_idx);
+  assign withdraw_after = row_next(withdraw_row, withdraw_idx);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear_all) stale_r <= '0;
@@ -128,9 +152,9 @@ module dcb_contain_cancel
   assign restart_valid = {
     withdraw_valid && (withdraw_after != '0),
     i_stale_clear_valid && (clear_after != '0),
-    i_report.cancel_sent.valid
+    report_r.cancel_sent.valid
   };
-  assign restart_idx = {withdraw_idx, i_stale_clear_idx, IDX_W'(i_report.cancel_sent.tag)};
+  assign restart_idx = {withdraw_idx, i_stale_clear_idx, IDX_W'(report_r.cancel_sent.tag)};
 
   // a resend covers every generation still stale, so the timer's own is not needed
   /* verilator lint_off UNUSEDSIGNAL */
@@ -203,7 +227,7 @@ module dcb_contain_cancel
       fresh_kill[q] = (i_stale_clear_valid && (fresh_r[q].idx == i_stale_clear_idx)
           && (fresh_r[q].gen == i_stale_clear_gen))
           || (withdraw_valid && (fresh_r[q].idx == withdraw_idx)
-          && (fresh_r[q].gen == i_report.withdrawn.gen));
+          && (fresh_r[q].gen == report_r.withdrawn.gen));
     end
   end
 
@@ -240,7 +264,7 @@ module dcb_contain_cancel
   gen_mask_t sent_mask;
   logic resend_load;
 
-  assign sent_idx = IDX_W'(i_report.cancel_sent.tag);
+  assign sent_idx = IDX_W'(report_r.cancel_sent.tag);
   assign resend_load = resend_valid && resend_ready && !pending_any[resend_idx];
 
   always_comb begin
@@ -249,10 +273,10 @@ module dcb_contain_cancel
 
   always_comb begin
     sent_mask = '0;
-    if (i_report.cancel_sent.valid) sent_mask[i_report.cancel_sent.gen] = 1'b1;
+    if (report_r.cancel_sent.valid) sent_mask[report_r.cancel_sent.gen] = 1'b1;
     for (int e = 0; e < DEPTH; e++) begin
       pending_nxt[e] = pending_r[e];
-      if (i_report.cancel_sent.valid && (sent_idx == IDX_W'(e))) begin
+      if (report_r.cancel_sent.valid && (sent_idx == IDX_W'(e))) begin
         pending_nxt[e] = pending_nxt[e] & ~sent_mask;
       end
       if (fresh_push && (i_stale_set_idx == IDX_W'(e))) pending_nxt[e] = pending_nxt[e] | set_mask;
@@ -327,7 +351,7 @@ module dcb_contain_cancel
   assign out_gen = !fresh_empty ? fresh_head.gen : seq_gen;
   assign out_live = (fresh_empty || fresh_head_live) && stale_r[out_idx][out_gen]
       && !(i_stale_clear_valid && (i_stale_clear_idx == out_idx) && (i_stale_clear_gen == out_gen))
-      && !(withdraw_valid && (withdraw_idx == out_idx) && (i_report.withdrawn.gen == out_gen));
+      && !(withdraw_valid && (withdraw_idx == out_idx) && (report_r.withdrawn.gen == out_gen));
   assign o_cancel_valid = !i_hold && (!fresh_empty || seq_ready) && out_live;
   assign o_cancel_idx = out_idx;
   assign o_cancel_gen = out_gen;
@@ -362,8 +386,8 @@ module dcb_contain_cancel
   endproperty
 
   property p_sent_pending;
-    @(posedge i_clk) disable iff (!i_rst_n) i_report.cancel_sent.valid
-        |-> pending_r[sent_idx][i_report.cancel_sent.gen] || !stale_r[sent_idx][i_report.cancel_sent.gen];
+    @(posedge i_clk) disable iff (!i_rst_n) report_r.cancel_sent.valid
+        |-> pending_r[sent_idx][report_r.cancel_sent.gen] || !stale_r[sent_idx][report_r.cancel_sent.gen];
   endproperty
 
   // one queued first copy per generation

@@ -129,9 +129,14 @@ module dcb_contain_timers
     end
   end
 
+  // A start, stop or restart of the candidate outranks its report in the age
+  // counters, so they take the report before the kill, which arrives late.
+  logic report_early;
+
   assign exp_free = !exp_valid_r || i_expire_ready;
   assign cand_live = cand_valid && due_r[cand_idx] && !cand_kill;
   assign report = cand_live && exp_free;
+  assign report_early = cand_valid && due_r[cand_idx] && exp_free;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) exp_valid_r <= 1'b0;
@@ -152,33 +157,53 @@ module dcb_contain_timers
   assign o_expire_gen   = exp_gen_r;
   assign o_expire_flag  = exp_flag_r;
 
-  // age counters
+  // timer state
+  logic [DEPTH-1:0] report_hit;
+  logic [DEPTH-1:0] count_up;
+
+  always_comb begin
+    for (int e = 0; e < DEPTH; e++) begin
+      report_hit[e] = report_early && (cand_idx == IDX_W'(e));
+      count_up[e] = i_tick && running_r[e] && !due_r[e];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       running_r <= '0;
       due_r <= '0;
-      age_r <= '0;
     end else begin
       for (int e = 0; e < DEPTH; e++) begin
         if (start_hit[e]) begin
           running_r[e] <= 1'b1;
           due_r[e] <= start_due;
-          age_r[e] <= start_age;
         end else if (stop_hit[e]) begin
           running_r[e] <= 1'b0;
           due_r[e] <= 1'b0;
         end else if (restart_hit[e]) begin
           running_r[e] <= 1'b1;
           due_r[e] <= 1'b0;
-          age_r[e] <= '0;
-        end else if (report && (cand_idx == IDX_W'(e))) begin
+        end else if (report_hit[e]) begin
           running_r[e] <= RESTART;
           due_r[e] <= 1'b0;
-          age_r[e] <= '0;
-        end else if (i_tick && running_r[e] && !due_r[e]) begin
-          age_r[e] <= age_r[e] + 1'b1;
+        end else if (count_up[e]) begin
           due_r[e] <= (age_r[e] >= last_age_r);
         end
+      end
+    end
+  end
+
+  // age counters
+  // A stop leaves the age as it is, because a stopped timer's age is never read
+  // and every start and restart loads it. This keeps the late stops off the ages.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      age_r <= '0;
+    end else begin
+      for (int e = 0; e < DEPTH; e++) begin
+        if (start_hit[e]) age_r[e] <= start_age;
+        else if (restart_hit[e] || report_hit[e]) age_r[e] <= '0;
+        else if (count_up[e]) age_r[e] <= age_r[e] + 1'b1;
       end
     end
   end
