@@ -1686,7 +1686,7 @@ of the entry that is still marked stale. An expiry of the timer while a Cancel
 of the entry is still queued to leave is ignored, and that Cancel restarts the
 timer when it leaves. No copy therefore leaves less than a timeout after the
 last copy of its generation. Resends of entries that are due at the same time
-are served in turn, so a resend waits behind at most TRACKER_DEPTH − 1
+are served in turn, so a resend waits behind at most ``TRACKER_DEPTH`` - 1
 resends of other entries. Once the CancelAck has cleared the mark, no
 further copy is sent and a copy still queued is withdrawn. The mark clears 6
 cycles after the CancelAck's header flit is received (``i_link_rx_valid``),
