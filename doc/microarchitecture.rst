@@ -1231,9 +1231,12 @@ are picked one per cycle per tracker and scheduled as ErrResp, Cancel,
 resend or poisoned write. The expiry pick holds one candidate per group of 16
 entries and serves the groups round-robin rather than lowest first, because
 an entry allocated and expiring again at the shortest timeout could otherwise
-hold back an entry of a higher group without bound. The granted candidate is
-checked against its age state and the timer starts and stops of the cycle,
-and the expiry is then registered before it leaves containment. A start or
+hold back an entry of a higher group without bound. Within a group the next
+candidate is the first due entry above the last one picked, wrapping round,
+for the same reason. A due entry therefore waits for at most 15 others of its
+group, each behind at most one candidate of every other group. The granted
+candidate is checked against its age state and the timer starts and stops of
+the cycle, and the expiry is then registered before it leaves containment. A start or
 stop that arrives while an expiry waits in that register does not withdraw
 it, so the trackers check the entry themselves (see Trackers).
 
@@ -1274,12 +1277,18 @@ the snoop-tracker stale marks are kept in the filter, so containment schedules
 Cancels for the outbound tracker only.
 
 The Cancel schedule mirrors the outbound stale masks. The first copy of each
-mark goes through a small queue, and the per-entry resend timer is stopped
-when a copy is handed to the tracker and restarted when link transmit reports
-it sent. A mark that finds the queue full starts the timer at once. A copy
-whose mark has cleared, or clears in the same cycle, is dropped before the
-handover, and a cleared mark that leaves others restarts the timer, because
-a copy withdrawn later never reports as sent. A second mask per entry holds
+mark goes through a four-entry queue, and the per-entry resend timer is
+stopped when a copy is handed to the tracker and restarted when link transmit
+reports it sent. A mark that finds the queue full starts the timer at once. A
+copy whose mark has cleared, or clears in the same cycle, is dropped before
+the handover, and a cleared mark that leaves others restarts the timer,
+because a copy withdrawn later never reports as sent. A queued copy is
+dropped once its mark clears even when the same generation is marked stale
+again before it reaches the head, because the new mark queues its own copy.
+Link transmit's reports (withdrawn requests and Cancels sent) are registered
+on entry, one cycle after the tracker takes them, to keep the input port off
+the timer update. A copy handed over in that cycle for a withdrawn mark is
+dropped by the tracker's own mark check. A second mask per entry holds
 the generations with a copy queued or on its way. A bit is set at the push
 into the queue or when a resend starts, and cleared when link transmit reports
 the copy sent or the mark clears. An expiry that finds its entry's mask

@@ -43,10 +43,18 @@ module dcb_contain_cancel
     gen_t gen;
   } cancel_t;
 
-  localparam int unsigned CANCEL_W = $bits(cancel_t);
+  // Reports from link transmit are registered here, a cycle after the tracker
+  // takes them. A copy handed over in that cycle for a withdrawn mark is dropped
+  // by the tracker, and a resend timer restarts a cycle after its copy left.
+  req_report_t report_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear_all) report_r <= '0;
+    else report_r <= i_report;
+  end
 
   // Mirrored stale masks. A mark also clears when its request is withdrawn from the
-  // send queue, which the tracker's own mask takes in the same cycle.
+  // send queue.
   gen_mask_t [DEPTH-1:0] stale_r;
   gen_mask_t [DEPTH-1:0] stale_nxt;
   logic [IDX_W-1:0] withdraw_idx;
@@ -54,34 +62,48 @@ module dcb_contain_cancel
   gen_mask_t clear_mask;
   gen_mask_t set_mask;
   gen_mask_t withdraw_mask;
+  gen_mask_t set_row;
+  gen_mask_t clear_row;
+  gen_mask_t withdraw_row;
   gen_mask_t set_after;
   gen_mask_t clear_after;
   gen_mask_t withdraw_after;
 
   // a withdrawal after a faulty early CancelAck finds its mark already clear
-  assign withdraw_idx = IDX_W'(i_report.withdrawn.tag);
-  assign withdraw_valid = i_report.withdrawn.valid
-      && stale_r[withdraw_idx][i_report.withdrawn.gen];
+  assign withdraw_idx = IDX_W'(report_r.withdrawn.tag);
+  assign withdraw_row = stale_r[withdraw_idx];
+  assign withdraw_valid = report_r.withdrawn.valid && withdraw_row[report_r.withdrawn.gen];
 
+  // Clearing a bit that is not set changes nothing, so the withdraw mask needs no
+  // lookup of the mark.
   always_comb begin
     clear_mask = '0;
     set_mask = '0;
     withdraw_mask = '0;
     if (i_stale_clear_valid) clear_mask[i_stale_clear_gen] = 1'b1;
     if (i_stale_set_valid) set_mask[i_stale_set_gen] = 1'b1;
-    if (withdraw_valid) withdraw_mask[i_report.withdrawn.gen] = 1'b1;
-    for (int e = 0; e < DEPTH; e++) begin
-      stale_nxt[e] = stale_r[e];
-      if (i_stale_clear_valid && (i_stale_clear_idx == IDX_W'(e))) begin
-        stale_nxt[e] = stale_nxt[e] & ~clear_mask;
-      end
-      if (withdraw_valid && (withdraw_idx == IDX_W'(e))) stale_nxt[e] = stale_nxt[e] & ~withdraw_mask;
-      if (i_stale_set_valid && (i_stale_set_idx == IDX_W'(e))) stale_nxt[e] = stale_nxt[e] | set_mask;
-    end
-    set_after = stale_nxt[i_stale_set_idx];
-    clear_after = stale_nxt[i_stale_clear_idx];
-    withdraw_after = stale_nxt[withdraw_idx];
+    if (report_r.withdrawn.valid) withdraw_mask[report_r.withdrawn.gen] = 1'b1;
   end
+
+  function automatic gen_mask_t row_next(gen_mask_t row, logic [IDX_W-1:0] idx);
+    gen_mask_t next;
+    next = row;
+    if (i_stale_clear_valid && (i_stale_clear_idx == idx)) next = next & ~clear_mask;
+    if (report_r.withdrawn.valid && (withdraw_idx == idx)) next = next & ~withdraw_mask;
+    if (i_stale_set_valid && (i_stale_set_idx == idx)) next = next | set_mask;
+    return next;
+  endfunction
+
+  always_comb begin
+    for (int e = 0; e < DEPTH; e++) stale_nxt[e] = row_next(stale_r[e], IDX_W'(e));
+  end
+
+  // rows after this cycle's changes, each from its own registered row
+  assign set_row = stale_r[i_stale_set_idx];
+  assign clear_row = stale_r[i_stale_clear_idx];
+  assign set_after = row_next(set_row, i_stale_set_idx);
+  assign clear_after = row_next(clear_row, i_stale_clear_idx);
+  assign withdraw_after = row_next(withdraw_row, withdraw_idx);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear_all) stale_r <= '0;
@@ -130,9 +152,9 @@ module dcb_contain_cancel
   assign restart_valid = {
     withdraw_valid && (withdraw_after != '0),
     i_stale_clear_valid && (clear_after != '0),
-    i_report.cancel_sent.valid
+    report_r.cancel_sent.valid
   };
-  assign restart_idx = {withdraw_idx, i_stale_clear_idx, IDX_W'(i_report.cancel_sent.tag)};
+  assign restart_idx = {withdraw_idx, i_stale_clear_idx, IDX_W'(report_r.cancel_sent.tag)};
 
   // a resend covers every generation still stale, so the timer's own is not needed
   /* verilator lint_off UNUSEDSIGNAL */
@@ -169,29 +191,68 @@ module dcb_contain_cancel
   );
 
   // first cancel of each mark
+  // A queued copy whose mark clears is dropped at the head even when the same
+  // generation is marked again meanwhile, because the new mark queues its own copy
+  // and the pending bits cannot count two.
+  localparam int unsigned FRESH_PTR_W = (FRESH_DEPTH > 1) ? $clog2(FRESH_DEPTH) : 1;
+  localparam int unsigned FRESH_CNT_W = $clog2(FRESH_DEPTH + 1);
+
+  cancel_t [FRESH_DEPTH-1:0] fresh_r;
+  logic [FRESH_DEPTH-1:0] fresh_live_r;
+  logic [FRESH_PTR_W-1:0] fresh_wr_r;
+  logic [FRESH_PTR_W-1:0] fresh_rd_r;
+  logic [FRESH_CNT_W-1:0] fresh_count_r;
   logic fresh_full;
   logic fresh_pop;
   logic fresh_empty;
   cancel_t fresh_head;
-  logic [$clog2(FRESH_DEPTH+1)-1:0] fresh_count_unused;
+  logic fresh_head_live;
+  logic [FRESH_DEPTH-1:0] fresh_kill;
+
+  function automatic logic [FRESH_PTR_W-1:0] fresh_next(logic [FRESH_PTR_W-1:0] ptr);
+    if (32'(ptr) == FRESH_DEPTH - 1) return '0;
+    return ptr + 1'b1;
+  endfunction
+
+  assign fresh_full = 32'(fresh_count_r) == FRESH_DEPTH;
+  assign fresh_empty = fresh_count_r == '0;
+  assign fresh_head = fresh_r[fresh_rd_r];
+  assign fresh_head_live = fresh_live_r[fresh_rd_r];
 
   // a mark that finds the queue full is left to the resend timer
   assign fresh_push = i_stale_set_valid && (!fresh_full || fresh_pop);
 
-  dcb_fifo #(
-      .DEPTH(FRESH_DEPTH),
-      .WIDTH(CANCEL_W)
-  ) u_fresh (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_push     (fresh_push),
-      .i_push_data({i_stale_set_idx, i_stale_set_gen}),
-      .o_full     (fresh_full),
-      .i_pop      (fresh_pop),
-      .o_pop_data (fresh_head),
-      .o_empty    (fresh_empty),
-      .o_count    (fresh_count_unused)
-  );
+  always_comb begin
+    for (int q = 0; q < FRESH_DEPTH; q++) begin
+      fresh_kill[q] = (i_stale_clear_valid && (fresh_r[q].idx == i_stale_clear_idx)
+          && (fresh_r[q].gen == i_stale_clear_gen))
+          || (withdraw_valid && (fresh_r[q].idx == withdraw_idx)
+          && (fresh_r[q].gen == report_r.withdrawn.gen));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear_all) begin
+      fresh_wr_r <= '0;
+      fresh_rd_r <= '0;
+      fresh_count_r <= '0;
+      fresh_live_r <= '0;
+    end else begin
+      if (fresh_push) fresh_wr_r <= fresh_next(fresh_wr_r);
+      if (fresh_pop) fresh_rd_r <= fresh_next(fresh_rd_r);
+      fresh_count_r <= fresh_count_r + FRESH_CNT_W'(fresh_push) - FRESH_CNT_W'(fresh_pop);
+      for (int q = 0; q < FRESH_DEPTH; q++) begin
+        if (fresh_push && (fresh_wr_r == FRESH_PTR_W'(q))) fresh_live_r[q] <= 1'b1;
+        else if (fresh_kill[q] || (fresh_pop && (fresh_rd_r == FRESH_PTR_W'(q)))) begin
+          fresh_live_r[q] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fresh_push) fresh_r[fresh_wr_r] <= '{idx: i_stale_set_idx, gen: i_stale_set_gen};
+  end
 
   // Copies queued or on their way, per generation. An expiry that finds any copy of
   // its entry here is dropped, because the timer can have run out while a later copy
@@ -203,7 +264,7 @@ module dcb_contain_cancel
   gen_mask_t sent_mask;
   logic resend_load;
 
-  assign sent_idx = IDX_W'(i_report.cancel_sent.tag);
+  assign sent_idx = IDX_W'(report_r.cancel_sent.tag);
   assign resend_load = resend_valid && resend_ready && !pending_any[resend_idx];
 
   always_comb begin
@@ -212,10 +273,10 @@ module dcb_contain_cancel
 
   always_comb begin
     sent_mask = '0;
-    if (i_report.cancel_sent.valid) sent_mask[i_report.cancel_sent.gen] = 1'b1;
+    if (report_r.cancel_sent.valid) sent_mask[report_r.cancel_sent.gen] = 1'b1;
     for (int e = 0; e < DEPTH; e++) begin
       pending_nxt[e] = pending_r[e];
-      if (i_report.cancel_sent.valid && (sent_idx == IDX_W'(e))) begin
+      if (report_r.cancel_sent.valid && (sent_idx == IDX_W'(e))) begin
         pending_nxt[e] = pending_nxt[e] & ~sent_mask;
       end
       if (fresh_push && (i_stale_set_idx == IDX_W'(e))) pending_nxt[e] = pending_nxt[e] | set_mask;
@@ -288,9 +349,9 @@ module dcb_contain_cancel
   assign seq_ready = seq_valid_r && (seq_mask_r != '0);
   assign out_idx = !fresh_empty ? fresh_head.idx : seq_idx_r;
   assign out_gen = !fresh_empty ? fresh_head.gen : seq_gen;
-  assign out_live = stale_r[out_idx][out_gen]
+  assign out_live = (fresh_empty || fresh_head_live) && stale_r[out_idx][out_gen]
       && !(i_stale_clear_valid && (i_stale_clear_idx == out_idx) && (i_stale_clear_gen == out_gen))
-      && !(withdraw_valid && (withdraw_idx == out_idx) && (i_report.withdrawn.gen == out_gen));
+      && !(withdraw_valid && (withdraw_idx == out_idx) && (report_r.withdrawn.gen == out_gen));
   assign o_cancel_valid = !i_hold && (!fresh_empty || seq_ready) && out_live;
   assign o_cancel_idx = out_idx;
   assign o_cancel_gen = out_gen;
@@ -325,8 +386,22 @@ module dcb_contain_cancel
   endproperty
 
   property p_sent_pending;
-    @(posedge i_clk) disable iff (!i_rst_n) i_report.cancel_sent.valid
-        |-> pending_r[sent_idx][i_report.cancel_sent.gen] || !stale_r[sent_idx][i_report.cancel_sent.gen];
+    @(posedge i_clk) disable iff (!i_rst_n) report_r.cancel_sent.valid
+        |-> pending_r[sent_idx][report_r.cancel_sent.gen] || !stale_r[sent_idx][report_r.cancel_sent.gen];
+  endproperty
+
+  // one queued first copy per generation
+  logic [FRESH_DEPTH-1:0] fresh_same;
+
+  always_comb begin
+    for (int q = 0; q < FRESH_DEPTH; q++) begin
+      fresh_same[q] = fresh_live_r[q] && (fresh_r[q].idx == i_stale_set_idx)
+          && (fresh_r[q].gen == i_stale_set_gen);
+    end
+  end
+
+  property p_fresh_single;
+    @(posedge i_clk) disable iff (!i_rst_n) fresh_push |-> fresh_same == '0;
   endproperty
 
   a_set_once :
@@ -339,5 +414,7 @@ module dcb_contain_cancel
   assert property (p_pending_marked);
   a_sent_pending :
   assert property (p_sent_pending);
+  a_fresh_single :
+  assert property (p_fresh_single);
 
 endmodule

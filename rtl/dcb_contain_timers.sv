@@ -129,9 +129,14 @@ module dcb_contain_timers
     end
   end
 
+  // A start, stop or restart of the candidate outranks its report in the age
+  // counters, so they take the report before the kill, which arrives late.
+  logic report_early;
+
   assign exp_free = !exp_valid_r || i_expire_ready;
   assign cand_live = cand_valid && due_r[cand_idx] && !cand_kill;
   assign report = cand_live && exp_free;
+  assign report_early = cand_valid && due_r[cand_idx] && exp_free;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) exp_valid_r <= 1'b0;
@@ -152,33 +157,53 @@ module dcb_contain_timers
   assign o_expire_gen   = exp_gen_r;
   assign o_expire_flag  = exp_flag_r;
 
-  // age counters
+  // timer state
+  logic [DEPTH-1:0] report_hit;
+  logic [DEPTH-1:0] count_up;
+
+  always_comb begin
+    for (int e = 0; e < DEPTH; e++) begin
+      report_hit[e] = report_early && (cand_idx == IDX_W'(e));
+      count_up[e] = i_tick && running_r[e] && !due_r[e];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       running_r <= '0;
       due_r <= '0;
-      age_r <= '0;
     end else begin
       for (int e = 0; e < DEPTH; e++) begin
         if (start_hit[e]) begin
           running_r[e] <= 1'b1;
           due_r[e] <= start_due;
-          age_r[e] <= start_age;
         end else if (stop_hit[e]) begin
           running_r[e] <= 1'b0;
           due_r[e] <= 1'b0;
         end else if (restart_hit[e]) begin
           running_r[e] <= 1'b1;
           due_r[e] <= 1'b0;
-          age_r[e] <= '0;
-        end else if (report && (cand_idx == IDX_W'(e))) begin
+        end else if (report_hit[e]) begin
           running_r[e] <= RESTART;
           due_r[e] <= 1'b0;
-          age_r[e] <= '0;
-        end else if (i_tick && running_r[e] && !due_r[e]) begin
-          age_r[e] <= age_r[e] + 1'b1;
+        end else if (count_up[e]) begin
           due_r[e] <= (age_r[e] >= last_age_r);
         end
+      end
+    end
+  end
+
+  // age counters
+  // A stop leaves the age as it is, because a stopped timer's age is never read
+  // and every start and restart loads it. This keeps the late stops off the ages.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      age_r <= '0;
+    end else begin
+      for (int e = 0; e < DEPTH; e++) begin
+        if (start_hit[e]) age_r[e] <= start_age;
+        else if (restart_hit[e] || report_hit[e]) age_r[e] <= '0;
+        else if (count_up[e]) age_r[e] <= age_r[e] + 1'b1;
       end
     end
   end
@@ -193,6 +218,8 @@ module dcb_contain_timers
   end
 
   // pick stage: one held candidate per group
+  // Each group picks the first due entry above its last pick, wrapping round,
+  // so an entry that keeps expiring cannot hold back a higher one in its group.
   logic [SPAN-1:0] due_span;
   logic [GROUPS-1:0] slot_valid_r;
   logic [GROUPS-1:0][SUB_W-1:0] slot_sub_r;
@@ -213,14 +240,21 @@ module dcb_contain_timers
     due_span[DEPTH-1:0] = due_r;
     for (int g = 0; g < GROUPS; g++) begin
       logic [GROUP-1:0] cand;
+      logic [GROUP-1:0] upper;
+      logic [SUB_W-1:0] first_any;
+      logic [SUB_W-1:0] first_upper;
       cand = due_span[g*GROUP+:GROUP];
       if (slot_valid_r[g]) cand[slot_sub_r[g]] = 1'b0;
+      for (int i = 0; i < GROUP; i++) upper[i] = cand[i] && (SUB_W'(i) > slot_sub_r[g]);
       slot_take[g] = grant[g] && advance;
       slot_load[g] = (cand != '0) && (!slot_valid_r[g] || slot_take[g]);
-      slot_pick[g] = '0;
+      first_any = '0;
+      first_upper = '0;
       for (int i = GROUP - 1; i >= 0; i--) begin
-        if (cand[i]) slot_pick[g] = SUB_W'(i);
+        if (cand[i]) first_any = SUB_W'(i);
+        if (upper[i]) first_upper = SUB_W'(i);
       end
+      slot_pick[g] = (upper != '0) ? first_upper : first_any;
     end
   end
 
@@ -236,8 +270,12 @@ module dcb_contain_timers
   end
 
   always_ff @(posedge i_clk) begin
-    for (int g = 0; g < GROUPS; g++) begin
-      if (slot_load[g]) slot_sub_r[g] <= slot_pick[g];
+    if (!i_rst_n) begin
+      slot_sub_r <= '0;
+    end else begin
+      for (int g = 0; g < GROUPS; g++) begin
+        if (slot_load[g]) slot_sub_r[g] <= slot_pick[g];
+      end
     end
   end
 
