@@ -525,6 +525,64 @@ found a timeout record. The specification gives no such cycle for the
 judgement of a data flit, which is why the late rounds read their counts
 later.
 
+Quiesce, drain and reset tests
+------------------------------
+
+These tests take one bridge out of service while traffic crosses it and
+check what the specification states for the ports, the registers and every
+line's value afterwards.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - test
+     - scene
+     - checked
+   * - ``quiesce_port_window``
+     - Software sets ``CTRL.QUIESCE`` of bridge 0 while 24 reads of far lines
+       wait at its request port. While it is quiesced, six far ReadShared
+       reach it, its home snoops a line the far socket wrote, and the far
+       home snoops a line socket 0 wrote. Software then clears the quiesce.
+     - ``o_req_in_ready`` is low in every cycle from the third after the
+       access phase of the setting write to the second after the clearing
+       one, and high in the third, when the first waiting read is taken.
+       The reads taken before the port closed complete before
+       ``STATUS.QUIESCED`` reads 1, which raises ``IRQ_STATUS.QUIESCED``.
+       At least four of the six far reads keep their header-pool credits and
+       none reaches the home until the clear. Both snoops complete with the
+       written data while quiesced. Every read then completes with data and
+       every credit returns.
+   * - ``drain_relink_values``
+     - Each socket holds lines of the other written in E, clean in E and in
+       S, has written some back, and holds lines of its own home written.
+       Software clears ``CTRL.LINK_EN`` of bridge 0 while 16 reads cross the
+       link. After both drains the link is enabled again and every line is
+       read across it.
+     - Lines held E by the far socket are poisoned at their home with zero
+       data and are read poisoned. Every other line keeps its value at the
+       home and in the read, and only the reads in flight at the clear may
+       end poisoned. ``ERR_COUNT[15]`` counts no link down at bridge 0,
+       whose link enable fell first, and one at bridge 1, and both set
+       ``IRQ_STATUS.LINK_DOWN`` and ``IRQ_STATUS.QUIESCED``.
+   * - ``reset_first_cycle_ports``
+     - Each bridge in turn is reset alone after 2,000 cycles of random
+       traffic. A ReadShared of a far line, a home SnpUnique and an APB
+       write of ``IRQ_MASK`` are presented in the first cycle after the
+       reset.
+     - The four fabric inputs are ready in that cycle, and the APB write
+       completes in it without wait states and reads back. The request,
+       taken with ``CTRL.LINK_EN`` at 0, is answered ErrResp within 32
+       cycles and never sent, and the snoop is answered SnpResp_I within 32
+       cycles. Random traffic then completes after the relink.
+
+The specification answers a request taken while ``CTRL.LINK_EN`` is 0, and
+a snoop that misses the empty filter, at once without giving a cycle count,
+so these tests allow 32 cycles. The abandoned work of a reset bridge is
+dropped from the testbench's agents only once the reset is asserted, because
+a request that the bridge gives its home in the last cycle before the reset
+would otherwise leave the home waiting for its data.
+
 Mutants
 -------
 

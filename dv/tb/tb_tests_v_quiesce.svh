@@ -165,6 +165,7 @@ task automatic test_quiesce_port_window();
   check(ok, "port_window_far_setup: the far reads did not reach bridge 0 within 2000 cycles");
   cycles(300);
   held = far_header_credits_held() - held_base;
+  note($sformatf("port_window: %0d of %0d far reads hold their credits while quiesced", held, n_far));
   check(held >= n_far - 2 && held <= n_far, $sformatf(
         "port_window_far_credits: %0d of %0d far reads hold their header-pool credits at bridge 0 300 cycles after arriving while quiesced, expected %0d to %0d",
         held, n_far, n_far - 2, n_far));
@@ -450,9 +451,12 @@ task automatic test_reset_first_cycle_ports();
 
     // reset in mid-traffic, with the first-cycle transfers queued during it
     note($sformatf("reset_first_cycle: reset of bridge %0d in mid-traffic", victim));
+    // The bridge still transfers in the cycle before the reset, so its work is abandoned only
+    // once the reset is asserted. A request it gave the home in that cycle is dropped with it.
     @(negedge clk);
     sw_link_want[victim] = 0;
     rst_cnt[victim] = 10;
+    @(negedge clk);
     sock[victim].abandon_bridge();
     sock[victim].bp_in = 0;
     sock[victim].bp_out = 0;
@@ -465,7 +469,7 @@ task automatic test_reset_first_cycle_ports();
     apb_q_addr[victim].push_back(12'h054);
     apb_q_data[victim].push_back(32'h0000_000a);
     apb_q_write[victim].push_back(1'b1);
-    cycles(11);
+    cycles(10);
     for (int k = 0; k < 8 && apb_done[victim] == done_before; k++) @(negedge clk);
     sock[victim].home.snoop_all_pct = 0;
     wait_done(request, 200, "reset_first_request_done: request of the first cycle");
