@@ -516,6 +516,38 @@ failures gives the token of the first one that fails.
      - The scene of ``cancel_resend_spacing``.
      - Every generation still unanswered has a copy within the last 10
        timeouts before the answers pass again.
+   * - ``late_after_cancelack``
+     - A far read expires while the link holds every answer of the far
+       bridge (timeout 8 ticks of 64 cycles). The link then passes the
+       CancelAck and delivers the CompData 30 cycles after it, first while
+       the outbound entry is free and then once a new read holds the entry
+       under its next generation.
+     - Each read is answered ErrResp once within the answer bound, and one
+       Cancel is sent. Beside its timeout record, the late CompData is
+       logged as a duplicate response while the entry is free and as an
+       orphan response once the entry is reused. The read that reuses the
+       entry gets the value of its own line.
+   * - ``writeback_expiry``
+     - A local WriteBack of a far line that a local cache wrote, while the
+       far home answers its bridge only after three timeouts (timeout 8
+       ticks of 64 cycles).
+     - ErrResp within the answer bound, ``o_link_en`` of bridge 0 falls
+       after the expiry and within that bound, and no WriteData is sent.
+       Bridge 0 logs one timeout of class REQ with the WriteBack's tag and
+       generation, and bridge 1 logs one link down. After the relink the
+       far home holds the line poisoned with zero data, and a read of it
+       returns poison.
+   * - ``stale_cleared_link_down``
+     - The link loses every request and Cancel of bridge 0, and reads are
+       sent one at a time until one outbound entry has four stale
+       generations (timeout 8 ticks of 32 cycles, link delay 4). The link
+       then goes down and comes back, and a read stream follows.
+     - No stale generation is allocated. Every resend of the entry in the
+       next three timeouts carries all four stale generations, more than
+       (``TICK_COUNT`` - 1) times ``TICK_PERIOD`` cycles after the copy
+       before it. After the link down no Cancel is sent, and the entry's
+       next nine allocations take consecutive generations. Each bridge logs
+       one link down, and bridge 0 one timeout per read and nothing else.
 
 The list of known failures names the bound tests that fail on this
 revision, with the token of the first failing check. The ErrResp of a read
