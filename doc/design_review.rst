@@ -848,8 +848,11 @@ A row marked open is in the known-issues list.
        leaves shortly before the restarted timer ends, and the second expiry
        follows after a few cycles of far wait, taking the link down.
      - medium
-     - Open. The timer could restart when the snoop leaves.
-     - none
+     - The timer restarts again when the snoop is placed in the SNP send
+       queue, and the entry's allocation count advances, so an expiry of the
+       earlier run still on its way is dropped.
+     - ``snoop_timer_backinv_behind`` (passes, and without the restart the
+       four rounds in which the back-invalidation waits take the link down)
    * - R4-6
      - Timeouts said that the snoop-tracker timer stops at the decoded far
        answer, while Cancel kept it running for an entry that holds a

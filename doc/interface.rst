@@ -1585,10 +1585,12 @@ A message has left once link transmit has taken it from its send queue into
 a flit. An outbound entry or request that expires before its message has left
 is answered without sending it, and needs no Cancel. A request already in the
 REQ send queue is withdrawn there and never leaves. A snoop-tracker entry
-whose snoop has not left sends no SnpCancel on expiry. Its timer restarts and
-the expiry counts as the first, so a later expiry in the send queue or after
-the snoop has left is a second expiry, and one while the entry still waits on
-a lookup or on another entry restarts the timer again.
+whose snoop has not left sends no SnpCancel on expiry. Its timer restarts, and
+restarts again when the snoop is placed in the SNP send queue, so the far
+socket has a whole timeout, less any wait in that queue, to answer it. The
+expiry counts as the first, so a later expiry in the send queue or after the
+snoop has left is a second expiry, and one while the entry still waits on a
+lookup or on another entry restarts the timer again.
 
 Generations
 ~~~~~~~~~~~

@@ -1070,8 +1070,13 @@ with each timer start, containment keeps it in the timer's generation field
 and returns it with the expiry, and the tracker acts on an expiry only when
 the returned count equals the entry's. One bit would not do, because a start
 can wait several cycles in the start pick while the old timer is still due.
-A stale expiry could be taken only if its entry were allocated eight times
-before any of the new starts reached containment.
+A snoop that expired before it left restarts its timer when it is handed to
+the SNP send queue. The count advances then as well, so an expiry of the
+earlier run that is still on its way is dropped rather than taken as the
+second. Both the restart and the count step are decided from the registered
+table and the send pick, and nothing is added to the entry next state. A
+stale expiry could be taken only if an entry's count advanced eight times
+before any of its new starts reached containment.
 
 An entry is timed (``o_timed``) from its allocation until the far answer of
 its current generation has been decoded, and while its late bit is set. When
@@ -1081,6 +1086,20 @@ leaves from a register a cycle after an entry answers for its line on a final
 expiry, ends a late wait at a second expiry, or frees with every generation
 marked stale. An expiry that no entry acts on, such as one still on its way
 when the far answer arrived, therefore never takes the link down.
+
+An entry whose snoop has not left restarts its timer at every expiry and logs
+a timeout record each time, so its wait is bounded only by the entry it waits
+for. These waits cannot close a cycle. A local-home snoop waits for a far
+request that the home has answered, which needs only its data flit or its far
+WriteData, or for another local-home snoop of its line. Because the home
+serializes transactions per line, that other snoop has already answered the
+home and has only its filter update left. A back-invalidation waits for a far
+WriteBack that has passed its own lookup, which the filter never holds behind
+a back-invalidation, or behind a local-home snoop that has already been sent.
+A joined snoop waits for an entry that has passed its lookup and is never
+behind another snoop, since that snoop would be a second unanswered home snoop
+of the line. Every chain therefore ends at a sent snoop, a far WriteData or a
+credit wait, each with its own timer.
 
 Far answers take three cycles. A response or snoop data is registered on
 arrival, judged in the next cycle against the registered table, and the

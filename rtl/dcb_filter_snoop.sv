@@ -463,11 +463,26 @@ module dcb_filter_snoop
   // entry carries an older count and is dropped.
   gen_t [DEPTH-1:0] alloc_count_r;
 
+  // A snoop that expired before it left restarts its timer as it leaves, so the far socket
+  // gets a whole timeout. The count advances too, which drops an expiry of the older run
+  // that reaches the entry before the new start reaches containment.
+  logic             send_restart;
+  logic [DEPTH-1:0] send_restart_vec;
+
+  assign send_restart = tx_send && ent_r[send_idx].expired
+                        && (ent_r[send_idx].first_gen == gen_r[send_idx]);
+
+  always_comb begin
+    send_restart_vec = '0;
+    if (send_restart) send_restart_vec[send_idx] = 1'b1;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) alloc_count_r <= '0;
     else begin
       if (fsnp_fire) alloc_count_r[high_idx] <= alloc_count_r[high_idx] + 1'b1;
       if (new_valid_r) alloc_count_r[new_idx_r] <= alloc_count_r[new_idx_r] + 1'b1;
+      if (send_restart) alloc_count_r[send_idx] <= alloc_count_r[send_idx] + 1'b1;
     end
   end
 
@@ -703,7 +718,7 @@ module dcb_filter_snoop
     end else begin
       wake_r      <= freed_vec != '0;
       cfl_freed_r <= cfl_freed;
-      restart_r   <= restart;
+      restart_r   <= restart | send_restart_vec;
       lost_r      <= lost || (exhausted != '0);
     end
   end

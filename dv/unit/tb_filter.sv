@@ -324,6 +324,8 @@ module tb_filter;
     far_res_t r;
     longint unsigned snooped;
     longint start;
+    longint t_sent;
+    longint t_answer;
     int entry;
     int guard;
     bit answered;
@@ -399,11 +401,16 @@ module tb_filter;
     auto_proceed = 1;
     tx_hold = 1'b0;
 
-    // the far socket never answers, and the home must be answered within two timeouts
+    // the far socket never answers, and the home must be answered a whole timeout after the
+    // snoop left and within one timeout and 48 cycles of it
     answered = 0;
     answered_fillers = 0;
-    while (!answered && cycle - start < longint'(3 * PERIOD)) begin
+    t_sent = -1;
+    while (!answered && cycle - start < longint'(4 * PERIOD)) begin
       timer_step(entry, PERIOD);
+      if (t_sent < 0)
+        foreach (snp_q[i])
+          if (snp_q[i].opcode != LOP_SNP_CANCEL && longint'(snp_q[i].addr) == snooped) t_sent = cycle;
       if (!hold_conflict && answered_fillers < 2) begin
         foreach (snp_q[i]) begin
           if (longint'(snp_q[i].addr) == filler[answered_fillers]) begin
@@ -423,10 +430,12 @@ module tb_filter;
       end
       foreach (frsp_q[i]) if (kind == 0 && frsp_q[i].id == fab_id_t'(id)) answered = 1;
     end
+    t_answer = cycle;
     tick(20);
-    check(answered && cycle - start <= longint'(2 * PERIOD + 48) + 20, $sformatf(
-          "unsent_expiry_answer: %s answered %0d after %0d cycles, expiries %0d", what, answered,
-          cycle - start - 20, expiries));
+    check(answered && t_sent >= 0 && t_answer - t_sent >= longint'(PERIOD)
+          && t_answer - t_sent <= longint'(PERIOD + 48), $sformatf(
+          "unsent_expiry_answer: %s answered %0d %0d cycles after the snoop left (%0d after it was held), expiries %0d",
+          what, answered, t_answer - t_sent, t_answer - start, expiries));
     if (kind == 0) begin
       check(fdat_q.size() == 1 && fdat_q[0].opcode == DAT_SNP_DATA_I && fdat_q[0].poison == 2'b11
             && fdat_q[0].data == '0, {"unsent_expiry_poison: ", what});
