@@ -706,6 +706,7 @@ module tb_top #(
   `include "tb_tests_burst_snoop.svh"
   `include "tb_tests_v_quiesce.svh"
   `include "tb_tests_v_cancel.svh"
+  `include "tb_tests_snoop_timer.svh"
 
   initial begin
     string cases_dir;
