@@ -111,8 +111,8 @@ gl-cells: gl-netlist
 # its inlining pass counts every flop instance for every other, which made no
 # progress in a quarter of an hour over the 95,000 flops. The dataflow
 # optimization is turned off to keep the model's build short. Verilator
-# would join its 842 C++ files into one compile unit per build job (about
-# 150 MB each), and each compiler passed 4 GiB within two minutes, so the
+# would join its C++ files (about 820 files and 560 MB) into one compile unit
+# per build job, and each compiler passed 4 GiB within two minutes, so the
 # files are compiled one by one. Verilation and the C++ build are separate
 # steps, so that Verilator's 8 GiB are freed before the compilers start.
 gl-test: gl-netlist gl-cells
