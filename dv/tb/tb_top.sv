@@ -704,6 +704,7 @@ module tb_top #(
   `include "tb_tests_port.svh"
   `include "tb_tests_drain_cancel.svh"
   `include "tb_tests_burst_snoop.svh"
+  `include "tb_tests_v_burst.svh"
 
   initial begin
     string cases_dir;
