@@ -525,6 +525,51 @@ found a timeout record. The specification gives no such cycle for the
 judgement of a data flit, which is why the late rounds read their counts
 later.
 
+Burst fault tests
+-----------------
+
+The burst fault tests place one link fault in a burst of five lines. The
+link holds the lines of five far reads or five WriteBacks until every data
+flit has left the sending bridge, and then presents them under one header
+flit with the fault in place and an empty header flit after the last data
+flit. Each test runs one phase per fault and position. A line ahead of the
+fault must arrive with its own data, every later line poisoned with zero
+data, and the receiving bridge must log exactly the records that Flit
+classification gives, with their flit numbers, while the sending bridge
+logs none. Every request must be answered within the answer bound. After
+the last phase, eight clean reads cross the link each way, and every credit
+type must be back at its sender.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - test
+     - scene
+     - checked
+   * - ``burst_faults_read``
+     - CompData of socket 0's reads, from bridge 1 to bridge 0. Before each
+       data flit in turn: the flit flagged, a flagged interleaved header
+       flit, a header flit with a damaged control word that passes the
+       line's check when taken as data, a header flit with a damaged slot
+       CRC, a header flit with data count 1 and a Comp of tag 250, or the
+       data flit lost and the next flit flagged.
+     - The lines and records of each phase, the Comp of tag 250 logged as
+       an orphan response in the phase where it is decoded.
+   * - ``burst_faults_write``
+     - WriteData of socket 0's WriteBacks, from bridge 0 to bridge 1, with
+       the faults of ``burst_faults_read``.
+     - The lines as written at the home, and the records of each phase.
+   * - ``burst_faults_header``
+     - Reads and WriteBacks as above, with the fault in the announcing
+       header flit: a data count one above or one below the compact counts,
+       or the header flit lost and the first data flit flagged (timeout 16
+       ticks of 64 cycles).
+     - Every line dropped, so each read ends with ErrResp and each line is
+       written poisoned at its home. The count or flag records, the run of
+       unannounced data flits or the cut of the unfinished burst, and one
+       timeout record per line.
+
 Mutants
 -------
 
