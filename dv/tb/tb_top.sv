@@ -707,6 +707,7 @@ module tb_top #(
   `include "tb_tests_v_quiesce.svh"
   `include "tb_tests_v_cancel.svh"
   `include "tb_tests_snoop_timer.svh"
+  `include "tb_tests_v_burst.svh"
 
   initial begin
     string cases_dir;
