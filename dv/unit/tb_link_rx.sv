@@ -149,15 +149,23 @@ module tb_link_rx #(
     tx_state = hdr[63:0] ^ SEED;
   endfunction
 
-  function automatic bit [511:0] next_mask();
+  // mask of the flit that follows a given scrambler state
+  function automatic bit [511:0] mask_from(input longint unsigned state);
     bit [511:0] m;
     longint unsigned x;
-    x = tx_state;
+    x = state;
     for (int w = 0; w < 8; w++) begin
       x = xs(x);
       m[64*w+:64] = x;
     end
-    tx_state = x;
+    return m;
+  endfunction
+
+  // the last word of a mask is the scrambler state that follows it
+  function automatic bit [511:0] next_mask();
+    bit [511:0] m;
+    m = mask_from(tx_state);
+    tx_state = m[511:448];
     return m;
   endfunction
 
@@ -476,6 +484,16 @@ module tb_link_rx #(
     for (int i = 0; i < 4; i++) parsed_count[T_DAT] += slot_lines(s[i]);
   endfunction
 
+  // header flit followed by every line it announces, all delivered
+  function automatic int send_burst(input slots_t s);
+    int fn;
+    fn = send_hdr(s, no_opt(), 1'b0, 1'b1);
+    count_lines_parsed(s);
+    send_lines(s, fn, 1'b1);
+    credit_released(s);
+    return fn;
+  endfunction
+
   function automatic hopt_t no_opt();
     hopt_t o;
     o = '0;
@@ -652,6 +670,23 @@ module tb_link_rx #(
     repeat (n) @(posedge clk);
   endtask
 
+  // sender state and credits expected once the link comes up
+  function automatic void restart_counts();
+    tx_state = SEED;
+    next_fn  = 0;
+    rc_next  = 0;
+    for (int t = 0; t < 5; t++) begin
+      sent_count[t] = 0;
+      parsed_count[t] = 0;
+      ret_total[t] = 0;
+    end
+    ret_exp[T_REQ] = 8;
+    ret_exp[T_SNP] = 8;
+    ret_exp[T_RSP] = 8;
+    ret_exp[T_SHARED] = SHARED;
+    ret_exp[T_DAT] = DAT_DEPTH;
+  endfunction
+
   task automatic link_cycle();
     link_up = 1'b0;
     all_ready(100);
@@ -669,19 +704,7 @@ module tb_link_rx #(
     lost_total = 0;
     mark_exp.delete();
     mark_got.delete();
-    tx_state = SEED;
-    next_fn  = 0;
-    rc_next  = 0;
-    for (int t = 0; t < 5; t++) begin
-      sent_count[t] = 0;
-      parsed_count[t] = 0;
-      ret_total[t] = 0;
-    end
-    ret_exp[T_REQ] = 8;
-    ret_exp[T_SNP] = 8;
-    ret_exp[T_RSP] = 8;
-    ret_exp[T_SHARED] = SHARED;
-    ret_exp[T_DAT] = DAT_DEPTH;
+    restart_counts();
     @(posedge clk);
     #1;
     link_up = 1'b1;
@@ -775,6 +798,19 @@ module tb_link_rx #(
     end
   endfunction
 
+  // Five one-slot flits carry each type's running count once, which returns the credits of every
+  // message sent but never parsed.
+  function automatic void recover_lost_credits(input bit [4:0] op, input int first_tag);
+    slots_t s;
+    for (int i = 0; i < 4; i++) s[i] = empty_slot();
+    for (int n = 0; n < 5; n++) begin
+      s[0] = full_slot(op, 1'b0, 8'(first_tag + n), 3'd0);
+      void'(send_hdr(s, no_opt(), 1'b0, 1'b1));
+      credit_released(s);
+    end
+    for (int t = 0; t < 5; t++) ret_exp[t] += sent_count[t] - parsed_count[t];
+  endfunction
+
   localparam bit [4:0] OPS[14] = '{
       5'h01,
       5'h02,
@@ -820,7 +856,6 @@ module tb_link_rx #(
 
   task automatic t_compact_groups();
     slots_t s;
-    int fn;
     link_cycle();
     for (int n = 0; n < 12; n++) begin
       for (int i = 0; i < 4; i++) begin
@@ -829,10 +864,7 @@ module tb_link_rx #(
         else s[i] = empty_slot();
       end
       if (n % 3 == 1) s[3] = rand_full(200 + n);
-      fn = send_hdr(s, no_opt(), 1'b0, 1'b1);
-      count_lines_parsed(s);
-      send_lines(s, fn, 1'b1);
-      credit_released(s);
+      void'(send_burst(s));
     end
     end_test("compact groups with data flits");
   endtask
@@ -873,14 +905,13 @@ module tb_link_rx #(
 
   task automatic t_bypass_latency();
     slots_t s;
-    int fn;
     int start;
     link_cycle();
     s[0] = full_slot(5'h01, 1'b0, 8'd7, 3'd1);
     s[1] = empty_slot();
     s[2] = empty_slot();
     s[3] = empty_slot();
-    fn   = send_hdr(s, no_opt(), 1'b0, 1'b1);
+    void'(send_hdr(s, no_opt(), 1'b0, 1'b1));
     credit_released(s);
     @(posedge clk);
     start = last_send_cycle;
@@ -892,10 +923,7 @@ module tb_link_rx #(
     lat_hdr = cycle - start;
     wait_cycles(5);
     s[0] = grp_slot(3'd1, 1, 8'd9);
-    fn   = send_hdr(s, no_opt(), 1'b0, 1'b1);
-    count_lines_parsed(s);
-    send_lines(s, fn, 1'b1);
-    credit_released(s);
+    void'(send_burst(s));
     @(posedge clk);
     @(posedge clk);
     start = last_send_cycle;
@@ -1008,16 +1036,7 @@ module tb_link_rx #(
       for (int j = 0; j < 2; j++) send_data(s[0].ldata[j], 1'b0);
       expect_err(ERR_WRONG_BEAT_COUNT, fn + 1, 1'b0, 8'd0, 3'd0);
     end
-    // five plain flits carry each type's running count once
-    for (int n = 0; n < 5; n++) begin
-      s[0] = full_slot(5'h10, 1'b0, 8'(80 + n), 3'd0);
-      s[1] = empty_slot();
-      s[2] = empty_slot();
-      s[3] = empty_slot();
-      fn   = send_hdr(s, no_opt(), 1'b0, 1'b1);
-      credit_released(s);
-    end
-    for (int t = 0; t < 5; t++) ret_exp[t] += sent_count[t] - parsed_count[t];
+    recover_lost_credits(5'h10, 80);
     end_test("running-count recovery after dropped header flits");
   endtask
 
@@ -1053,10 +1072,7 @@ module tb_link_rx #(
     for (int j = 1; j < 3; j++) send_data(s[0].ldata[j], 1'b0);
     expect_err(ERR_WRONG_BEAT_COUNT, next_fn - 2, 1'b0, 8'd0, 3'd0);
     s[0] = grp_slot(3'd2, 2, 8'd30);
-    fn   = send_hdr(s, no_opt(), 1'b0, 1'b1);
-    count_lines_parsed(s);
-    send_lines(s, fn, 1'b1);
-    credit_released(s);
+    fn   = send_burst(s);
 
     // an empty header flit lost on the link, then eight bursts that all arrive intact
     h[0] = empty_slot();
@@ -1064,10 +1080,7 @@ module tb_link_rx #(
     lose_hdr(h);
     for (int n = 0; n < 8; n++) begin
       s[0] = grp_slot(3'(1 + n % 6), 1 + n % 3, 8'(40 + n * 4));
-      fn   = send_hdr(s, no_opt(), 1'b0, 1'b1);
-      count_lines_parsed(s);
-      send_lines(s, fn, 1'b1);
-      credit_released(s);
+      fn   = send_burst(s);
       wait_cycles(n * 7);
     end
 
@@ -1091,12 +1104,7 @@ module tb_link_rx #(
     credit_released(s);
 
     // the slot lost to its crc comes back through the running counts
-    for (int n = 0; n < 5; n++) begin
-      s[0] = full_slot(5'h14, 1'b0, 8'(100 + n), 3'd0);
-      fn   = send_hdr(s, no_opt(), 1'b0, 1'b1);
-      credit_released(s);
-    end
-    for (int t = 0; t < 5; t++) ret_exp[t] += sent_count[t] - parsed_count[t];
+    recover_lost_credits(5'h14, 100);
     end_test("bad slot crc inside a burst, lost header and data flits");
   endtask
 
@@ -1157,10 +1165,7 @@ module tb_link_rx #(
 
     // compact opcode 6 is WriteDataCancel, for the inbound tracker
     s[0] = grp_slot(3'd6, 2, 8'd54);
-    fn   = send_hdr(s, no_opt(), 1'b0, 1'b1);
-    count_lines_parsed(s);
-    credit_released(s);
-    send_lines(s, fn, 1'b1);
+    fn = send_burst(s);
 
     // bad group crc drops every group but the data flits are still consumed
     s[0] = grp_slot(3'd1, 2, 8'd60);
@@ -1277,15 +1282,7 @@ module tb_link_rx #(
     expect_err(ERR_WRONG_BEAT_COUNT, next_fn - 1, 1'b0, 8'd0, 3'd0);
 
     // lost messages come back through the running counts
-    for (int n = 0; n < 5; n++) begin
-      s[0] = full_slot(5'h14, 1'b0, 8'(140 + n), 3'd0);
-      s[1] = empty_slot();
-      s[2] = empty_slot();
-      s[3] = empty_slot();
-      fn   = send_hdr(s, no_opt(), 1'b0, 1'b1);
-      credit_released(s);
-    end
-    for (int t = 0; t < 5; t++) ret_exp[t] += sent_count[t] - parsed_count[t];
+    recover_lost_credits(5'h14, 140);
     end_test("error causes with their records");
   endtask
 
@@ -1301,6 +1298,18 @@ module tb_link_rx #(
         n++;
       end
     end
+  endfunction
+
+  // header flit that cuts short a burst of which the first lines arrived
+  function automatic int send_cutting_hdr(input slots_t s, input slots_t cut, input int cut_fn,
+                                          input int arrived);
+    int fn;
+    fn = send_hdr(s, no_opt(), 1'b0, 1'b1);
+    count_lines_parsed(s);
+    credit_released(s);
+    expect_err(ERR_WRONG_BEAT_COUNT, fn, 1'b0, 8'd0, 3'd0);
+    expect_cut_lines(cut, cut_fn, arrived);
+    return fn;
   endfunction
 
   function automatic void send_first_lines(input slots_t s, input int fn, input int count);
@@ -1342,28 +1351,16 @@ module tb_link_rx #(
     send_first_lines(a, fn_a, 2);
     for (int i = 1; i < 4; i++) b[i] = empty_slot();
     b[0] = grp_slot(3'd1, 5, 8'd20);
-    fn_b = send_hdr(b, no_opt(), 1'b0, 1'b1);
-    count_lines_parsed(b);
-    credit_released(b);
-    expect_err(ERR_WRONG_BEAT_COUNT, fn_b, 1'b0, 8'd0, 3'd0);
-    expect_cut_lines(a, fn_a, 2);
+    fn_b = send_cutting_hdr(b, a, fn_a, 2);
     send_first_lines(b, fn_b, 1);
 
     // cut again by a burst that is itself cut before any data arrives
     for (int i = 1; i < 4; i++) c[i] = empty_slot();
     c[0] = grp_slot(3'd5, 4, 8'd30);
     c[1] = grp_slot(3'd3, 3, 8'd40);
-    fn_c = send_hdr(c, no_opt(), 1'b0, 1'b1);
-    count_lines_parsed(c);
-    credit_released(c);
-    expect_err(ERR_WRONG_BEAT_COUNT, fn_c, 1'b0, 8'd0, 3'd0);
-    expect_cut_lines(b, fn_b, 1);
+    fn_c = send_cutting_hdr(c, b, fn_b, 1);
     b[0] = grp_slot(3'd2, 3, 8'd50);
-    fn_b = send_hdr(b, no_opt(), 1'b0, 1'b1);
-    count_lines_parsed(b);
-    credit_released(b);
-    expect_err(ERR_WRONG_BEAT_COUNT, fn_b, 1'b0, 8'd0, 3'd0);
-    expect_cut_lines(c, fn_c, 0);
+    fn_b = send_cutting_hdr(b, c, fn_c, 0);
     send_first_lines(b, fn_b, 2);
 
     // a flagged empty header flit cuts the third burst in a row
@@ -1373,10 +1370,7 @@ module tb_link_rx #(
     expect_cut_lines(b, fn_b, 2);
     c[0] = grp_slot(3'd4, 3, 8'd60);
     c[1] = empty_slot();
-    fn_c = send_hdr(c, no_opt(), 1'b0, 1'b1);
-    count_lines_parsed(c);
-    send_lines(c, fn_c, 1'b1);
-    credit_released(c);
+    fn_c = send_burst(c);
     end_test("bursts cut short one after another");
 
     // Six bursts of twenty lines, each cut by the next header flit. The first is
@@ -1397,18 +1391,6 @@ module tb_link_rx #(
       end_test("a burst cut short while five are held is dropped");
     end
   endtask
-
-  // mask of the flit that follows a given scrambler state
-  function automatic bit [511:0] mask_from(input longint unsigned state);
-    bit [511:0] m;
-    longint unsigned x;
-    x = state;
-    for (int w = 0; w < 8; w++) begin
-      x = xs(x);
-      m[64*w+:64] = x;
-    end
-    return m;
-  endfunction
 
   // a header flit built before the call, queued as send_hdr queues it
   function automatic int push_hdr(input bit [511:0] f);
@@ -1473,18 +1455,10 @@ module tb_link_rx #(
     expect_err(ERR_WRONG_BEAT_COUNT, next_fn - 2, 1'b0, 8'd0, 3'd0);
 
     s[0] = grp_slot(3'd2, 3, 8'd30);
-    fn   = send_hdr(s, no_opt(), 1'b0, 1'b1);
-    count_lines_parsed(s);
-    send_lines(s, fn, 1'b1);
-    credit_released(s);
+    fn   = send_burst(s);
 
     // the lost ReadShared comes back through the running counts
-    for (int n = 0; n < 5; n++) begin
-      s[0] = full_slot(5'h14, 1'b0, 8'(100 + n), 3'd0);
-      fn   = send_hdr(s, no_opt(), 1'b0, 1'b1);
-      credit_released(s);
-    end
-    for (int t = 0; t < 5; t++) ret_exp[t] += sent_count[t] - parsed_count[t];
+    recover_lost_credits(5'h14, 100);
     $display("tb_link_rx: damaged control word found after %0d slot addresses", tries);
     end_test("interleaved header flit with a damaged control word cuts the burst");
   endtask
@@ -1565,18 +1539,10 @@ module tb_link_rx #(
     mark_exp.push_back({s[0].ltag[1], s[0].lgen[1]});
 
     s[0] = grp_slot(3'd3, 3, 8'd80);
-    fn   = send_hdr(s, no_opt(), 1'b0, 1'b1);
-    count_lines_parsed(s);
-    send_lines(s, fn, 1'b1);
-    credit_released(s);
+    fn   = send_burst(s);
 
     // the lost ReadShared comes back through the running counts
-    for (int n = 0; n < 5; n++) begin
-      s[0] = full_slot(5'h14, 1'b0, 8'(110 + n), 3'd0);
-      fn   = send_hdr(s, no_opt(), 1'b0, 1'b1);
-      credit_released(s);
-    end
-    for (int t = 0; t < 5; t++) ret_exp[t] += sent_count[t] - parsed_count[t];
+    recover_lost_credits(5'h14, 110);
     $display("tb_link_rx: second line found after %0d data words", tries);
     end_test("lost data and header flits with the next flit flagged");
   endtask
@@ -1615,29 +1581,17 @@ module tb_link_rx #(
 
       // four lines, the second for the acked entry, cut after one arrives
       b[0] = grp_slot(DAT_OPS[k], 4, 8'd20);
-      fn_b = send_hdr(b, no_opt(), 1'b0, 1'b1);
-      count_lines_parsed(b);
-      credit_released(b);
-      expect_err(ERR_WRONG_BEAT_COUNT, fn_b, 1'b0, 8'd0, 3'd0);
-      expect_cut_lines(a, fn_a, 1);
+      fn_b = send_cutting_hdr(b, a, fn_a, 1);
       send_first_lines(b, fn_b, 1);
 
       // the ack and a one-line burst cut the second burst while the first still flushes
       c[0] = full_slot(ACK_OPS[k], 1'b0, 8'd21, 3'd0);
       c[1] = grp_slot(DAT_OPS[k], 1, 8'd30);
-      fn_c = send_hdr(c, no_opt(), 1'b0, 1'b1);
-      count_lines_parsed(c);
-      credit_released(c);
-      expect_err(ERR_WRONG_BEAT_COUNT, fn_c, 1'b0, 8'd0, 3'd0);
-      expect_cut_lines(b, fn_b, 1);
+      fn_c = send_cutting_hdr(c, b, fn_b, 1);
 
       // four newer lines arrive while both cut bursts are still owed
       d[0] = grp_slot(DAT_OPS[k], 4, 8'd40);
-      fn_d = send_hdr(d, no_opt(), 1'b0, 1'b1);
-      count_lines_parsed(d);
-      credit_released(d);
-      expect_err(ERR_WRONG_BEAT_COUNT, fn_d, 1'b0, 8'd0, 3'd0);
-      expect_cut_lines(c, fn_c, 0);
+      fn_d = send_cutting_hdr(d, c, fn_c, 0);
       send_lines(d, fn_d, 1'b1);
       end_test($sformatf("%s waits for the lines of a waiting cut burst", ACK_NAMES[k]));
     end
@@ -1698,15 +1652,7 @@ module tb_link_rx #(
       expect_err((s[i].kind == 2'(K_RSVD)) ? ERR_UNKNOWN_OPCODE : ERR_BAD_HEADER, fn, 1'b1,
                  s[i].tag, s[i].gen);
     end
-    for (int n = 0; n < 5; n++) begin
-      s[0] = full_slot(5'h14, 1'b0, 8'(200 + n), 3'd0);
-      s[1] = empty_slot();
-      s[2] = empty_slot();
-      s[3] = empty_slot();
-      fn   = send_hdr(s, no_opt(), 1'b0, 1'b1);
-      credit_released(s);
-    end
-    for (int t = 0; t < 5; t++) ret_exp[t] += sent_count[t] - parsed_count[t];
+    recover_lost_credits(5'h14, 200);
     drain();
 
     // the records that were kept must each be expected
@@ -1737,7 +1683,6 @@ module tb_link_rx #(
   // random traffic with random consumer readiness
   task automatic t_backpressure();
     slots_t s;
-    int fn;
     link_cycle();
     for (int n = 0; n < 150; n++) begin
       for (int i = 0; i < 4; i++) begin
@@ -1752,10 +1697,7 @@ module tb_link_rx #(
       for (int i = 0; i < 4; i++) begin
         if (s[i].kind == 2'(K_FULL)) s[i].shared = 1'b1;
       end
-      fn = send_hdr(s, no_opt(), 1'b0, 1'b1);
-      count_lines_parsed(s);
-      send_lines(s, fn, 1'b1);
-      credit_released(s);
+      void'(send_burst(s));
       for (int i = 0; i < 7; i++) ready_pct[i] = 20 + $urandom % 80;
       while (send_q.size() > 4) @(posedge clk);
       while (q_req.size() + q_snp.size() + q_rsp_out.size() + q_rsp_snp.size() > HDR_WINDOW) begin
@@ -1817,19 +1759,7 @@ module tb_link_rx #(
     mark_exp.delete();
     mark_got.delete();
     err_got.delete();
-    tx_state = SEED;
-    next_fn  = 0;
-    rc_next  = 0;
-    for (int t = 0; t < 5; t++) begin
-      sent_count[t] = 0;
-      parsed_count[t] = 0;
-      ret_total[t] = 0;
-    end
-    ret_exp[T_REQ] = 8;
-    ret_exp[T_SNP] = 8;
-    ret_exp[T_RSP] = 8;
-    ret_exp[T_SHARED] = SHARED;
-    ret_exp[T_DAT] = DAT_DEPTH;
+    restart_counts();
     @(posedge clk);
     #1;
     rst_n = 1'b1;
@@ -1837,10 +1767,7 @@ module tb_link_rx #(
     s[1] = grp_slot(3'd4, 1, 8'd34);
     s[2] = empty_slot();
     s[3] = empty_slot();
-    fn = send_hdr(s, no_opt(), 1'b0, 1'b1);
-    count_lines_parsed(s);
-    send_lines(s, fn, 1'b1);
-    credit_released(s);
+    fn = send_burst(s);
     end_test("reset in mid-traffic, flit in the first cycle after");
   endtask
 
@@ -1885,7 +1812,6 @@ module tb_link_rx #(
     localparam bit [2:0] OUT_DOPS[2] = '{3'd1, 3'd2};
     localparam bit [2:0] SNP_DOPS[2] = '{3'd4, 3'd5};
     slots_t s;
-    int fn;
     int guard;
     int stalled_left;
     for (int c = 0; c < 7; c++) begin
@@ -1903,10 +1829,7 @@ module tb_link_rx #(
           s[2] = grp_slot(SNP_DOPS[(n/2)%2], 2, 8'(c * 32 + n * 4 + 64));
           s[3] = empty_slot();
         end
-        fn = send_hdr(s, no_opt(), 1'b0, 1'b1);
-        count_lines_parsed(s);
-        send_lines(s, fn, 1'b1);
-        credit_released(s);
+        void'(send_burst(s));
       end
       guard = 0;
       while (others_pending(
