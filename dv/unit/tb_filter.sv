@@ -684,6 +684,98 @@ module tb_filter;
     in_pin_way.delete();
   endtask
 
+  // ReadUnique, then a ReadShared that snoops the line held E
+  task automatic snoop_before_read(input int entry, input longint unsigned line,
+                                   output msg_hdr_t m, output bit ok);
+    far_read(1, entry, line, "read unique");
+    far_read(0, entry + 1, line, "read shared of a line held E");
+    wait_q_snp(m, ok);
+    check(ok && m.opcode == LOP_SNP_UNIQUE, "SnpUnique before the read");
+  endtask
+
+  // snoop before read that expires once and is sent again
+  task automatic expire_snoop_before_read(input int entry, input longint unsigned line,
+                                          output msg_hdr_t m, output msg_hdr_t resent,
+                                          output msg_hdr_t cancel);
+    bit ok;
+    far_read(1, entry, line, "read unique before late data");
+    far_read(0, entry + 1, line, "snoop before read for late data");
+    wait_q_snp(m, ok);
+    expire(int'(m.tag), started_count[int'(m.tag)]);
+    wait_q_snp(resent, ok);
+    wait_q_snp(cancel, ok);
+  endtask
+
+  // fill a set, then evict a line of it while the conflict stub answers no lookup
+  task automatic hold_back_invalidation(input bit unique_read, input int entry, input longint base,
+                                        input int evicting_tag, output longint victim);
+    string held = unique_read ? "E" : "S";
+    for (int i = 0; i < 16; i++)
+      far_read(unique_read, entry, base + longint'(i + 1) * FILTER_SETS, {"fill ", held});
+    tick(5);
+    auto_proceed = 0;
+    far_read(unique_read, entry + 1, base + longint'(evicting_tag) * FILTER_SETS,
+             {"evict a line held ", held});
+    tick(4);
+    check(cfl_q.size() == 1 && cfl_q[0].kind == CK_BACK_INVAL,
+          {"held-", held, " back-invalidation waits"});
+    victim = longint'(cfl_q[0].addr);
+  endtask
+
+  // second lookup proceeds past a held back-invalidation
+  function automatic void proceed_second_lookup();
+    if (cfl_q.size() == 2) begin
+      cfl_manual_res = '{entry: cfl_q[1].entry, outcome: CRES_PROCEED, join_entry: '0,
+                         keep_grant: 1'b0};
+      cfl_manual = 1;
+      cfl_q.delete(1);
+    end
+  endfunction
+
+  task automatic snoop_past_back_invalidation(input int id, input longint victim,
+                                              output msg_hdr_t m, output bit ok);
+    local_snoop(FSNP_UNIQUE, id, victim);
+    tick(4);
+    check(cfl_q.size() == 2, "local-home snoop takes its lookup behind the back-invalidation");
+    proceed_second_lookup();
+    wait_q_snp(m, ok);
+    check(ok && m.opcode == LOP_SNP_UNIQUE && longint'(m.addr) == victim,
+          "snoop of the held-E victim sent to the far socket");
+  endtask
+
+  // local-home snoop whose lookup joins a snoop before read
+  task automatic snoop_joins(input fab_snp_op_e op, input int id, input longint unsigned line,
+                             input msg_hdr_t joined);
+    local_snoop(op, id, line);
+    tick(4);
+    check(cfl_q.size() == 1, "local-home snoop takes its lookup");
+    if (cfl_q.size() > 0) begin
+      cfl_manual_res = '{entry: cfl_q[0].entry, outcome: CRES_JOIN,
+                         join_entry: snoop_idx_t'(joined.tag), keep_grant: 1'b0};
+      cfl_manual = 1;
+      void'(cfl_q.pop_front());
+    end
+  endtask
+
+  // home answers a held WriteBack with Comp
+  task automatic answer_held_write(input longint line);
+    foreach (freq_q[i]) begin
+      if (longint'(freq_q[i].addr) == line) begin
+        hrsp <= '{opcode: FRSP_COMP, id: freq_q[i].id, idx: '0};
+        hrsp_valid <= 1'b1;
+        freq_q.delete(i);
+        break;
+      end
+    end
+  endtask
+
+  task automatic start_sweep();
+    drain = 1'b1;
+    sweep_start = 1'b1;
+    tick();
+    sweep_start = 1'b0;
+  endtask
+
   initial begin
     far_res_t r;
     msg_hdr_t m;
@@ -824,10 +916,7 @@ module tb_filter;
     go_q.delete();
 
     line = 78;
-    far_read(1, 42, line, "read unique");
-    far_read(0, 43, line, "read shared of a line held E");
-    wait_q_snp(m, ok);
-    check(ok && m.opcode == LOP_SNP_UNIQUE, "SnpUnique before the read");
+    snoop_before_read(42, line, m, ok);
     if (ok) send_dat(DAT_SNP_DATA_I, m, {16{32'h1234_5678}});
     tick(20);
     check(fdat_q.size() == 1 && fdat_q[0].opcode == DAT_WRITE_DATA && fdat_q[0].id == 10'h155
@@ -971,13 +1060,8 @@ module tb_filter;
 
     // a local-home snoop joins a snoop before read that holds late data, while it writes
     probe = longint'(FILTER_SETS) * 7 + 214;
-    far_read(1, 54, probe, "read unique before late data");
-    far_read(0, 55, probe, "snoop before read for late data");
-    wait_q_snp(m, ok);
+    expire_snoop_before_read(54, probe, m, resent, cancel);
     entry = int'(m.tag);
-    expire(entry, started_count[entry]);
-    wait_q_snp(resent, ok);
-    wait_q_snp(cancel, ok);
     hold_addr = probe;
     hold_seen = 0;
     send_dat(DAT_SNP_DATA_I, m, {16{32'h5ca1_ab1e}});
@@ -1000,13 +1084,8 @@ module tb_filter;
 
     // a local-home snoop joins a late entry after its write, before the resent snoop's answer
     probe = longint'(FILTER_SETS) * 7 + 215;
-    far_read(1, 56, probe, "read unique before late data");
-    far_read(0, 57, probe, "snoop before read for late data");
-    wait_q_snp(m, ok);
+    expire_snoop_before_read(56, probe, m, resent, cancel);
     entry = int'(m.tag);
-    expire(entry, started_count[entry]);
-    wait_q_snp(resent, ok);
-    wait_q_snp(cancel, ok);
     send_dat(DAT_SNP_DATA_I, m, {16{32'h5ca1_ab1f}});
     send_rsp(LOP_SNP_CANCEL_ACK, cancel);
     tick(20);
@@ -1113,10 +1192,7 @@ module tb_filter;
 
     // a local-home snoop meets a snoop before read whose write is at the home
     line = longint'(FILTER_SETS) * 9 + 61;
-    far_read(1, 83, line, "read unique");
-    far_read(0, 84, line, "read shared of a line held E");
-    wait_q_snp(m, ok);
-    check(ok && m.opcode == LOP_SNP_UNIQUE, "SnpUnique before the read");
+    snoop_before_read(83, line, m, ok);
     hold_addr = line;
     hold_seen = 0;
     if (ok) send_dat(DAT_SNP_DATA_I, m, {16{32'hd00d_0002}});
@@ -1124,28 +1200,13 @@ module tb_filter;
     check(hold_seen, "far data goes to the home as a WriteBack");
     auto_proceed = 0;
     fdat_q.delete();
-    local_snoop(FSNP_SHARED, 107, line);
-    tick(4);
-    check(cfl_q.size() == 1, "local-home snoop takes its lookup");
-    if (cfl_q.size() > 0) begin
-      cfl_manual_res = '{entry: cfl_q[0].entry, outcome: CRES_JOIN, join_entry: snoop_idx_t'(m.tag),
-                         keep_grant: 1'b0};
-      cfl_manual = 1;
-      void'(cfl_q.pop_front());
-    end
+    snoop_joins(FSNP_SHARED, 107, line, m);
     tick(15);
     check(snp_q.size() == 0, "joined snoop sends nothing to the far socket");
     check(fdat_q.size() == 1 && fdat_q[0].opcode == DAT_SNP_DATA_I && fdat_q[0].id == 107
           && fdat_q[0].data == {16{32'hd00d_0002}}, "joined snoop answered with the far data");
     check(go_q.size() == 0, "read waits for the home to answer the write");
-    foreach (freq_q[i]) begin
-      if (longint'(freq_q[i].addr) == line) begin
-        hrsp <= '{opcode: FRSP_COMP, id: freq_q[i].id, idx: '0};
-        hrsp_valid <= 1'b1;
-        freq_q.delete(i);
-        break;
-      end
-    end
+    answer_held_write(line);
     hold_addr = -1;
     tick(10);
     check(go_q.size() == 1 && go_q[0] == 84 && go_cycle > fdat_cycle,
@@ -1156,21 +1217,10 @@ module tb_filter;
 
     // a local-home snoop joins in the cycle the snoop before read ends without data
     line = longint'(FILTER_SETS) * 9 + 62;
-    far_read(1, 85, line, "read unique");
-    far_read(0, 86, line, "read shared of a line held E");
-    wait_q_snp(m, ok);
-    check(ok && m.opcode == LOP_SNP_UNIQUE, "SnpUnique before the read");
+    snoop_before_read(85, line, m, ok);
     auto_proceed = 0;
     frsp_q.delete();
-    local_snoop(FSNP_UNIQUE, 108, line);
-    tick(4);
-    check(cfl_q.size() == 1, "local-home snoop takes its lookup");
-    if (cfl_q.size() > 0) begin
-      cfl_manual_res = '{entry: cfl_q[0].entry, outcome: CRES_JOIN, join_entry: snoop_idx_t'(m.tag),
-                         keep_grant: 1'b0};
-      cfl_manual = 1;
-      void'(cfl_q.pop_front());
-    end
+    snoop_joins(FSNP_UNIQUE, 108, line, m);
     @(posedge clk);
     #1;
     lrsp_valid = 1'b1;
@@ -1231,31 +1281,13 @@ module tb_filter;
     fdat_q.delete();
 
     // a local-home snoop meets a held-E victim whose back-invalidation waits on a far WriteBack
-    base = 130;
-    for (int i = 0; i < 16; i++) far_read(1, 76, base + longint'(i + 1) * FILTER_SETS, "fill E");
-    tick(5);
-    auto_proceed = 0;
-    far_read(1, 77, base + longint'(93) * FILTER_SETS, "evict a line held E");
-    tick(4);
-    check(cfl_q.size() == 1 && cfl_q[0].kind == CK_BACK_INVAL, "held-E back-invalidation waits");
-    victim = longint'(cfl_q[0].addr);
+    hold_back_invalidation(1, 76, 130, 93, victim);
     far_op(FOP_WRITE_CHECK, 78, victim);
     wait_res(r);
     check(r.outcome == FRES_HELD_E, "far WriteBack of the held-E victim taken");
     n = n_freq;
     fdat_q.delete();
-    local_snoop(FSNP_UNIQUE, 109, victim);
-    tick(4);
-    check(cfl_q.size() == 2, "local-home snoop takes its lookup behind the back-invalidation");
-    if (cfl_q.size() == 2) begin
-      cfl_manual_res = '{entry: cfl_q[1].entry, outcome: CRES_PROCEED, join_entry: '0,
-                         keep_grant: 1'b0};
-      cfl_manual = 1;
-      cfl_q.delete(1);
-    end
-    wait_q_snp(m, ok);
-    check(ok && m.opcode == LOP_SNP_UNIQUE && longint'(m.addr) == victim,
-          "snoop of the held-E victim sent to the far socket");
+    snoop_past_back_invalidation(109, victim, m, ok);
     if (ok) send_dat(DAT_SNP_DATA_I, m, {16{32'hfeed_0003}});
     tick(15);
     check(fdat_q.size() == 1 && fdat_q[0].opcode == DAT_SNP_DATA_I && fdat_q[0].id == 109
@@ -1270,27 +1302,9 @@ module tb_filter;
     check(n_freq == n && snp_q.size() == 0, "back-invalidation answered I writes nothing");
 
     // the back-invalidation passes its lookup while that snoop is still out, and waits for it
-    base = 132;
-    for (int i = 0; i < 16; i++) far_read(1, 82, base + longint'(i + 1) * FILTER_SETS, "fill E");
-    tick(5);
-    auto_proceed = 0;
-    far_read(1, 83, base + longint'(95) * FILTER_SETS, "evict a line held E");
-    tick(4);
-    check(cfl_q.size() == 1 && cfl_q[0].kind == CK_BACK_INVAL, "held-E back-invalidation waits");
-    victim = longint'(cfl_q[0].addr);
+    hold_back_invalidation(1, 82, 132, 95, victim);
     fdat_q.delete();
-    local_snoop(FSNP_UNIQUE, 111, victim);
-    tick(4);
-    check(cfl_q.size() == 2, "local-home snoop takes its lookup behind the back-invalidation");
-    if (cfl_q.size() == 2) begin
-      cfl_manual_res = '{entry: cfl_q[1].entry, outcome: CRES_PROCEED, join_entry: '0,
-                         keep_grant: 1'b0};
-      cfl_manual = 1;
-      cfl_q.delete(1);
-    end
-    wait_q_snp(m, ok);
-    check(ok && m.opcode == LOP_SNP_UNIQUE && longint'(m.addr) == victim,
-          "snoop of the held-E victim sent to the far socket");
+    snoop_past_back_invalidation(111, victim, m, ok);
     auto_proceed = 1;
     tick(30);
     check(cfl_q.size() == 0 && snp_q.size() == 0,
@@ -1308,14 +1322,7 @@ module tb_filter;
     check(snp_q.size() == 0, "one snoop of the line at a time");
 
     // far WriteBack of a victim held S while its back-invalidation waits is not taken
-    base = 131;
-    for (int i = 0; i < 16; i++) far_read(0, 79, base + longint'(i + 1) * FILTER_SETS, "fill S");
-    tick(5);
-    auto_proceed = 0;
-    far_read(0, 80, base + longint'(94) * FILTER_SETS, "evict a line held S");
-    tick(4);
-    check(cfl_q.size() == 1 && cfl_q[0].kind == CK_BACK_INVAL, "held-S back-invalidation waits");
-    victim = longint'(cfl_q[0].addr);
+    hold_back_invalidation(0, 79, 131, 94, victim);
     n = n_freq;
     far_op(FOP_WRITE_CHECK, 81, victim);
     wait_res(r);
@@ -1325,12 +1332,7 @@ module tb_filter;
     frsp_q.delete();
     local_snoop(FSNP_UNIQUE, 110, victim);
     tick(4);
-    if (cfl_q.size() == 2) begin
-      cfl_manual_res = '{entry: cfl_q[1].entry, outcome: CRES_PROCEED, join_entry: '0,
-                         keep_grant: 1'b0};
-      cfl_manual = 1;
-      cfl_q.delete(1);
-    end
+    proceed_second_lookup();
     tick(20);
     check(snp_q.size() == 0 && frsp_q.size() == 0, "snoop of a held-S victim waits");
     auto_proceed = 1;
@@ -1593,10 +1595,7 @@ module tb_filter;
           "model: line held E before the drain");
     hold_addr = line;
     hold_seen = 0;
-    drain = 1'b1;
-    sweep_start = 1'b1;
-    tick();
-    sweep_start = 1'b0;
+    start_sweep();
     start = int'(cycle);
     while (!hold_seen && int'(cycle) - start < 4 * FILTER_SETS) tick();
     check(hold_seen, "sweep issued the write of the held line");
@@ -1613,14 +1612,7 @@ module tb_filter;
       if (fdat_q[i].opcode == DAT_SNP_DATA_I && fdat_q[i].id == 120 && fdat_q[i].poison == 2'b11) n++;
     end
     check(n == 1, "snoop of a line the sweep is writing answered with poison");
-    foreach (freq_q[i]) begin
-      if (longint'(freq_q[i].addr) == line) begin
-        hrsp <= '{opcode: FRSP_COMP, id: freq_q[i].id, idx: '0};
-        hrsp_valid <= 1'b1;
-        freq_q.delete(i);
-        break;
-      end
-    end
+    answer_held_write(line);
     hold_addr = -1;
     tick();
     e_count--;
@@ -1714,10 +1706,7 @@ module tb_filter;
         x = longint'(FILTER_SETS) * 4 + longint'(FILTER_SETS - 1);
         hold_addr = x;
         hold_seen = 0;
-        drain = 1'b1;
-        sweep_start = 1'b1;
-        tick();
-        sweep_start = 1'b0;
+        start_sweep();
         tick(FILTER_SETS - 32 + d);
         local_snoop((d % 2) ? FSNP_SHARED : FSNP_UNIQUE, 100, x);
         accepted = cycle;
@@ -1738,14 +1727,7 @@ module tb_filter;
               "drain snoop %0d cycles into the sweep: poisoned SnpRespData_I %0d, dataless %0d",
               FILTER_SETS - 31 + d, poisoned, dataless));
         if (int'(answered - accepted) > worst) worst = int'(answered - accepted);
-        foreach (freq_q[i]) begin
-          if (longint'(freq_q[i].addr) == x) begin
-            hrsp <= '{opcode: FRSP_COMP, id: freq_q[i].id, idx: '0};
-            hrsp_valid <= 1'b1;
-            freq_q.delete(i);
-            break;
-          end
-        end
+        answer_held_write(x);
         hold_addr = -1;
         tick();
         while (!sweep_done) tick();
@@ -1779,10 +1761,7 @@ module tb_filter;
 
       // far requests take turns with the sweep, which still advances every other cycle
       res_q.delete();
-      drain = 1'b1;
-      sweep_start = 1'b1;
-      tick();
-      sweep_start = 1'b0;
+      start_sweep();
       tick(8);
       accepted = cycle;
       far_valid = 1'b1;
@@ -1825,10 +1804,7 @@ module tb_filter;
       tick(5);
       expire(entry, started_count[entry]);
       accepted = cycle;
-      drain = 1'b1;
-      sweep_start = 1'b1;
-      tick();
-      sweep_start = 1'b0;
+      start_sweep();
       answered = 0;
       for (int t = 0; t < 4 * FILTER_SETS && answered == 0; t++) begin
         foreach (fdat_q[i]) if (fdat_q[i].id == 110) answered = cycle;
