@@ -602,6 +602,16 @@ module tb_conflict;
     got_st[e] = 0;
   endtask
 
+  // a read moves to the CompAck table, and its outbound entry frees in the next cycle
+  task automatic move_to_ack_table(input int ack, input int e);
+    act_ack_alloc = ack;
+    act_ack_from  = e;
+    step();
+    act_out_free[e] = 1;
+    step();
+    steps(12);
+  endtask
+
   function automatic void want(input bit got, input outcome_e have, input outcome_e expect_outcome,
                                input string what);
     if (!got) fail($sformatf("%s: no result", what));
@@ -642,13 +652,7 @@ module tb_conflict;
     got_a[1] = 0;
     act_arrive[0] = 1;
     step();
-    // read moves to the CompAck table, then the outbound entry frees
-    act_ack_alloc = 5;
-    act_ack_from  = 0;
-    step();
-    act_out_free[0] = 1;
-    step();
-    steps(12);
+    move_to_ack_table(5, 0);
     want(got_a[1], last_a[1], OUTCOME_WAIT, "local request behind CompAck-table entry");
     got_a[1] = 0;
     act_ack_free = 5;
@@ -680,12 +684,7 @@ module tb_conflict;
     steps(2);
     want(got_in[6], last_in[6], OUTCOME_WAIT, "far snoop deferred by a response that arrived");
     got_in[6] = 0;
-    act_ack_alloc = 2;
-    act_ack_from = 0;
-    step();
-    act_out_free[0] = 1;
-    step();
-    steps(12);
+    move_to_ack_table(2, 0);
     want(got_in[6], last_in[6], OUTCOME_WAIT, "far snoop deferred by a CompAck-table entry");
     got_in[6] = 0;
     act_ack_free = 2;
@@ -792,12 +791,7 @@ module tb_conflict;
     act_arrive[2] = 1;
     step();
     new_out(3, LINE_Y);
-    act_ack_alloc = 0;
-    act_ack_from  = 2;
-    step();
-    act_out_free[2] = 1;
-    step();
-    steps(12);
+    move_to_ack_table(0, 2);
     want(got_a[3], last_a[3], OUTCOME_WAIT, "lookup in flight across the move");
     act_ack_free = 0;
     step();
