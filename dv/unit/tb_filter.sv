@@ -696,8 +696,7 @@ module tb_filter;
   // snoop before read that expires once and is sent again
   task automatic expire_snoop_before_read(input int entry, input longint unsigned line,
                                           output msg_hdr_t m, output msg_hdr_t resent,
-                                          output msg_hdr_t cancel);
-    bit ok;
+                                          output msg_hdr_t cancel, output bit ok);
     far_read(1, entry, line, "read unique before late data");
     far_read(0, entry + 1, line, "snoop before read for late data");
     wait_q_snp(m, ok);
@@ -745,13 +744,13 @@ module tb_filter;
 
   // local-home snoop whose lookup joins a snoop before read
   task automatic snoop_joins(input fab_snp_op_e op, input int id, input longint unsigned line,
-                             input msg_hdr_t joined);
+                             input snoop_idx_t joined);
     local_snoop(op, id, line);
     tick(4);
     check(cfl_q.size() == 1, "local-home snoop takes its lookup");
     if (cfl_q.size() > 0) begin
       cfl_manual_res = '{entry: cfl_q[0].entry, outcome: CRES_JOIN,
-                         join_entry: snoop_idx_t'(joined.tag), keep_grant: 1'b0};
+                         join_entry: joined, keep_grant: 1'b0};
       cfl_manual = 1;
       void'(cfl_q.pop_front());
     end
@@ -1060,7 +1059,7 @@ module tb_filter;
 
     // a local-home snoop joins a snoop before read that holds late data, while it writes
     probe = longint'(FILTER_SETS) * 7 + 214;
-    expire_snoop_before_read(54, probe, m, resent, cancel);
+    expire_snoop_before_read(54, probe, m, resent, cancel, ok);
     entry = int'(m.tag);
     hold_addr = probe;
     hold_seen = 0;
@@ -1084,7 +1083,7 @@ module tb_filter;
 
     // a local-home snoop joins a late entry after its write, before the resent snoop's answer
     probe = longint'(FILTER_SETS) * 7 + 215;
-    expire_snoop_before_read(56, probe, m, resent, cancel);
+    expire_snoop_before_read(56, probe, m, resent, cancel, ok);
     entry = int'(m.tag);
     send_dat(DAT_SNP_DATA_I, m, {16{32'h5ca1_ab1f}});
     send_rsp(LOP_SNP_CANCEL_ACK, cancel);
@@ -1200,7 +1199,7 @@ module tb_filter;
     check(hold_seen, "far data goes to the home as a WriteBack");
     auto_proceed = 0;
     fdat_q.delete();
-    snoop_joins(FSNP_SHARED, 107, line, m);
+    snoop_joins(FSNP_SHARED, 107, line, snoop_idx_t'(m.tag));
     tick(15);
     check(snp_q.size() == 0, "joined snoop sends nothing to the far socket");
     check(fdat_q.size() == 1 && fdat_q[0].opcode == DAT_SNP_DATA_I && fdat_q[0].id == 107
@@ -1220,7 +1219,7 @@ module tb_filter;
     snoop_before_read(85, line, m, ok);
     auto_proceed = 0;
     frsp_q.delete();
-    snoop_joins(FSNP_UNIQUE, 108, line, m);
+    snoop_joins(FSNP_UNIQUE, 108, line, snoop_idx_t'(m.tag));
     @(posedge clk);
     #1;
     lrsp_valid = 1'b1;
