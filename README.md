@@ -116,19 +116,23 @@ previous revision.
 | worst setup slack at 575 MHz, slow corner, after synthesis, default sizes | 0 ps or more | -2,630.5 ps, 1,095,852 cells (2.08E+05 µm²), on the RTL of the first redesign round (before the pipeline registers of this revision), ABC area script | `make synth` |
 | worst setup slack at 575 MHz, slow corner, reduced top (TRACKER_DEPTH 32, FILTER_SETS 256, PA_WIDTH 52), ABC area script | 0 ps or more | -2,835 ps, 808,725 cells, on an older revision | `make gl-sta` |
 | worst setup slack per unit at 575 MHz, slow corner, default sizes, unit SDC | 0 ps or more | see the unit table below | `make synth-units` |
-| gate-level reset from X in Icarus, reduced top | every control output known | known after 8 reset cycles, on the tree before the last merges | `make gl-x` |
+| gate-level reset from X in Icarus, reduced top | every control output known | known after 8 reset cycles, on the RTL before this revision's containment and snoop-tracker changes | `make gl-x` |
+| one top-level test on the synthesized netlist, reduced top | passes | `latency` passes (330 checks, 7 and 7 cycles), on the same RTL | `make gl-test` |
 
 Each unit synthesized alone at the default sizes (`make synth-units`, ABC
 area script for every unit so that the figures compare with the full-size
 run, slow corner, `syn/units/constraint.sdc`). The first columns are the
 RTL of the first redesign round, the last ones this revision's RTL. The
-remote filter was synthesized on an earlier revision with the same filter
-RTL, and the units other than both trackers and containment on the previous
-revision, whose RTL of those units is the same except link receive's. Link
-receive was not synthesized again after its classification change (one
-registered OR of the slot CRC results and a few gates before the burst cut). The outbound
-tracker was synthesized before its response register's clear on a taken
-answer (one more term on one flop's enable).
+remote filter was synthesized on an earlier revision, whose filter RTL
+differs only in this revision's timer restart for a snoop sent after an
+early expiry (a few gates from registered state into two registers). The
+units other than both trackers and containment were synthesized on an
+earlier revision whose RTL of those units is the same except link
+receive's, and link receive was not synthesized again after its
+classification change (one registered OR of the slot CRC results and a few
+gates before the burst cut). The outbound tracker was synthesized before its
+response register's clear on a taken answer (one more term on one flop's
+enable).
 
 | unit | cells before | slack before, ps | cells | slack, ps | register to register, ps | worst path |
 |---|---|---|---|---|---|---|
@@ -138,7 +142,7 @@ answer (one more term on one flop's enable).
 | outbound tracker | 88,642 | -758.5 | 109,213 | +98.4 | +268.6 | `i_expire_gen` into the answer unit's Comp register |
 | conflict unit | 250,971 | -957.2 | 270,392 | +65.7 | +496.4 | port B's registered result address to `o_b_res_outcome` |
 | link transmit | 76,352 | -924.5 | 92,637 | +108.1 | +182.2 | `i_dat_in_valid` into the data unit's last opcode |
-| containment | 81,488 | -607.3 | 100,087 | +58.8 | +275.9 | `i_out_cancel_ready` into the Cancel timers' ages |
+| containment | 81,488 | -607.3 | 85,495 | +139.1 | +409.0 | the Cancel schedule's report register to `o_out_cancel_valid` |
 | fabric input | 17,482 | -188.7 | 17,128 | +412.6 | +1,378.9 | `i_req_ready` to `o_req_ready` |
 | fabric output | 20,982 | +197.5 | 20,982 | +197.5 | +966.1 | `i_in_dat_valid` into the data hold registers |
 | registers | 7,092 | -125.3 | 7,061 | +140.4 | +1,242.4 | `i_apb_paddr` to `o_log_pop` |
@@ -159,10 +163,9 @@ answer (one more term on one flop's enable).
 
 Tests that fail stay in the suite. Each is listed with its reason in
 `dv/tests/known_failures.list`; they run in CI and do not fail it. This
-revision is not releasable: timing at 575 MHz is not met, only the
-fabric input and output and the registers have passed layout on it
-(below), the gate-level test has not run, and one test fails
-(`cancel_resend_starved`, below).
+revision is not releasable: timing at 575 MHz is not met, several units
+have no layout on it (below), and one test fails
+(`race_heavy_s62_far_faults`, below).
 
 - A reset of a bridge alone, without a drain first, loses the lines of its
   socket that the far socket holds E. They read back later with the home's
@@ -205,25 +208,21 @@ fabric input and output and the registers have passed layout on it
   44 repeated far tags are not among the records read, because the error log
   overflows between the testbench's reads and those records count only in
   `ERR_COUNT` and `OVERFLOW`.
-- Open finding of the design review (`doc/design_review.rst`, row R4-5). A
-  snoop that expired before it left can meet its second expiry after a short
-  far wait.
 - A flit lost or repeated on the link is safe only because the link
   controller flags the flit after a loss and never repeats one, as the
   specification's Ports section requires of the integrator. A header flit
   whose control word and every used slot are damaged on the link, with its
   sync intact or not, is still taken as a data flit inside a burst, and only
   the line's CRC-7 guards it.
-- `cancel_resend_starved` fails. With 34 stale generations on ten outbound
-  entries and every CancelAck lost, the Cancel resends serve entries 0 to 6
-  in turn and never resend those of entries 7 to 9. Their requesters are
-  answered within the timeout bound, and the marks clear at link down, but
-  the far bridge is not told to retire those transactions.
-- The Cancel schedule keeps one bit per generation for a copy queued or not
-  yet sent. If a generation's mark clears and the same generation is marked
-  stale again while its old first copy still waits in the send queue, two
-  copies of it are queued and the bit cannot tell them apart. This needs a
-  reallocation and a new timeout within one stall of the send queue.
+- A Cancel waiting in the outbound tracker's send registers whose mark
+  clears becomes live again if the same generation is marked stale before it
+  leaves, so two copies of it can leave. This needs about eight allocations
+  of one entry while link transmit's REQ queue stays full.
+- A far bridge that sends a late answer after its CancelAck, once the entry
+  has been allocated again under the same generation, has that answer taken
+  as the new request's. The generation check relies on the far bridge
+  sending the CancelAck after every message of the transaction, as Cancel
+  requires, and no test sends an answer out of that order.
 - `snoop_cancel_clean` and `snoop_cancel_clean_issued` pass on the RTL
   before the cancelled snoop's dataless result was sent, because the far
   bridge's in-order snoop input holds the SnpCancel behind the resent snoop
@@ -236,12 +235,26 @@ fabric input and output and the registers have passed layout on it
   `cancelled_read_snoop_expiry`). Up to five bursts cut short in a row are
   held for their poisoned delivery. The lines of a sixth are not delivered, and
   their requesters get ErrResp at the timeout, as the specification states.
-- A snoop-tracker entry in a wait cycle with other entries logs a timeout at
-  every period and is not taken down by its timer.
-- The snoop timers carry a 3-bit allocation count, and an expiry is taken
-  only when its count matches the entry's. The count could wrap if one entry
-  were allocated eight times before any of its new timer starts reached
-  containment, which is argued, not proved.
+- A snoop-tracker entry whose snoop has not left logs a timeout record at
+  every expiry while it waits on a lookup or on another entry, and its timer
+  restarts each time. The microarchitecture argues that these waits cannot
+  form a cycle, so each ends through the timer of the entry waited for, the
+  far WriteData timer, the credit timeout or the fabric rules. No assertion
+  checks it.
+- The snoop timers carry a 3-bit count, which advances at every allocation
+  and when a snoop that expired before it left is sent, and an expiry is
+  taken only when its count matches the entry's. The count could wrap if it
+  advanced eight times for one entry before any of its new timer starts
+  reached containment, which is argued, not proved.
+- `snoop_timer_backinv_behind` checks the link about 40 cycles after the
+  waiting snoop leaves, before its answer arrives, so a restarted timer that
+  ran out early after that point would not be caught.
+- The testbench's reset helpers drop a bridge's outstanding work from its
+  agents one cycle before the reset takes effect, while the bridge can still
+  transfer in that cycle. A far WriteBack given to the home in that cycle
+  leaves the home waiting for its data, which `reset_mid` and
+  `reset_first_access` can meet by chance. `reset_first_cycle_ports` drops
+  the work only after the reset edge.
 - The conflict unit registers the home's answered mark before the local-home
   snoop compare, so a snoop that reaches the compare in the cycle after the
   answer is treated as unanswered. The design review argues this safe
@@ -285,20 +298,17 @@ fabric input and output and the registers have passed layout on it
   the inbound tracker and the conflict unit need about 18 GB each, which
   this machine's 23 GiB did not leave beside other work. `make pnr-check` as
   a whole fails, because these units have no layout on this revision.
-- Gate level: on the tree before this revision's last merges (the link
-  receive ack hold, the inbound tracker's record drop and timing, the Cancel
-  answer mask and the drain's clear) `make gl-netlist` gives 901,283 cells in
-  14.5 minutes with a 2.4 GiB peak, and `make gl-x` passes (every control
-  output known after 8 reset cycles, 3 minutes, 9.1 GiB peak in Icarus).
-  `make gl-cells` passes for the 68 combinational cell types the netlist
-  uses. `make gl-test` has not run to the end. In a run that was stopped
-  in the C++ build, the verilation of the converted netlist with both
-  bridges took about 9 minutes and 8.4 GiB and wrote 842 C++ files
-  (598 MB). Verilator had joined them into four compile units, and each
-  compiler passed 4 GiB within two minutes, so the target now compiles the
-  files one by one. Three of them, compiled alone at -O0, took 15 to 20 s
-  and up to 0.75 GB each, so the whole build is expected to take over an
-  hour at two jobs.
+- Gate level, on the RTL before this revision's containment and
+  snoop-tracker changes: `make gl-netlist` gives 899,057 cells and 35 macros
+  in 35 minutes with a 2.1 GiB peak on a loaded machine, `make gl-x` passes
+  in 6 minutes with a 9.5 GiB peak in Icarus, and `make gl-cells` passes for
+  the 68 combinational cell types the netlist uses. `make gl-test` passes the
+  `latency` test in 37 minutes (verilation 13 minutes and 8.7 GiB, C++ build
+  24 minutes at two jobs, run 26 s), and its output matches the RTL at the
+  same sizes line for line. The gate-level model in Verilator starts from
+  zeros, so the start from X rests on `make gl-x` alone, and the property
+  checks are left out at gate level. The netlist conversion knows only the
+  one flop type synthesis maps to, and another type fails the build.
 - A CancelAck for a generation whose mark an earlier CancelAck cleared is
   dropped without a record, because a Cancel copy can cross its answer on
   the link. A CancelAck that arrives after its generation has been
