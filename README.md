@@ -281,22 +281,28 @@ have no layout on it (below), and one test fails
   under 40,000 cells. The minimum input delay is 32 ps (the fastest flop's
   clock-to-output at the fast corner), and the minimum output delay is now
   -34 ps (the largest hold time of the flop synthesis maps to, at the fast
-  corner). On this revision the fabric output and input pass layout at both corners
-  with no DRC violation and every net routed: `make pnr-fab_out` (18,083
-  cells, worst setup slack 360.7 ps at WC, worst hold slack 25.3 ps at BC,
-  0.7 hours) and `make pnr-fab_in` (15,256 cells, 527.6 ps at WC, 1.1 ps at
-  BC, 0.8 hours), on the previous revision whose fabric RTL is the same, and
-  `make pnr-regs` (4,443 cells, worst setup slack 99.7 ps at WC, worst hold
-  slack 27.2 ps at BC, 0.4 hours, 2.2 GB).
+  corner). On this revision containment and the outbound tracker pass
+  layout at both corners with no DRC violation and every net routed:
+  `make pnr-contain` (29,898 cells, worst setup slack 185.6 ps at WC, worst
+  hold slack 20.2 ps at BC, 1.2 hours, 9.6 GB) and `make pnr-out_tracker`
+  (43,279 cells, 120.6 ps at WC, 21.5 ps at BC, 2.9 hours beside other
+  work, 14.0 GB). A first layout of containment, on the RTL before its
+  Cancel schedule registered link transmit's reports, was stopped in
+  clock-tree repair at -149 ps, after -163.9 ps on 320 endpoints at
+  placement, all from `i_out_req_report` into the Cancel timers' ages. The
+  fabric output and input and the registers pass at both corners on earlier
+  revisions whose RTL of those units is the same: `make pnr-fab_out`
+  (18,083 cells, 360.7 ps at WC, 25.3 ps at BC, 0.7 hours), `make pnr-fab_in`
+  (15,256 cells, 527.6 ps at WC, 1.1 ps at BC, 0.8 hours) and `make pnr-regs`
+  (4,443 cells, 99.7 ps at WC, 27.2 ps at BC, 0.4 hours, 2.2 GB).
   A layout of link transmit was stopped in detailed routing at 70% with
   10,254 violations and 18 GB in use, when the machine ran out of memory
-  beside other jobs, so it has no result. This revision changes link
-  receive, both trackers and containment, which have not been laid out on
-  it. Their reduced sizes synthesize to 43,577 cells (outbound tracker),
-  68,277 (inbound tracker) and 30,036 (containment) (`make pnr-synth-<unit>`,
-  before the last outbound tracker fix), and the conflict unit to 66,227, so
-  the inbound tracker and the conflict unit need about 18 GB each, which
-  this machine's 23 GiB did not leave beside other work. `make pnr-check` as
+  beside other jobs, so it has no result. Link receive and the inbound
+  tracker, both changed in this revision, the conflict unit and the remote
+  filter have not been laid out on it. The inbound tracker synthesizes to
+  68,277 cells at its reduced size and the conflict unit to 66,227
+  (`make pnr-synth-<unit>`), so each needs about 18 GB and three hours or
+  more, which did not fit beside the two layouts above. `make pnr-check` as
   a whole fails, because these units have no layout on this revision.
 - Gate level, on the RTL before this revision's containment and
   snoop-tracker changes: `make gl-netlist` gives 899,057 cells and 35 macros
