@@ -795,10 +795,10 @@ revision gave the figures below.
      - measured
    * - RTL lines
      - 90%
-     - 97.5% (2,422 of 2,485)
+     - 97.7% (2,452 of 2,510)
    * - RTL branches
      - 90%
-     - 98.2% (1,667 of 1,698)
+     - 98.1% (1,693 of 1,726)
    * - cover points
      - all hit
      - 94 hit
@@ -871,8 +871,8 @@ testbench is built once for the tests and coverage, and ``make mutants``
 builds its own copy with the deliberate test bugs armed.
 
 A whole ``.ci/run`` of this revision, on a clean clone with an empty HOME
-and an 8-core machine that also ran one unit layout and one unit synthesis,
-took 1,778 s (tests 1,773 s, mutants 1,401 s, formal 193 s). The unit testbenches and the register header check run while
+and an 8-core machine that also ran one unit layout, took 1,791 s (tests
+1,786 s, mutants 1,051 s, formal 216 s). The unit testbenches and the register header check run while
 the instrumented testbench builds.
 
 Protocol models

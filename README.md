@@ -95,9 +95,12 @@ properties as concurrent assertions in Verilator). The test runner takes `TEST_L
 default, 1,200 in `.ci/run` because its tests run instrumented) and
 `TEST_JOBS` (tests run at once), and each unit simulation is cut off after
 `UNIT_LIMIT` seconds (600 by default). On an 8-core machine that was also
-running one unit layout and one unit synthesis, `.ci/run` took 1,778 s on a
-clean clone with an empty HOME (tests 1,773 s, mutants 1,401 s, formal
-193 s, side by side). On the same machine idle it took 826 s on the
+running one unit layout, `.ci/run` took 1,791 s on a clean clone with an
+empty HOME (tests 1,786 s, mutants 1,051 s, formal 216 s, side by side).
+That run failed only because `race_heavy_s62_far_faults` failed first on
+another check than its listed one (below). The list line was then changed,
+and the judgement and `make coverage-report` were run again on that run's
+results, not the whole `.ci/run`. On the same machine idle it took 826 s on the
 previous revision.
 
 ## Measured results
@@ -110,7 +113,7 @@ previous revision.
 | read data cycles, 128 reads outstanding, 100-cycle round trip, footprint within the far filter | at least 95% | 95.2% (20.0 lines per header flit, 128 reads outstanding) | `make test` (test `throughput`) |
 | read data cycles with the far filter full (every read costs a back-invalidation) | reported only | 41.7% (1.0 line per header flit, one back-invalidation per read) | `make test` (test `throughput_filter_full`) |
 | injected bad messages logged with the right cause | at least 99% | 225 of 225 (seed 1), 231 of 231 (seed 2), with the testbench link keeping the link's order | `make test` (tests `faults`, `faults_s2`) |
-| RTL line and branch coverage over the CI test list | at least 90% each | 97.5% of lines (2,422 of 2,485), 98.2% of branches (1,667 of 1,698) | `make test` then `make coverage-report` |
+| RTL line and branch coverage over the CI test list | at least 90% each | 97.7% of lines (2,452 of 2,510), 98.1% of branches (1,693 of 1,726) | `make test` then `make coverage-report` |
 | test plan cover points | every point hit | 94 of 94 hit | `make test` then `make coverage-report` |
 | mutant rows killed by the test named in their row | every row killed or proved equivalent, at most two waived | 27 of 30 killed, 1 proved equivalent (M34), 2 waived | `make mutants` |
 | worst setup slack at 575 MHz, slow corner, after synthesis, default sizes | 0 ps or more | -2,630.5 ps, 1,095,852 cells (2.08E+05 µm²), on the RTL of the first redesign round (before the pipeline registers of this revision), ABC area script | `make synth` |
@@ -201,13 +204,17 @@ have no layout on it (below), and one test fails
   expired while its answer was held by the test or waited behind the far
   home's load, and the record check expects the link-down record of the
   other bridge and the orphan record of far WriteData that arrives after its
-  entry expired. `race_heavy_s62_far_faults` still fails. Bridge 0 logs one
-  pool overrun that the fault matcher links to no injected fault (the
-  injected repeated far tags add requests that the far bridge's credits do
-  not cover, which is a likely cause the matcher does not count), and 9 of
-  44 repeated far tags are not among the records read, because the error log
-  overflows between the testbench's reads and those records count only in
-  `ERR_COUNT` and `OVERFLOW`.
+  entry expired. `race_heavy_s62_far_faults` still fails. On this revision it
+  fails first because bridge 1 takes the link down at cycle 20,432 with no
+  record read for it, while `ERR_COUNT` counts one credit-wait timeout. The
+  likely cause is a credit-wait timeout whose record was lost at the full
+  log in a storm of timeout records, which was not confirmed in a waveform.
+  A bridge also logs a pool overrun that the fault matcher links to no
+  injected fault (the injected repeated far tags add requests that the far
+  bridge's credits do not cover, which is a likely cause the matcher does
+  not count), and 6 of 45 injected faults are not among the records read,
+  because the error log overflows between the testbench's reads and those
+  records count only in `ERR_COUNT` and `OVERFLOW`.
 - A flit lost or repeated on the link is safe only because the link
   controller flags the flit after a loss and never repeats one, as the
   specification's Ports section requires of the integrator. A header flit
