@@ -225,6 +225,11 @@ have no layout on it (below), and one test fails
   clears becomes live again if the same generation is marked stale before it
   leaves, so two copies of it can leave. This needs about eight allocations
   of one entry while link transmit's REQ queue stays full.
+- The Cancel schedule takes link transmit's reports a cycle late, so a copy
+  reported as sent in the cycle after its entry's last mark cleared restarts
+  that entry's resend timer. The timer then expires once with nothing to
+  send, and containment's busy flag stays up for that timeout. This was
+  found by reading the RTL, and no test checks it.
 - A far bridge that sends a late answer after its CancelAck, once the entry
   has been allocated again under the same generation, has that answer taken
   as the new request's. The generation check relies on the far bridge
