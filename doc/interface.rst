@@ -1080,8 +1080,9 @@ passes the sync and control CRC tests by chance one time in 2\ :sup:`40`,
 and the sync test with a passing slot CRC about one time in 2\ :sup:`30`.
 While data is expected it then cuts the burst short unless it also passes
 the strict test, so the lines are poisoned and never silently corrupted. A
-header flit whose control word and every used slot are damaged is taken as
-data inside a burst and is guarded by the line's CRC-7 alone.
+header flit whose sync is damaged, or whose control word and every used slot
+are damaged, is taken as data inside a burst and is guarded by the line's
+CRC-7 alone.
 
 Within a header flit the slots are decoded in order 0 to 3, and that order is
 the arrival order of their messages.

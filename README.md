@@ -218,9 +218,9 @@ have no layout on it (below), and one test fails
 - A flit lost or repeated on the link is safe only because the link
   controller flags the flit after a loss and never repeats one, as the
   specification's Ports section requires of the integrator. A header flit
-  whose control word and every used slot are damaged on the link, with its
-  sync intact or not, is still taken as a data flit inside a burst, and only
-  the line's CRC-7 guards it.
+  whose sync is damaged, or whose control word and every used slot are
+  damaged, is taken as data inside a burst and is guarded by the line's
+  CRC-7 alone.
 - A Cancel waiting in the outbound tracker's send registers whose mark
   clears becomes live again if the same generation is marked stale before it
   leaves, so two copies of it can leave. This needs about eight allocations
