@@ -548,6 +548,28 @@ failures gives the token of the first one that fails.
        before it. After the link down no Cancel is sent, and the entry's
        next nine allocations take consecutive generations. Each bridge logs
        one link down, and bridge 0 one timeout per read and nothing else.
+   * - ``credit_timeout_full_log``
+     - The error log of bridge 0 is filled with bad control words and never
+       read, and the far bridge keeps its credit returns. Far reads take
+       every DAT credit of bridge 0, and one more far read leaves its
+       CompData waiting for a credit (timeout 200 ticks of 1 cycle). A local
+       ReadUnique of its line follows, so the home snoop waits for the far
+       read. A first round finds the take-down from the ports. In each later
+       round one excess REQ credit return reaches bridge 0 at an offset from
+       that take-down, 80 cycles ahead once and then at every offset from 14
+       cycles ahead to 3 cycles after. Every round starts from a relink.
+     - ``o_link_en`` of bridge 0 falls no sooner than a whole credit wait
+       and no later than the timeout plus the link delay plus 64 cycles
+       after the last ReadShared left the far bridge, and ``COUNT`` stays
+       32. ``ERR_COUNT[16]`` rises by 1 in the first round, and
+       ``ERR_COUNT[16]`` and ``ERR_COUNT[9]`` by 1 each in the round 80
+       cycles ahead. In the other rounds they rise by at most 1 each and
+       by at least 1 together, because link transmit can drop one of two
+       records found in one cycle while the log is full, and ``OVERFLOW``
+       rises by at least 2. A return presented once ``o_link_en`` has
+       fallen is only reported, because the specification does not say
+       whether the drain judges it. The ReadUnique and eight requests after
+       the relink are answered within the answer bound.
 
 The list of known failures names the bound tests that fail on this
 revision, with the token of the first failing check. The ErrResp of a read
