@@ -206,15 +206,16 @@ have no layout on it (below), and one test fails
   other bridge and the orphan record of far WriteData that arrives after its
   entry expired. `race_heavy_s62_far_faults` still fails. On this revision it
   fails first because bridge 1 takes the link down at cycle 20,432 with no
-  record read for it, while `ERR_COUNT` counts one credit-wait timeout. The
-  likely cause is a credit-wait timeout whose record was lost at the full
-  log in a storm of timeout records, which was not confirmed in a waveform.
-  A bridge also logs a pool overrun that the fault matcher links to no
-  injected fault (the injected repeated far tags add requests that the far
-  bridge's credits do not cover, which is a likely cause the matcher does
-  not count), and 6 of 45 injected faults are not among the records read,
-  because the error log overflows between the testbench's reads and those
-  records count only in `ERR_COUNT` and `OVERFLOW`.
+  record read for it. A probe of that run showed a credit-wait timeout of
+  the REQ queue, which is correct, because the testbench holds that bridge's
+  link output for 1,200 cycles with the link up. Its record reached the log
+  while the log was full and was lost there, so it counts only in
+  `ERR_COUNT` and `OVERFLOW`, and the check needs a record read for every
+  take-down. Of the 45 injected faults, 3 are missing because their records
+  were lost at the full log, and 3 repeated far tags were discarded without
+  a record by a drain while they waited in the inbound tracker's input queue,
+  as the drain requires. The check and the fault matcher do not yet allow
+  for either.
 - A flit lost or repeated on the link is safe only because the link
   controller flags the flit after a loss and never repeats one, as the
   specification's Ports section requires of the integrator. A header flit
