@@ -135,6 +135,7 @@ module dcb_filter_snoop_entry_next
   // events addressed to this entry
   logic fsnp_here;
   logic new_here;
+  logic alloc_now;
   logic res_here;
   logic update_here;
   logic res_join_here;
@@ -149,6 +150,7 @@ module dcb_filter_snoop_entry_next
 
   assign fsnp_here = i_fsnp_fire && (i_fsnp_idx == SELF);
   assign new_here = i_new_valid && (i_new_idx == SELF);
+  assign alloc_now = fsnp_here || new_here;
   assign res_here = i_res_valid && (i_res.entry == SELF) && (i_ent.state == ST_FLT_WAIT);
   assign update_here = i_res_valid && (i_res.entry == SELF) && (i_ent.state == ST_UPD_WAIT);
   assign res_join_here = (i_res_join_mode != JOIN_NONE) && (i_res.join_idx == SELF);
@@ -317,12 +319,15 @@ module dcb_filter_snoop_entry_next
     end
     if (i_lrsp_ack && lrsp_here) o_stale[i_lrsp_gen] = 1'b0;
 
-    // first snoop acknowledged with neither its data nor a kept answer: its answer was lost
-    if (i_lrsp_late && lrsp_here && i_ent.expired && (i_lrsp_gen == i_ent.first_gen)) begin
+    // First snoop acknowledged with neither its data nor a kept answer: its answer was lost.
+    // An answer of an earlier occupant taken in the cycle the entry is allocated again must
+    // not reach the new occupant.
+    if (i_lrsp_late && lrsp_here && !alloc_now && i_ent.expired
+        && (i_lrsp_gen == i_ent.first_gen)) begin
       o_ent.first_answered = 1'b1;
     end
-    if (i_lrsp_ack && lrsp_here && (i_lrsp_gen == i_ent.first_gen) && i_ent.expired && i_ent.held_e
-        && !i_ent.late && !i_ent.answered && !i_ent.first_answered) begin
+    if (i_lrsp_ack && lrsp_here && !alloc_now && (i_lrsp_gen == i_ent.first_gen) && i_ent.expired
+        && i_ent.held_e && !i_ent.late && !i_ent.answered && !i_ent.first_answered) begin
       o_ent.first_lost = 1'b1;
     end
 
