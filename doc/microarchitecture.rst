@@ -1210,7 +1210,9 @@ answer sets the first-lost bit, and that answer is then handled the same way.
 An entry that expires before its snoop has left sets its expired bit and asks
 for a timer start. It also sets its first generation to the current one,
 which is never stale, so neither the kept answer nor late data can match a
-stale generation of an earlier allocation.
+stale generation of an earlier allocation. A SnpCancelAck or late SnpResp
+applied in the cycle an entry is allocated again belongs to the previous
+allocation, so it sets neither the first-lost nor the first-answered bit.
 
 A local-home snoop answered with far SnpRespData answers the home from the
 data first and then updates the filter. The entry keeps its way pinned and

@@ -503,11 +503,20 @@ module dcb_filter_snoop_entry_next
       joined_now |-> !i_ent.has_joiner && !(res_join_here && cfl_join_here);
   endproperty
 
+  // an entry allocated again keeps nothing of its previous occupant's snoops
+  property p_alloc_clean;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      alloc_now |-> !o_ent.first_lost && !o_ent.first_answered && !o_ent.late && !o_ent.answered
+                    && !o_ent.expired;
+  endproperty
+
   a_pass_to_joiner :
   assert property (p_pass_to_joiner);
   a_one_link_pass :
   assert property (p_one_link_pass);
   a_join_once :
   assert property (p_join_once);
+  a_alloc_clean :
+  assert property (p_alloc_clean);
 
 endmodule

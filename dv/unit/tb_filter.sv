@@ -784,6 +784,59 @@ module tb_filter;
     sweep_start = 1'b0;
   endtask
 
+  // answers of an entry's earlier snoop applied in the cycle a local-home snoop takes the entry
+  int stale_at_alloc = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && (u_dut.u_snoop.lrsp_ack || u_dut.u_snoop.lrsp_late) && u_dut.u_snoop.fsnp_fire
+        && (u_dut.u_snoop.lrsp_idx == u_dut.u_snoop.high_idx)) begin
+      stale_at_alloc++;
+    end
+  end
+
+  // SnpUnique of a line held E that expires and is sent again, with the SnpCancel of the first
+  task automatic resent_snoop(input int id, input longint unsigned line, output int entry,
+                              output msg_hdr_t first, output msg_hdr_t resent,
+                              output msg_hdr_t cancel);
+    bit ok;
+    local_snoop(FSNP_UNIQUE, id, line);
+    wait_q_snp(first, ok);
+    entry = int'(first.tag);
+    expire(entry, started_count[entry]);
+    wait_q_snp(resent, ok);
+    wait_q_snp(cancel, ok);
+    check(ok && resent.tag == first.tag && resent.gen != first.gen
+          && cancel.opcode == LOP_SNP_CANCEL && cancel.gen == first.gen,
+          "snoop sent again and its first send cancelled");
+  endtask
+
+  // the entry has answered the home with the far data and is free again
+  task automatic entry_freed(input int entry, input int id, input logic [511:0] data,
+                             input longint unsigned line);
+    tick(20);
+    check(fdat_q.size() == 1 && fdat_q[0].opcode == DAT_SNP_DATA_I && fdat_q[0].id == fab_id_t'(id)
+          && fdat_q[0].data == data && fdat_q[0].poison == 0 && frsp_q.size() == 0
+          && u_dut.u_snoop.free_vec[entry], "far data answered and the entry freed");
+    fdat_q.delete();
+    err_q.delete();
+    model_ways[set_of(line)][model_find(line)].valid = 0;
+  endtask
+
+  // A stale answer is judged a cycle after it is taken and applied a cycle later, so the
+  // snoop offered a cycle after the answer is taken is allocated as the answer is applied.
+  task automatic stale_meets_allocation(input link_op_e op, input msg_hdr_t stale, input int id,
+                                        input longint unsigned line, input int entry,
+                                        output msg_hdr_t m);
+    bit ok;
+    stale_at_alloc = 0;
+    send_rsp(op, stale);
+    tick();
+    local_snoop(FSNP_SHARED, id, line);
+    wait_q_snp(m, ok);
+    check(ok && m.opcode == LOP_SNP_SHARED && int'(m.tag) == entry && stale_at_alloc == 1,
+          "stale answer applied as a local-home snoop takes the same entry");
+  endtask
+
   initial begin
     far_res_t r;
     msg_hdr_t m;
@@ -1042,6 +1095,56 @@ module tb_filter;
     fdat_q.delete();
     err_q.delete();
     model_ways[set_of(probe)][model_find(probe)].valid = 0;
+
+    // A SnpCancelAck of an entry's previous snoop, taken as a local-home snoop allocates the
+    // entry, leaves the new snoop's dataless answer unpoisoned. The previous snoop was freed
+    // after its kept answer and the first send's late data.
+    probe = longint'(FILTER_SETS) * 7 + 217;
+    reused_line = longint'(FILTER_SETS) * 7 + 218;
+    far_read(1, 65, probe, "read unique before an entry is reused");
+    far_read(1, 66, reused_line, "read unique for the snoop that reuses the entry");
+    resent_snoop(111, probe, entry, m, resent, cancel);
+    send_rsp(LOP_SNP_RESP_I, resent);
+    send_dat(DAT_SNP_DATA_I, m, {16{32'h1a7e_0001}});
+    entry_freed(entry, 111, {16{32'h1a7e_0001}}, probe);
+    stale_meets_allocation(LOP_SNP_CANCEL_ACK, cancel, 112, reused_line, entry, m);
+    send_rsp(LOP_SNP_RESP_I, m);
+    tick(15);
+    check(frsp_q.size() == 1 && frsp_q[0].opcode == FRSP_SNP_RESP_I && frsp_q[0].id == 112
+          && fdat_q.size() == 0, "reused entry's dataless answer passed on unpoisoned");
+    frsp_q.delete();
+    fdat_q.delete();
+    err_q.delete();
+    model_ways[set_of(reused_line)][model_find(reused_line)].valid = 0;
+
+    // A late SnpResp of an entry's previous snoop, taken as a local-home snoop allocates the
+    // entry, does not mark the new snoop's first send answered. A kept answer of the new snoop
+    // whose first send is then acknowledged without an answer still goes out poisoned.
+    probe = longint'(FILTER_SETS) * 7 + 219;
+    reused_line = longint'(FILTER_SETS) * 7 + 220;
+    far_read(1, 67, probe, "read unique before an entry is reused");
+    far_read(1, 68, reused_line, "read unique for the snoop that reuses the entry");
+    resent_snoop(113, probe, entry, m, resent, cancel);
+    send_dat(DAT_SNP_DATA_I, resent, {16{32'h1a7e_0002}});
+    entry_freed(entry, 113, {16{32'h1a7e_0002}}, probe);
+    stale_meets_allocation(LOP_SNP_RESP_I, m, 114, reused_line, entry, m);
+    send_rsp(LOP_SNP_CANCEL_ACK, cancel);
+    expire(entry, started_count[entry]);
+    wait_q_snp(resent, ok);
+    wait_q_snp(cancel, ok);
+    check(ok && resent.tag == m.tag && cancel.opcode == LOP_SNP_CANCEL && cancel.gen == m.gen,
+          "reused entry's snoop sent again and its first send cancelled");
+    send_rsp(LOP_SNP_RESP_I, resent);
+    tick(15);
+    check(frsp_q.size() == 0 && fdat_q.size() == 0, "reused entry's dataless answer kept");
+    send_rsp(LOP_SNP_CANCEL_ACK, cancel);
+    tick(15);
+    check(frsp_q.size() == 0 && fdat_q.size() == 1 && fdat_q[0].opcode == DAT_SNP_DATA_I
+          && fdat_q[0].id == 114 && fdat_q[0].poison == 2'b11 && fdat_q[0].data == '0,
+          "reused entry's kept answer acknowledged without data answers poisoned");
+    fdat_q.delete();
+    err_q.delete();
+    model_ways[set_of(reused_line)][model_find(reused_line)].valid = 0;
 
     // the timer stops at the far data, so an expiry while the write waits does nothing
     go_q.delete();
