@@ -1187,9 +1187,10 @@ result that names a free entry. The snoop then proceeds as the table of
 conflict outcomes states for what else it finds.
 
 An entry that takes the late SnpRespData of its first snoop sets a late bit and
-answers the home from that data. When its answer or write is done it returns
-to the sent state instead of freeing, and the answer of the resent snoop then
-frees it without being passed on. A local-home snoop can join the entry while
+answers the home from that data. A resent snoop still due to be sent when that
+data is applied is not sent, and the send pick skips it in that cycle. When
+its answer or write is done it returns to the sent state instead of freeing,
+and the answer of the resent snoop then frees it without being passed on. A local-home snoop can join the entry while
 the bit is set. During the write it is answered from the data as for any
 write, and once the entry is back in the sent state it is answered SnpResp_I,
 because the line is already at the home. Either answer holds the entry, in
@@ -1206,6 +1207,11 @@ the entry answers for the line as at a final expiry (poisoned SnpRespData_I or
 a poisoned WriteBack, and a joiner gets poisoned data), without taking the
 link down. A SnpCancelAck of that kind that arrives before the resent snoop's
 answer sets the first-lost bit, and that answer is then handled the same way.
+An expiry applied in the cycle of a far answer that ends the wait of the entry
+or of its joiner is ignored like a later one, because that answer was decoded a
+cycle before. This includes the SnpCancelAck that releases a kept answer, good
+or lost, while a kept answer or late data that leaves the entry waiting keeps
+its timer running, so an expiry in that cycle is a second expiry.
 
 An entry that expires before its snoop has left sets its expired bit and asks
 for a timer start. It also sets its first generation to the current one,

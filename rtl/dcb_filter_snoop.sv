@@ -497,8 +497,6 @@ module dcb_filter_snoop
   logic exp_gen_ok;
   gen_t exp_gen;
   assign exp_sent = ent_r[i_expire_idx].state == ST_SENT;
-  assign exp_answered = ((lrsp_take || lrsp_done) && (lrsp_idx == i_expire_idx))
-                        || ((ldat_take || ldat_done) && (ldat_idx == i_expire_idx));
   assign exp_valid    = i_expire_valid && (ent_r[i_expire_idx].state != ST_FREE) && !i_drain && !exp_answered
                         && (i_expire_count == alloc_count_r[i_expire_idx]);
   assign {exp_gen_ok, exp_gen} = gen_after(
@@ -599,7 +597,8 @@ module dcb_filter_snoop
       .o_cancel       (cancel_nxt),
       .o_restart      (restart),
       .o_lost         (lost),
-      .o_res_pin      (res_pin)
+      .o_res_pin      (res_pin),
+      .o_exp_answered (exp_answered)
   );
 
   always_ff @(posedge i_clk) begin

@@ -103,7 +103,8 @@ module dcb_filter_snoop_entry
     output logic         [DEPTH-1:0][NUM_GEN-1:0] o_cancel,
     output logic         [DEPTH-1:0]              o_restart,
     output logic                                  o_lost,
-    output logic                                  o_res_pin
+    output logic                                  o_res_pin,
+    output logic                                  o_exp_answered
 );
 
   // entries named by events, read from the registered table, of which only some fields are used
@@ -227,6 +228,26 @@ module dcb_filter_snoop_entry
   assign lrsp_go = (i_lrsp_take && !lrsp_wait) || kept_release;
   assign lrsp_result_shared = kept_release ? lrsp_ent.res_shared : i_lrsp_shared;
 
+  // late data of the first snoop whose resent snoop has left and is not yet answered
+  logic ldat_wait;
+
+  assign ldat_wait = i_ldat_late && (ldat_ent.state == ST_SENT) && !ldat_ent.answered;
+
+  // An expiry that meets a far answer ending the wait of the entry or of its joiner is
+  // dropped, because that answer was decoded a cycle earlier. A kept answer or late data that
+  // leaves the entry waiting does not stop its timer, and the expiry goes ahead.
+  logic lrsp_end;
+  logic ldat_end;
+
+  assign lrsp_end = lrsp_go || i_lrsp_done;
+  assign ldat_end = (i_ldat_take && !ldat_wait) || i_ldat_done;
+  assign o_exp_answered = (lrsp_end && (i_lrsp_idx == i_expire_idx))
+      || (ldat_end && (i_ldat_idx == i_expire_idx))
+      || (lrsp_go && (lrsp_ent.kind != KIND_HOME) && lrsp_ent.has_joiner
+          && (lrsp_ent.joiner == i_expire_idx))
+      || (i_ldat_take && (ldat_ent.kind != KIND_HOME) && ldat_ent.has_joiner
+          && (ldat_ent.joiner == i_expire_idx));
+
   // joins made in this cycle, for the answers passed on below
   logic [DEPTH-1:0] join_now;
 
@@ -272,6 +293,7 @@ module dcb_filter_snoop_entry
       i_cfl_res.entry
   );
   assign exp_pass = i_exp_final && (exp_ent.kind != KIND_HOME) && !exp_ent.late
+      && !(ldat_wait && (i_ldat_idx == i_expire_idx))
       && (exp_ent.has_joiner || join_now[i_expire_idx]);
   assign exp_pass_idx = joiner_of(
       exp_ent.has_joiner,

@@ -336,12 +336,9 @@ module dcb_filter_snoop_entry_next
       o_ent.res_shared = i_ldat_shared;
       o_ent.res_data   = 1'b1;
       o_ent.res_poison = i_ldat_poison;
-      // Late data of the first snoop answers now, and the entry then waits for the resent one,
-      // also when it leaves in this cycle. A resent snoop already answered is not waited for.
-      if (i_ldat_late) begin
-        o_ent.late = ((i_ent.state == ST_SENT) || (i_send && (i_send_idx == SELF)))
-                     && !i_ent.answered;
-      end
+      // Late data of the first snoop answers now, and the entry then waits for the resent one
+      // if it has left. A resent snoop already answered is not waited for.
+      if (i_ldat_late) o_ent.late = (i_ent.state == ST_SENT) && !i_ent.answered;
       o_ent.answered = 1'b0;
       // the home is answered first, and the pinned line keeps others off it until the update
       if (i_ent.kind == KIND_HOME) begin

@@ -84,7 +84,10 @@ module dcb_filter_snoop_link
 
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
-      send_due[e]   = (i_ent[e].state == ST_SEND) && !i_drain;
+      // the late data of a first snoop answers for the line, so its resent snoop is not sent
+      // in the cycle that data is applied
+      send_due[e]   = (i_ent[e].state == ST_SEND) && !i_drain
+                      && !(o_dat_late && (32'(o_dat_idx) == e));
       // a resent snoop leaves ahead of the SnpCancel for its old generation
       cancel_due[e] = (i_cancel[e] != '0) && !i_drain && (i_ent[e].state != ST_SEND);
     end

@@ -837,6 +837,319 @@ module tb_filter;
           "stale answer applied as a local-home snoop takes the same entry");
   endtask
 
+  // Expiry offsets count from the cycle a far answer is applied to the table, which is the
+  // cycle after the answer is judged in the tracker's input register.
+  int watch_answer = -1;
+  int watch_expiry = -1;
+  longint answer_at = -1;
+  longint expiry_at = -1;
+  bit late_applied = 0;
+  bit late_send_room = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && (watch_answer >= 0)) begin
+      if (answer_at < 0 && ((u_dut.u_snoop.u_link.lrsp_valid_r
+                             && (int'(u_dut.u_snoop.u_link.rsp_idx) == watch_answer))
+                            || (u_dut.u_snoop.u_link.ldat_valid_r
+                                && (int'(u_dut.u_snoop.u_link.dat_idx) == watch_answer)))) begin
+        answer_at = cycle;
+      end
+      if (u_dut.u_snoop.i_expire_valid && (int'(u_dut.u_snoop.i_expire_idx) == watch_expiry)) begin
+        expiry_at = cycle;
+      end
+      if (u_dut.u_snoop.u_link.o_dat_late && (int'(u_dut.u_snoop.u_link.o_dat_idx) == watch_answer))
+      begin
+        late_applied   = 1;
+        late_send_room = u_dut.u_snoop.u_link.tx_room
+            && (u_dut.u_snoop.ent_r[watch_answer].state == dcb_filter_snoop_pkg::ST_SEND);
+      end
+    end
+  end
+
+  // a far answer of one entry, and an expiry of the same or another entry at the offset given
+  task automatic answer_at_expiry(input bit with_data, input link_op_e op, input msg_hdr_t to,
+                                  input logic [511:0] data, input int expiring, input int offset,
+                                  input string what);
+    int answer_wait;
+    int expiry_wait;
+    gen_t count;
+    count = started_count[expiring];
+    answer_wait = (offset < -1) ? -offset - 1 : 0;
+    expiry_wait = (offset < -1) ? 0 : offset + 1;
+    watch_answer = int'(to.tag);
+    watch_expiry = expiring;
+    answer_at = -1;
+    expiry_at = -1;
+    late_applied = 0;
+    fork
+      begin
+        tick(answer_wait);
+        if (with_data) send_dat(DAT_SNP_DATA_I, to, data);
+        else send_rsp(op, to);
+      end
+      begin
+        tick(expiry_wait);
+        expire(expiring, count);
+      end
+    join
+    tick(2);
+    check(answer_at >= 0 && expiry_at >= 0 && (expiry_at - answer_at - 1 == longint'(offset)),
+          $sformatf("%s: expiry %0d cycles from the answer's cycle", what,
+                    expiry_at - answer_at - 1));
+    watch_answer = -1;
+    watch_expiry = -1;
+  endtask
+
+  // timeout records of one entry and generation
+  function automatic int timeouts(input int entry, input gen_t gen);
+    int n = 0;
+    foreach (err_q[i]) begin
+      if (err_q[i].cause == ERR_TIMEOUT && int'(err_q[i].tag) == entry && err_q[i].gen == gen) n++;
+    end
+    return n;
+  endfunction
+
+  // the home's one answer: dataless, poisoned data or the far data
+  function automatic bit home_answer(input int id, input bit poisoned, input bit with_data,
+                                     input logic [511:0] data);
+    if (poisoned) begin
+      return frsp_q.size() == 0 && fdat_q.size() == 1 && fdat_q[0].opcode == DAT_SNP_DATA_I
+          && fdat_q[0].id == fab_id_t'(id) && fdat_q[0].poison == 2'b11 && fdat_q[0].data == '0;
+    end
+    if (with_data) begin
+      return frsp_q.size() == 0 && fdat_q.size() == 1 && fdat_q[0].opcode == DAT_SNP_DATA_I
+          && fdat_q[0].id == fab_id_t'(id) && fdat_q[0].poison == 2'b00 && fdat_q[0].data == data;
+    end
+    return fdat_q.size() == 0 && frsp_q.size() == 1 && frsp_q[0].opcode == FRSP_SNP_RESP_I
+        && frsp_q[0].id == fab_id_t'(id);
+  endfunction
+
+  // SnpCancels sent since the last check, each answered by its SnpCancelAck
+  function automatic bit cancels_are(input int entry, input int n, input gen_t gen);
+    int found = 0;
+    foreach (snp_q[i]) begin
+      if (snp_q[i].opcode == LOP_SNP_CANCEL && int'(snp_q[i].tag) == entry && snp_q[i].gen == gen)
+        found++;
+    end
+    return (snp_q.size() == n) && (found == n);
+  endfunction
+
+  task automatic answer_cancels();
+    while (snp_q.size() > 0) begin
+      if (snp_q[0].opcode == LOP_SNP_CANCEL) send_rsp(LOP_SNP_CANCEL_ACK, snp_q[0]);
+      void'(snp_q.pop_front());
+    end
+  endtask
+
+  // the entry frees once its answers are done and its snoops are acknowledged
+  task automatic settle_resent(input int entry, input bit first_open, input msg_hdr_t cancel,
+                               input longint unsigned line, input string what);
+    answer_cancels();
+    if (first_open) send_rsp(LOP_SNP_CANCEL_ACK, cancel);
+    tick(20);
+    check(u_dut.u_snoop.free_vec[entry] && !timed[entry], {what, ": entry freed"});
+    frsp_q.delete();
+    fdat_q.delete();
+    err_q.delete();
+    snp_q.delete();
+    lost_count = 0;
+    model_ways[set_of(line)][model_find(line)].valid = 0;
+  endtask
+
+  // The resent SnpUnique of a line held E is answered SnpResp_I and kept. The SnpCancelAck of
+  // the first send releases it, good after the first send's late SnpResp_I and lost without
+  // it, while the resent snoop's timer expires. An expiry from the ack's cycle on is ignored,
+  // and an earlier one is a second expiry.
+  task automatic kept_release_expiry(input bit first_answered, input int offset, input int id,
+                                     input longint unsigned line);
+    int entry;
+    msg_hdr_t first;
+    msg_hdr_t resent;
+    msg_hdr_t cancel;
+    bit second;
+    string what;
+    what = $sformatf("kept answer released %s, expiry at %0d", first_answered ? "good" : "lost",
+                     offset);
+    second = offset < 0;
+    far_read(1, 120, line, {what, ": read unique"});
+    resent_snoop(id, line, entry, first, resent, cancel);
+    send_rsp(LOP_SNP_RESP_I, resent);
+    if (first_answered) send_rsp(LOP_SNP_RESP_I, first);
+    tick(10);
+    check(frsp_q.size() == 0 && fdat_q.size() == 0, {what, ": dataless answer kept"});
+    err_q.delete();
+    lost_count = 0;
+    answer_at_expiry(0, LOP_SNP_CANCEL_ACK, cancel, '0, entry, offset, what);
+    tick(20);
+    check(home_answer(id, second || !first_answered, 0, '0), {what, ": home answer"});
+    check(lost_count == int'(second), {what, ": link state"});
+    check(cancels_are(entry, int'(second), resent.gen), {what, ": SnpCancels"});
+    check(timeouts(entry, resent.gen) == int'(second) && err_q.size() == int'(second),
+          {what, ": timeout records"});
+    settle_resent(entry, 0, cancel, line, what);
+  endtask
+
+  // The resent snoop's dataless answer is kept while its timer expires. The timer runs on while
+  // the answer is kept, so every expiry here is a second expiry.
+  task automatic kept_take_expiry(input int offset, input int id, input longint unsigned line);
+    int entry;
+    msg_hdr_t first;
+    msg_hdr_t resent;
+    msg_hdr_t cancel;
+    string what;
+    what = $sformatf("dataless answer kept, expiry at %0d", offset);
+    far_read(1, 121, line, {what, ": read unique"});
+    resent_snoop(id, line, entry, first, resent, cancel);
+    err_q.delete();
+    lost_count = 0;
+    answer_at_expiry(0, LOP_SNP_RESP_I, resent, '0, entry, offset, what);
+    tick(20);
+    check(home_answer(id, 1, 0, '0), {what, ": home answer"});
+    check(lost_count == 1, {what, ": link state"});
+    check(cancels_are(entry, 1, resent.gen), {what, ": SnpCancels"});
+    check(timeouts(entry, resent.gen) == 1, {what, ": timeout records"});
+    settle_resent(entry, 1, cancel, line, what);
+  endtask
+
+  // Late data of the first send arrives after the resent snoop has left, while the resent
+  // snoop's timer expires. The data answers the home unless the expiry comes first, and any
+  // expiry ends the wait for the resent snoop and takes the link down.
+  task automatic late_data_expiry(input int offset, input int id, input longint unsigned line,
+                                  input logic [511:0] data);
+    int entry;
+    msg_hdr_t first;
+    msg_hdr_t resent;
+    msg_hdr_t cancel;
+    string what;
+    what = $sformatf("late data after the resend, expiry at %0d", offset);
+    far_read(1, 122, line, {what, ": read unique"});
+    resent_snoop(id, line, entry, first, resent, cancel);
+    err_q.delete();
+    lost_count = 0;
+    answer_at_expiry(1, LOP_SNP_RESP_I, first, data, entry, offset, what);
+    tick(20);
+    check(home_answer(id, offset < 0, 1, data), {what, ": home answer"});
+    check(lost_count == 1, {what, ": link state"});
+    check(cancels_are(entry, 1, resent.gen), {what, ": SnpCancels"});
+    check(timeouts(entry, resent.gen) == 1, {what, ": timeout records"});
+    settle_resent(entry, 1, cancel, line, what);
+  endtask
+
+  // Late data of the first send is applied as the held send queue frees for the resent snoop,
+  // and the resent snoop's timer expires in that cycle. The resent snoop is never sent, and the
+  // data ends the entry's wait. The send queue frees in the cycle the data is applied (0) or a
+  // cycle later (1).
+  task automatic late_data_unsent(input int release_offset, input int id,
+                                  input longint unsigned line, input longint unsigned other_line,
+                                  input logic [511:0] data);
+    int entry;
+    int n_resent;
+    int n_timeouts;
+    msg_hdr_t first;
+    msg_hdr_t held;
+    gen_t count;
+    string what;
+    what = $sformatf("late data before the resend leaves, send queue free at %0d", release_offset);
+    far_read(1, 123, line, {what, ": read unique"});
+    far_read(1, 124, other_line, {what, ": read unique of a second line"});
+    snp_q.delete();
+    tx_hold = 1'b1;
+    local_snoop(FSNP_UNIQUE, id, line);
+    for (int t = 0; t < 60 && !tx_valid; t++) tick();
+    first = tx;
+    entry = int'(first.tag);
+    local_snoop(FSNP_UNIQUE, id + 1, other_line);
+    for (int t = 0; t < 60 && u_dut.u_snoop.u_link.tx_room; t++) tick();
+    check(tx_valid && first.opcode == LOP_SNP_UNIQUE && !u_dut.u_snoop.u_link.tx_room,
+          {what, ": send queue held full"});
+    expire(entry, started_count[entry]);
+    tick(3);
+    check(u_dut.u_snoop.ent_r[entry].state == dcb_filter_snoop_pkg::ST_SEND,
+          {what, ": snoop due to be sent again"});
+    err_q.delete();
+    lost_count = 0;
+    frsp_q.delete();
+    fdat_q.delete();
+    count = started_count[entry];
+    watch_answer = entry;
+    watch_expiry = entry;
+    late_applied = 0;
+    send_dat(DAT_SNP_DATA_I, first, data);
+    fork
+      begin
+        tick(release_offset);
+        tx_hold = 1'b0;
+      end
+      expire(entry, count);
+    join
+    tick(2);
+    check(late_applied && (late_send_room == (release_offset == 0)),
+          {what, ": send queue room in the cycle the data is applied"});
+    watch_answer = -1;
+    watch_expiry = -1;
+    tick(20);
+    n_resent = 0;
+    foreach (snp_q[i]) begin
+      if (int'(snp_q[i].tag) == entry && snp_q[i].opcode == LOP_SNP_UNIQUE
+          && snp_q[i].gen != first.gen) n_resent++;
+    end
+    check(n_resent == 0, {what, ": resent snoop not sent"});
+    check(home_answer(id, 0, 1, data), {what, ": home answer"});
+    n_timeouts = 0;
+    foreach (err_q[i]) if (err_q[i].cause == ERR_TIMEOUT && int'(err_q[i].tag) == entry) n_timeouts++;
+    check(lost_count == 0 && n_timeouts == 0, {what, ": link up and no timeout"});
+    foreach (snp_q[i]) begin
+      if (snp_q[i].opcode == LOP_SNP_UNIQUE && longint'(snp_q[i].addr) == other_line)
+        held = snp_q[i];
+    end
+    answer_cancels();
+    send_rsp(LOP_SNP_RESP_I, held);
+    tick(20);
+    check(u_dut.u_snoop.free_vec[entry] && !timed[entry] && frsp_q.size() == 1
+          && frsp_q[0].id == fab_id_t'(id + 1), {what, ": entries freed"});
+    frsp_q.delete();
+    fdat_q.delete();
+    err_q.delete();
+    snp_q.delete();
+    model_ways[set_of(line)][model_find(line)].valid = 0;
+    model_ways[set_of(other_line)][model_find(other_line)].valid = 0;
+  endtask
+
+  // A local-home snoop joined to a sent back-invalidation expires around the far data that
+  // answers it. An expiry from the cycle the data is applied on is ignored, and an earlier one
+  // restarts its timer with a timeout record.
+  task automatic joined_answer_expiry(input int offset, input int id, input longint unsigned line,
+                                      input logic [511:0] data);
+    msg_hdr_t m;
+    bit ok;
+    int joiner;
+    int n;
+    string what;
+    what = $sformatf("joined snoop answered, expiry at %0d", offset);
+    far_read(1, 125, line, {what, ": evict a line held E"});
+    wait_q_snp(m, ok);
+    check(ok && m.opcode == LOP_SNP_UNIQUE, {what, ": back-invalidation sent"});
+    local_snoop(FSNP_UNIQUE, id, longint'(m.addr));
+    tick(12);
+    joiner = int'(u_dut.u_snoop.ent_r[m.tag].joiner);
+    check(snp_q.size() == 0 && u_dut.u_snoop.ent_r[m.tag].has_joiner
+          && u_dut.u_snoop.ent_r[joiner].state == dcb_filter_snoop_pkg::ST_JOINED,
+          {what, ": snoop joined"});
+    err_q.delete();
+    lost_count = 0;
+    n = n_freq;
+    answer_at_expiry(1, LOP_SNP_RESP_I, m, data, joiner, offset, what);
+    tick(20);
+    check(home_answer(id, 0, 1, data) && n_freq == n, {what, ": joined snoop answered with the data"});
+    check(lost_count == 0 && snp_q.size() == 0, {what, ": link up and no SnpCancel"});
+    check(err_q.size() == int'(offset < 0) && (err_q.size() == 0 || (err_q[0].cause == ERR_TIMEOUT
+          && int'(err_q[0].tag) == joiner)), {what, ": timeout records"});
+    check(u_dut.u_snoop.free_vec[joiner] && u_dut.u_snoop.free_vec[m.tag], {what, ": entries freed"});
+    frsp_q.delete();
+    fdat_q.delete();
+    err_q.delete();
+  endtask
+
   initial begin
     far_res_t r;
     msg_hdr_t m;
@@ -1145,6 +1458,31 @@ module tb_filter;
     fdat_q.delete();
     err_q.delete();
     model_ways[set_of(reused_line)][model_find(reused_line)].valid = 0;
+
+    // expiries of the resent snoop around its answers and the first send's answers
+    for (int k = -2; k <= 2; k++) begin
+      kept_release_expiry(1, k, 130 + k, longint'(FILTER_SETS) * (22 + k) + 222);
+      kept_release_expiry(0, k, 135 + k, longint'(FILTER_SETS) * (27 + k) + 222);
+      kept_take_expiry(k, 140 + k, longint'(FILTER_SETS) * (32 + k) + 222);
+      late_data_expiry(k, 145 + k, longint'(FILTER_SETS) * (37 + k) + 222,
+                       {16{32'h1a7e_0a00 + 32'(k + 2)}});
+    end
+    late_data_unsent(0, 150, longint'(FILTER_SETS) * 40 + 222, longint'(FILTER_SETS) * 41 + 222,
+                     {16{32'h1a7e_0b00}});
+    late_data_unsent(1, 152, longint'(FILTER_SETS) * 42 + 222, longint'(FILTER_SETS) * 43 + 222,
+                     {16{32'h1a7e_0b01}});
+
+    // expiries of a joined snoop around the far data that answers it
+    base = 245;
+    model_touch(int'(base));
+    n = 0;
+    for (int w = 0; w < WAYS; w++) n += int'(model_ways[int'(base)][w].valid);
+    check(n == 0 && snp_q.size() == 0, "set empty and no snoop left before the joined snoops");
+    for (int i = 0; i < 16; i++) far_read(1, 125, base + longint'(i + 1) * FILTER_SETS, "fill E");
+    for (int k = -2; k <= 1; k++) begin
+      joined_answer_expiry(k, 160 + k, base + longint'(90 + k) * FILTER_SETS,
+                           {16{32'h1a7e_0c00 + 32'(k + 2)}});
+    end
 
     // the timer stops at the far data, so an expiry while the write waits does nothing
     go_q.delete();
