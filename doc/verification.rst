@@ -527,6 +527,17 @@ failures gives the token of the first one that fails.
        logged as a duplicate response while the entry is free and as an
        orphan response once the entry is reused. The read that reuses the
        entry gets the value of its own line.
+   * - ``out_realloc_meet``
+     - One outbound entry is made to expire and is then allocated seven times
+       while every other entry is held busy, so that its next generation is
+       the stale one. A CancelAck of that generation, a late CompData, a late
+       Comp, a second CancelAck and a repeated CompData each reach the link
+       input from 10 cycles before to 8 cycles after a new request to the
+       entry (timeout 64 ticks of 16 cycles).
+     - The new request skips the stale generation until its CancelAck has
+       arrived, completes with its own line's data unpoisoned, and every
+       message is logged as the Generations section judges it, or dropped
+       without a record. Each case has a round in the allocation cycle.
    * - ``writeback_expiry``
      - A local WriteBack of a far line that a local cache wrote, while the
        far home answers its bridge only after three timeouts (timeout 8
