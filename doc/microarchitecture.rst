@@ -486,7 +486,10 @@ and class, drained one per cycle. A record that finds its count full is
 dropped and reported on ``o_err_lost`` as in link receive. While containment
 reports the log closed (``contain_log_closed``), each count keeps only the
 record found in the cycle, and every older record that is not granted is
-dropped and reported at once.
+dropped and reported at once. A pending credit-wait record holds off every
+excess credit record at the grant, because containment takes the link down
+only on seeing it. It therefore leaves two cycles after its timer expires,
+whether the log is open or closed.
 
 While the link is down, messages stay in their queues. Only a drain discards
 them, paced as on a live link, and every discarded data message is reported

@@ -11,6 +11,7 @@ module dcb_link_tx_harness
     input logic i_rst_n,
     input logic i_link_up,
     input logic i_drain,
+    input logic i_log_closed,
     input logic i_tick,
     input logic [AGE_W-1:0] i_tick_count,
     input logic [CRD_RET_W-1:0] i_crd_ret,
@@ -31,8 +32,15 @@ module dcb_link_tx_harness
     output logic [TYPES_W-1:0] o_count,
     output logic [TYPES_W-1:0] o_size,
     output logic [NUM_CREDIT_TYPES*DCOUNT_W-1:0] o_used,
-    output logic [NUM_CREDIT_TYPES-1:0] o_excess
+    output logic [NUM_CREDIT_TYPES-1:0] o_excess,
+    output logic o_timeout_found,
+    output logic o_excess_held,
+    output logic o_timeout_held,
+    output logic o_timeout_sent
 );
+
+  logic err_valid;
+  err_rec_t err;
 
   dcb_link_tx #(
       .QUEUE_DEPTH(4),
@@ -42,7 +50,7 @@ module dcb_link_tx_harness
       .i_rst_n        (i_rst_n),
       .i_link_up      (i_link_up),
       .i_drain        (i_drain),
-      .i_log_closed   (1'b0),
+      .i_log_closed   (i_log_closed),
       .o_idle         (),
       .i_tick         (i_tick),
       .i_tick_count   (i_tick_count),
@@ -69,8 +77,8 @@ module dcb_link_tx_harness
       .i_dat_in       (tx_dat_t'(i_dat_in)),
       .o_sent_valid   (),
       .o_sent         (),
-      .o_err_valid    (),
-      .o_err          (),
+      .o_err_valid    (err_valid),
+      .o_err          (err),
       .o_err_lost     ()
   );
 
@@ -79,6 +87,10 @@ module dcb_link_tx_harness
     o_size   = u_dut.u_credit.size;
     o_used   = u_dut.used;
     o_excess = u_dut.u_credit.excess_nxt;
+    o_timeout_found = u_dut.credit_timeout != '0;
+    o_excess_held = u_dut.event_pending[NUM_CREDIT_TYPES-1:0] != '0;
+    o_timeout_held = u_dut.event_pending[NUM_CREDIT_TYPES+:NUM_HDR_CLASSES+1] != '0;
+    o_timeout_sent = err_valid && (err.cause == ERR_CREDIT_TIMEOUT);
   end
 
 endmodule

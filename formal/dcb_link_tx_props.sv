@@ -11,6 +11,7 @@ module dcb_link_tx_props
     input logic i_rst_n,
     input logic i_link_up,
     input logic i_drain,
+    input logic i_log_closed,
     input logic i_tick,
     input logic [AGE_W-1:0] i_tick_count,
     input logic [CRD_RET_W-1:0] i_crd_ret,
@@ -33,12 +34,17 @@ module dcb_link_tx_props
   pool_cnt_t [NUM_CREDIT_TYPES-1:0] size;
   logic [NUM_CREDIT_TYPES-1:0][DCOUNT_W-1:0] used;
   logic [NUM_CREDIT_TYPES-1:0] excess;
+  logic timeout_found;
+  logic excess_held;
+  logic timeout_held;
+  logic timeout_sent;
 
   dcb_link_tx_harness u_harness (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_link_up      (i_link_up),
       .i_drain        (i_drain),
+      .i_log_closed   (i_log_closed),
       .i_tick         (i_tick),
       .i_tick_count   (i_tick_count),
       .i_crd_ret      (i_crd_ret),
@@ -57,7 +63,11 @@ module dcb_link_tx_props
       .o_count        (count),
       .o_size         (size),
       .o_used         (used),
-      .o_excess       (excess)
+      .o_excess       (excess),
+      .o_timeout_found(timeout_found),
+      .o_excess_held  (excess_held),
+      .o_timeout_held (timeout_held),
+      .o_timeout_sent (timeout_sent)
   );
 
   logic checking_r = 1'b0;
@@ -73,6 +83,19 @@ module dcb_link_tx_props
   always_ff @(posedge i_clk) begin
     cfg_r <= i_pool_cfg;
     cfg_seen_r <= 1'b1;
+  end
+
+  // A credit timeout found with reset high in that cycle and the next leaves as
+  // a record in the cycle after. The cover wants the record granted at a closed
+  // log while an excess record is held beside it.
+  logic timeout_r = 1'b0;
+  logic timeout_rr = 1'b0;
+  logic closed_beside_excess_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    timeout_r <= i_rst_n && timeout_found;
+    timeout_rr <= i_rst_n && timeout_r;
+    closed_beside_excess_r <= i_rst_n && i_log_closed && timeout_held && excess_held;
   end
 
   logic cfg_stable;
@@ -103,6 +126,10 @@ module dcb_link_tx_props
     assert property (@(posedge i_clk) disable iff (!checking_r)
         count[t] == '0 |-> used[t] == '0);
   end
+
+  a_timeout_sent :
+  assert property (@(posedge i_clk) disable iff (!checking_r || !i_rst_n)
+      timeout_found |=> ##1 timeout_sent);
 `else
   always_comb assume (cfg_stable);
 
@@ -111,9 +138,11 @@ module dcb_link_tx_props
       a_within_size : assert (within_size == '1);
       a_spend_held : assert (spend_held == '1);
       a_spend_nonzero : assert (spend_nonzero == '1);
+      a_timeout_sent : assert (!timeout_rr || timeout_sent);
       c_spend_req : cover (used[CRD_REQ] != '0);
       c_spend_dat : cover (used[CRD_DAT] != '0);
       c_full : cover (count[CRD_SHARED] == size[CRD_SHARED] && size[CRD_SHARED] != '0);
+      c_timeout_closed : cover (closed_beside_excess_r && timeout_sent);
     end
   end
 `endif

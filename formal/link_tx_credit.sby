@@ -1,5 +1,6 @@
-# k-induction over four steps proves the counters at every depth. The cover task shows a
-# counter filled to its far pool size within 16 cycles.
+# k-induction over four steps proves the counters and the credit-timeout record at every
+# depth. The cover task shows a counter filled to its far pool size, and a timeout record
+# granted at a closed log beside an excess record, within 16 cycles.
 [tasks]
 kind
 cover

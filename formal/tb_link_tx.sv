@@ -9,6 +9,7 @@ module tb_link_tx;
   logic rst_n = 1'b0;
   logic link_up = 1'b0;
   logic drain = 1'b0;
+  logic log_closed = 1'b0;
   logic tick = 1'b0;
   logic [CRD_RET_W-1:0] crd_ret = '0;
   pool_cfg_t pool_cfg;
@@ -22,6 +23,7 @@ module tb_link_tx;
       .i_rst_n        (rst_n),
       .i_link_up      (link_up),
       .i_drain        (drain),
+      .i_log_closed   (log_closed),
       .i_tick         (tick),
       .i_tick_count   (8'd4),
       .i_crd_ret      (crd_ret),
@@ -41,9 +43,13 @@ module tb_link_tx;
   always #5 clk = !clk;
 
   int spend_count = 0;
+  int timeout_count = 0;
+  int closed_count = 0;
 
   always @(posedge clk) begin
     if (u_props.used != '0) spend_count++;
+    if (u_props.timeout_found) timeout_count++;
+    if (u_props.closed_beside_excess_r && u_props.timeout_sent) closed_count++;
   end
 
   // valid and data hold until the transfer
@@ -73,6 +79,7 @@ module tb_link_tx;
       @(negedge clk);
       if ($urandom_range(199) == 0) link_up = !link_up;
       drain = $urandom_range(499) == 0;
+      if ($urandom_range(99) == 0) log_closed = !log_closed;
       tick = $urandom_range(3) == 0;
       if (cycle == CYCLES / 2) rst_n = 1'b0;
       if (cycle == CYCLES / 2 + 2) rst_n = 1'b1;
@@ -93,7 +100,9 @@ module tb_link_tx;
         dat[d].data = {16{$urandom}};
       end
     end
-    $display("tb_link_tx: %0d cycles, %0d with credits spent, no assertion failed", CYCLES, spend_count);
+    $display("tb_link_tx: %0d cycles, %0d with credits spent, %0d credit timeouts, %0d %s",
+             CYCLES, spend_count, timeout_count, closed_count,
+             "timeout records sent at a closed log beside an excess record, no assertion failed");
     $finish;
   end
 

@@ -343,6 +343,7 @@ module dcb_link_tx
   logic [NUM_EVENTS-1:0] event_new;
   logic [NUM_EVENTS-1:0][PEND_W-1:0] event_count_r;
   logic [NUM_EVENTS-1:0] event_pending;
+  logic [NUM_EVENTS-1:0] event_request;
   logic [NUM_EVENTS-1:0] event_grant;
   logic [EVENT_W-1:0] event_idx;
   logic [TX_LOST_W-1:0] event_drops;
@@ -379,12 +380,22 @@ module dcb_link_tx
       .o_lost_count(o_err_lost)
   );
 
+  // A pending credit timeout holds off every excess record. Containment takes
+  // the link down only on the timeout record, which a closed log would
+  // otherwise drop behind an excess grant while the expired timer stays silent.
+  always_comb begin
+    event_request = event_pending;
+    if (event_pending[NUM_EVENTS-1:NUM_CREDIT_TYPES] != '0) begin
+      event_request[NUM_CREDIT_TYPES-1:0] = '0;
+    end
+  end
+
   dcb_rr_arb #(
       .N(NUM_EVENTS)
   ) u_event_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_req      (event_pending),
+      .i_req      (event_request),
       .i_advance  (1'b1),
       .o_grant    (event_grant),
       .o_grant_idx(event_idx)
@@ -478,6 +489,12 @@ module dcb_link_tx
     @(posedge i_clk) disable iff (!i_rst_n) !i_link_up |-> !o_flit_valid;
   endproperty
 
+  // a timeout record follows the timer report by two cycles, log closed or not
+  property p_timeout_reported;
+    @(posedge i_clk) disable iff (!i_rst_n) credit_timeout != '0 |=> ##1 o_err_valid
+        && (o_err.cause == ERR_CREDIT_TIMEOUT);
+  endproperty
+
   m_req_stable :
   assume property (p_req_stable);
   m_snp_stable :
@@ -486,5 +503,7 @@ module dcb_link_tx
   assume property (p_rsp_stable);
   a_quiet_when_down :
   assert property (p_quiet_when_down);
+  a_timeout_reported :
+  assert property (p_timeout_reported);
 
 endmodule

@@ -157,7 +157,7 @@ enable).
 | unit testbenches | link receive (two pool sizes, 128 and 32 entries, every consumer stalled in turn, header and data flits lost or damaged inside a burst), remote filter (four sizes, one with 16 snoop entries, with the eviction races and drain snoops swept across the sweep), conflict unit (waiter order) |
 | register header | `sw/dcb_regs.h` against the register block |
 | two-socket testbench | directed cases in `dv/tests/cases/`, random traffic with backpressure, random contention on hot lines of both homes at link delays of 1, 20 and 100 cycles (with one-set, paired-WriteBack, held-snoop and imprecise-home variants, two heavy-load seeds that make caches cancel WriteBack data, and a link-down seed), directed cover-point tests (pool overrun, credits at zero, exhausted generations, repeated far tags, link down swept across chosen tracker states, each bridge reset alone), contention with a faulty far side (repeated tags, late answers, resent snoops, a far bridge that keeps its link enable low), directed meeting tests that sweep two events on one entry, line or set across each other cycle by cycle, late snoop data after a resent snoop, local-home snoops swept across the end of a back-invalidation, the bad-input stream with the fault matcher, registers over APB, latency and throughput, with the formal properties bound as concurrent assertions |
-| formal | SymbiYosys at small sizes: entries freed once (outbound tracker and CompAck table to depth 12, inbound tracker to depth 9), one transaction per line per direction (conflict unit, depth 9), transmit credits (k-induction), receive credit room and both pools (link receive depth 8, header pool depth 5), answer within the timeout bound from acceptance at the fabric port (outbound tracker with its request registers and timers, depth 30), snoop tracker freed once and a joined snoop keeps its entry (12 entries, depth 10), and mutant M34 equivalent to conflict port B under the outbound tracker's arrived rule (abc pdr, unbounded). The harnesses of link receive, link transmit, the outbound tracker and the snoop tracker hold the error log open and link enable high, so the record drops at a full log and a software clear of `CTRL.LINK_EN` are checked in simulation only. |
+| formal | SymbiYosys at small sizes: entries freed once (outbound tracker and CompAck table to depth 12, inbound tracker to depth 9), one transaction per line per direction (conflict unit, depth 9), transmit credits and the credit-timeout record at an open or closed log (k-induction), receive credit room and both pools (link receive depth 8, header pool depth 5), answer within the timeout bound from acceptance at the fabric port (outbound tracker with its request registers and timers, depth 30), snoop tracker freed once and a joined snoop keeps its entry (12 entries, depth 10), and mutant M34 equivalent to conflict port B under the outbound tracker's arrived rule (abc pdr, unbounded). The harnesses of link receive, the outbound tracker and the snoop tracker hold the error log open and link enable high, so the record drops at a full log and a software clear of `CTRL.LINK_EN` are checked in simulation only. Link transmit's harness leaves the log free, but of its records only the credit-timeout record is proved. |
 | coverage | line and branch coverage of `rtl/` and the cover points of `doc/verification.rst` |
 | mutants | `make mutants`: the 30 rows of `dv/mutants/mutants.tsv` against the test or equivalence proof named in each row |
 | protocol models | `make model`: message-level and pipeline-level rumur models |
