@@ -1002,6 +1002,11 @@ task automatic run_test(string cases_dir);
       end
       if (!found) begin
         fork
+          run_v_realloc_test(found);
+        join
+      end
+      if (!found) begin
+        fork
           run_case($sformatf("%s/%s.case", cases_dir, test_name));
         join
       end

@@ -708,6 +708,7 @@ module tb_top #(
   `include "tb_tests_v_cancel.svh"
   `include "tb_tests_snoop_timer.svh"
   `include "tb_tests_v_burst.svh"
+  `include "tb_tests_v_realloc.svh"
 
   initial begin
     string cases_dir;
