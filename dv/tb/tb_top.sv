@@ -710,6 +710,7 @@ module tb_top #(
   `include "tb_tests_v_burst.svh"
   `include "tb_tests_v_outgen.svh"
   `include "tb_tests_v_credit.svh"
+  `include "tb_tests_v_realloc.svh"
 
   initial begin
     string cases_dir;
