@@ -781,6 +781,8 @@ the snoop cancel rules of both bridges, the drain that starts at a software
 clear of ``CTRL.LINK_EN``, and the take-down at the expiry of any WriteBack
 while the link is up. Rows R4-1 to R4-8 are that review's findings. Rows R4-9
 and R4-10 were found by the two-socket tests while the changes were merged.
+Rows R4-11 to R4-13 were found later, R4-11 by a two-socket test and the
+others by reading the RTL.
 A row marked open is in the known-issues list.
 
 .. list-table::
@@ -904,3 +906,41 @@ A row marked open is in the known-issues list.
        its request.
      - ``meet_linkdown`` (fails before the fix when started from a random
        initial state)
+   * - R4-11
+     - A snoop-tracker entry frees after its resent snoop is answered and the
+       first snoop's late SnpRespData is used. The SnpCancelAck of the first
+       generation arrives in the cycle in which a local-home SnpShared takes
+       the same entry, and the far socket answers the new snoop SnpResp_I.
+       The first-lost rule read the previous occupant's fields, so the home
+       got poisoned SnpRespData_I and lost its good line.
+     - high
+     - The first-lost and first-answered rules skip the cycle in which the
+       entry is allocated, and an assertion checks that a new entry starts
+       with those bits, its late, answered and expired bits clear.
+     - ``snoop_cancelack_realloc``, ``snoop_lateresp_realloc`` and the
+       filter unit testbench's reuse cases
+   * - R4-12
+     - A resent snoop of a line held E is answered SnpResp_I, which is kept,
+       and the first snoop's late SnpResp_I arrives. Its timer expires in the
+       cycle in which the first snoop's SnpCancelAck releases the kept
+       answer. The expiry went ahead as a second expiry, so the home got
+       poisoned data and the link was taken down. The same check dropped an
+       expiry in the cycle a kept answer or late data left the entry waiting,
+       and the entry then waited with its timer stopped.
+     - high
+     - An expiry is dropped exactly when a far answer applied in that cycle
+       ends the wait of the entry or of its joiner. A resent snoop is not
+       sent in the cycle its first snoop's late data is applied.
+     - filter unit testbench, expiry swept from two cycles before to two
+       cycles after each kind of answer
+   * - R4-13
+     - The error log is full, and link transmit finds an excess credit in
+       the cycle before it finds a credit timeout. The excess record won the
+       grant, the timeout record was dropped at the closed log, and the link
+       was never taken down, so the send queue stayed stuck with the link up.
+     - high
+     - A pending credit-timeout record holds off excess records at the
+       grant, so it leaves two cycles after the timer expires, log open or
+       closed. The transmit credit proof checks the bound.
+     - ``credit_timeout_full_log`` (offset -7 before the fix), transmit
+       credit proof
