@@ -126,10 +126,10 @@ Each unit synthesized alone at the default sizes (`make synth-units`, ABC
 area script for every unit so that the figures compare with the full-size
 run, slow corner, `syn/units/constraint.sdc`). The first columns are the
 RTL of the first redesign round, the last ones this revision's RTL. The
-remote filter was synthesized on an earlier revision, whose filter RTL
-differs only in this revision's timer restart for a snoop sent after an
-early expiry (a few gates from registered state into two registers). The
-units other than both trackers and containment were synthesized on an
+remote filter was synthesized on this revision. Link transmit was
+synthesized before its error arbiter held excess-credit records off behind
+a pending credit timeout (a mask of the arbiter's requests by registered
+counts). The units other than both trackers and containment were synthesized on an
 earlier revision whose RTL of those units is the same except link
 receive's, and link receive was not synthesized again after its
 classification change (one registered OR of the slot CRC results and a few
@@ -139,7 +139,7 @@ enable).
 
 | unit | cells before | slack before, ps | cells | slack, ps | register to register, ps | worst path |
 |---|---|---|---|---|---|---|
-| remote filter | 160,615 | -2,886.6 | 156,237 | -1,328.9 | -1,328.9 | snoop tracker entry table through the entry next state into the take-down flag |
+| remote filter | 160,615 | -2,886.6 | 157,725 | -1,259.7 | -1,259.7 | snoop tracker entry table through the entry next state into the take-down flag |
 | link receive | 225,711 | -332.2 | 356,167 | +25.2 | +229.0 | `i_dat_out_ready` into the credit return's pending count |
 | inbound tracker | 167,486 | -794.1 | 177,566 | +90.0 | +91.6 | `i_far_res` into the filter issue queue |
 | outbound tracker | 88,642 | -758.5 | 109,213 | +98.4 | +268.6 | `i_expire_gen` into the answer unit's Comp register |
@@ -167,8 +167,8 @@ enable).
 Tests that fail stay in the suite. Each is listed with its reason in
 `dv/tests/known_failures.list`; they run in CI and do not fail it. This
 revision is not releasable: timing at 575 MHz is not met, several units
-have no layout on it (below), and one test fails
-(`race_heavy_s62_far_faults`, below).
+have no layout on it (below), and two tests fail
+(`race_heavy_s62_far_faults` and `snoop_cancelack_realloc_dataless`, below).
 
 - A reset of a bridge alone, without a drain first, loses the lines of its
   socket that the far socket holds E. They read back later with the home's
@@ -182,12 +182,12 @@ have no layout on it (below), and one test fails
   1,095,852 cells). The full-size synthesis and `make gl-sta` have not run
   since, because the full-size run takes about three hours. Unit by unit
   (`make synth-units`, table above) every unit now meets 575 MHz alone
-  except the remote filter, at -1,328.9 ps. Its failing logic is the snoop
+  except the remote filter, at -1,259.7 ps. Its failing logic is the snoop
   tracker's entry next state, in which the far answer's judgement, the
   home-side pick of 32 entries and the joins set each entry's next state and,
   from it, the free, wake and take-down flags in one cycle. Two redesigns of
   that logic reached -1,125.4 ps at best and were not kept, so after two
-  attempts the miss is listed at -1,328.9 ps. Unit synthesis takes no
+  attempts the miss is listed, at -1,259.7 ps on this revision. Unit synthesis takes no
   buffering of high-fanout nets, so nets of fanout 80 to 160 cost 350 to
   750 ps each in these figures, and a path through a unit port depends on
   the delay the unit SDC gives that port.
@@ -216,6 +216,24 @@ have no layout on it (below), and one test fails
   a record by a drain while they waited in the inbound tracker's input queue,
   as the drain requires. The check and the fault matcher do not yet allow
   for either.
+- `snoop_cancelack_realloc_dataless` fails. A far cache holds a local line
+  clean E, and a local-home snoop of it expires and is sent again. The far
+  bridge answers both generations SnpResp_I, in either order, and holds the
+  SnpCancelAck of the first. The late dataless answer should let the resent
+  snoop's answer stand, as the specification's Cancel section says, but the
+  snoop tracker keeps that answer until the SnpCancelAck. When the timer
+  expires first, the home gets poisoned SnpRespData_I for a line whose
+  memory was good, and the link is taken down.
+- A local-home snoop whose own filter or conflict result joins an entry,
+  and which is passed that entry's answer in the cycle of its own timer
+  expiry, is handled as an expiry of an unsent snoop. Its timer restarts
+  and a timeout record is logged that an expiry a cycle later would not
+  log. This was found by reading the RTL, and no test lands that cycle.
+- A credit return that exceeds the credits issued, received in the cycle
+  `o_link_en` falls or in the two cycles after while `i_link_up` is still
+  high, logs no record. The specification does not say whether the drain
+  judges credit returns. `credit_timeout_full_log` reports such rounds
+  without judging them.
 - A flit lost or repeated on the link is safe only because the link
   controller flags the flit after a loss and never repeats one, as the
   specification's Ports section requires of the integrator. A header flit
