@@ -775,11 +775,13 @@ keeps only the records entering in that cycle, the head still leaves, and
 every older record is dropped and reported on ``o_err_lost`` at once.
 
 The readies of home answers and far write data are judged a cycle ahead.
-Far write data is registered on entry, and its reverse-map lookup and entry
-update take the next cycle. The write data queue to the home holds three
-lines and accepts far write data while it held at most one in the cycle
-before, because one more can be waiting in the input register. The
-link response queue is eight deep and takes one push per cycle from each of
+Far write data is registered on entry, together with its reverse-map slot
+as it will stand in the next cycle (with a set or clear of that tag in the
+entry cycle applied), so it is judged exactly as by a lookup in the next
+cycle. Its entry update takes the next cycle. The write data queue to the
+home holds three lines and accepts far write data while it held at most one
+in the cycle before, because one more can be waiting in the input register.
+The link response queue is eight deep and takes one push per cycle from each of
 its three sources, in this order: the service register, home answers, and
 cancels answered at once. It accepts while it held at most two messages in
 the cycle before. The fabric snoop queue is eight deep and takes snoop

@@ -75,11 +75,17 @@ module dcb_in_tracker_alloc
     input logic  [NUM_CLEARS-1:0]              i_clear_snoop,
     input ltag_t [NUM_CLEARS-1:0]              i_clear_tag,
 
-    // far write data lookup
+    // far write data lookup, as of the next cycle
     input  ltag_t               i_wdat_tag,
     output logic                o_wdat_live,
     output gen_t                o_wdat_gen,
     output logic  [ENTRY_W-1:0] o_wdat_entry,
+
+    // far write data lookup, as of this cycle
+    input  ltag_t               i_wdat_check_tag,
+    output logic                o_wdat_check_live,
+    output gen_t                o_wdat_check_gen,
+    output logic  [ENTRY_W-1:0] o_wdat_check_entry,
 
     output logic     o_err_valid,
     output err_rec_t o_err
@@ -93,7 +99,7 @@ module dcb_in_tracker_alloc
   localparam int unsigned FSNP_CNT_W = $clog2(FSNP_DEPTH + 1);
   localparam int unsigned REQ_TAGS = 1 << LTAG_W;
   localparam int unsigned SNP_TAG_W = $clog2(SNOOP_TRACKER_DEPTH);
-  localparam int unsigned REQ_READS = 2;
+  localparam int unsigned REQ_READS = 3;
 
   typedef struct packed {
     logic [ENTRY_W-1:0] entry;
@@ -195,10 +201,11 @@ module dcb_in_tracker_alloc
   end
 
   dcb_in_tracker_map #(
-      .TAGS   (REQ_TAGS),
-      .ENTRY_W(ENTRY_W),
-      .READS  (REQ_READS),
-      .CLEARS (NUM_CLEARS)
+      .TAGS      (REQ_TAGS),
+      .ENTRY_W   (ENTRY_W),
+      .READS     (REQ_READS),
+      .CLEARS    (NUM_CLEARS),
+      .READ_AHEAD(3'b010)
   ) u_req_map (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -208,7 +215,7 @@ module dcb_in_tracker_alloc
       .i_set_entry(i_free_idx),
       .i_clear    (i_clear_valid & ~i_clear_snoop),
       .i_clear_tag(i_clear_tag),
-      .i_rd_tag   ({i_wdat_tag, req_hdr.tag}),
+      .i_rd_tag   ({i_wdat_check_tag, i_wdat_tag, req_hdr.tag}),
       .o_rd_live  (rmap_live),
       .o_rd_gen   (rmap_gen),
       .o_rd_entry (rmap_entry)
@@ -234,9 +241,12 @@ module dcb_in_tracker_alloc
       .o_rd_entry (smap_entry)
   );
 
-  assign o_wdat_live  = rmap_live[1];
-  assign o_wdat_gen   = rmap_gen[1];
-  assign o_wdat_entry = rmap_entry[1];
+  assign o_wdat_live        = rmap_live[1];
+  assign o_wdat_gen         = rmap_gen[1];
+  assign o_wdat_entry       = rmap_entry[1];
+  assign o_wdat_check_live  = rmap_live[2];
+  assign o_wdat_check_gen   = rmap_gen[2];
+  assign o_wdat_check_entry = rmap_entry[2];
 
   // output queues
   logic     freq_full;

@@ -5,6 +5,7 @@ module dcb_in_tracker_map
     parameter  int unsigned ENTRY_W = 7,
     parameter  int unsigned READS   = 1,
     parameter  int unsigned CLEARS  = 1,
+    parameter  logic [READS-1:0] READ_AHEAD = '0,
     localparam int unsigned TAG_W   = $clog2(TAGS)
 ) (
     input logic i_clk,
@@ -56,10 +57,30 @@ module dcb_in_tracker_map
     end
   end
 
+  // A read marked in READ_AHEAD returns the slot as it will be in the next
+  // cycle, with this cycle's set or clear of the same tag applied.
   for (genvar r = 0; r < READS; r++) begin : g_read
-    assign o_rd_live[r]  = live_r[i_rd_tag[r]];
-    assign o_rd_gen[r]   = gen_r[i_rd_tag[r]];
-    assign o_rd_entry[r] = entry_r[i_rd_tag[r]];
+    if (READ_AHEAD[r]) begin : g_ahead
+      logic set_same;
+      logic clear_same;
+
+      assign set_same = i_set && (i_set_tag == i_rd_tag[r]);
+
+      always_comb begin
+        clear_same = 1'b0;
+        for (int c = 0; c < CLEARS; c++) begin
+          if (i_clear[c] && (i_clear_tag[c] == i_rd_tag[r])) clear_same = 1'b1;
+        end
+      end
+
+      assign o_rd_live[r]  = set_same || (live_r[i_rd_tag[r]] && !clear_same);
+      assign o_rd_gen[r]   = set_same ? i_set_gen : gen_r[i_rd_tag[r]];
+      assign o_rd_entry[r] = set_same ? i_set_entry : entry_r[i_rd_tag[r]];
+    end else begin : g_now
+      assign o_rd_live[r]  = live_r[i_rd_tag[r]];
+      assign o_rd_gen[r]   = gen_r[i_rd_tag[r]];
+      assign o_rd_entry[r] = entry_r[i_rd_tag[r]];
+    end
   end
 
   // assertions

@@ -18,7 +18,7 @@ module dcb_in_tracker_write
     input gen_t         [TRACKER_DEPTH-1:0] i_gen,
     input fab_id_t      [TRACKER_DEPTH-1:0] i_home,
 
-    // far write data and its entry from the reverse map
+    // far write data and its entry from the reverse map, read as of the next cycle
     input  logic                  i_ldat_valid,
     output logic                  o_ldat_ready,
     input  rx_dat_t               i_ldat,
@@ -27,6 +27,13 @@ module dcb_in_tracker_write
     input  gen_t                  i_wdat_gen,
     input  logic    [ENTRY_W-1:0] i_wdat_entry,
     output logic                  o_ldat_upd,
+    output logic    [ENTRY_W-1:0] o_ldat_entry,
+
+    // reverse map read of the registered far write data, for checks
+    output ltag_t               o_wdat_check_tag,
+    input  logic                i_wdat_check_live,
+    input  gen_t                i_wdat_check_gen,
+    input  logic  [ENTRY_W-1:0] i_wdat_check_entry,
 
     // write data to the home
     output logic                       o_fdat_valid,
@@ -178,17 +185,21 @@ module dcb_in_tracker_write
       };
 
   // far write data or its cancel
-  logic    ldat_room_r;
-  logic    ldat_accept;
-  logic    ldat_valid_r;
-  logic    ldat_cancel;
-  logic    ldat_known;
-  logic    ldat_live;
-  logic    ldat_take;
-  rx_dat_t ldat_r;
+  logic                  ldat_room_r;
+  logic                  ldat_accept;
+  logic                  ldat_valid_r;
+  logic                  ldat_cancel;
+  logic                  ldat_known;
+  logic                  ldat_live;
+  logic                  ldat_take;
+  rx_dat_t               ldat_r;
+  logic                  ldat_live_r;
+  logic    [ENTRY_W-1:0] ldat_entry_r;
 
-  // Far write data is registered before its reverse-map lookup, so the link
-  // input never reaches the entry table in the same cycle.
+  // Far write data is registered before it acts, so the link input never
+  // reaches the entry table in the same cycle. Its reverse-map slot is read
+  // as it will stand in the next cycle and registered beside it, to keep
+  // the map's tag mux off the path to the entry table and the home queue.
   assign o_ldat_ready = i_rst_n && ldat_room_r;
   assign ldat_accept  = i_ldat_valid && o_ldat_ready;
 
@@ -197,20 +208,27 @@ module dcb_in_tracker_write
     else ldat_valid_r <= ldat_accept;
   end
 
+  assign o_wdat_tag = i_ldat.hdr.tag;
+
   always_ff @(posedge i_clk) begin
-    if (ldat_accept) ldat_r <= i_ldat;
+    if (ldat_accept) begin
+      ldat_r       <= i_ldat;
+      ldat_live_r  <= i_wdat_live && (i_wdat_gen == i_ldat.hdr.gen);
+      ldat_entry_r <= i_wdat_entry;
+    end
   end
 
-  assign o_wdat_tag = ldat_r.hdr.tag;
+  assign o_wdat_check_tag = ldat_r.hdr.tag;
+  assign o_ldat_entry = ldat_entry_r;
   assign ldat_cancel = ldat_r.hdr.opcode == DAT_WRITE_DATA_CANCEL;
   assign ldat_known = (ldat_r.hdr.opcode == DAT_WRITE_DATA) || ldat_cancel;
-  assign ldat_live = i_wdat_live && (i_wdat_gen == ldat_r.hdr.gen);
-  assign ldat_take = ldat_known && ldat_live && (i_state[i_wdat_entry] == ST_WDATA);
+  assign ldat_live = ldat_live_r;
+  assign ldat_take = ldat_known && ldat_live && (i_state[ldat_entry_r] == ST_WDATA);
   assign o_ldat_upd = ldat_valid_r && ldat_take;
 
   // far data that is overdue is replaced by poison, unless it arrives in that cycle
   assign o_expire_upd = i_expire_valid && (i_state[i_expire_idx] == ST_WDATA)
-                        && !(o_ldat_upd && (i_wdat_entry == i_expire_idx));
+                        && !(o_ldat_upd && (ldat_entry_r == i_expire_idx));
 
   // write data to the home
   logic                        fdat_push;
@@ -225,9 +243,9 @@ module dcb_in_tracker_write
   assign fdat_push_data = o_svc_poison ? home_write(
       svc_idx_r, i_home[svc_idx_r], 1'b0, '1, '0
   ) : ldat_cancel ? home_write(
-      i_wdat_entry, i_home[i_wdat_entry], 1'b1, '0, '0
+      ldat_entry_r, i_home[ldat_entry_r], 1'b1, '0, '0
   ) : home_write(
-      i_wdat_entry, i_home[i_wdat_entry], 1'b0, ldat_r.hdr.poison, ldat_r.data
+      ldat_entry_r, i_home[ldat_entry_r], 1'b0, ldat_r.hdr.poison, ldat_r.data
   );
 
   dcb_fifo #(
@@ -378,6 +396,12 @@ module dcb_in_tracker_write
     @(posedge i_clk) disable iff (!i_rst_n) !(o_ldat_upd && o_svc_poison);
   endproperty
 
+  property p_ldat_read_ahead;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      ldat_valid_r |-> (ldat_live_r == (i_wdat_check_live && (i_wdat_check_gen == ldat_r.hdr.gen)))
+                       && (ldat_entry_r == i_wdat_check_entry);
+  endproperty
+
   assume_ldat_stable :
   assume property (p_ldat_stable);
   a_fdat_stable :
@@ -398,5 +422,7 @@ module dcb_in_tracker_write
   assert property (p_rsp_pushes_admitted);
   a_one_write :
   assert property (p_one_write);
+  a_ldat_read_ahead :
+  assert property (p_ldat_read_ahead);
 
 endmodule
