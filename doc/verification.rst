@@ -318,6 +318,28 @@ the reference model checks data values and single writer throughout.
        record is kept (``COUNT`` 32) or lost (``COUNT`` 31 and one
        ``OVERFLOW``). Once lost at one offset it is lost at every later one.
        ``ERR_COUNT[4]`` counts every record, lost or kept.
+   * - ``snoop_cancelack_realloc``
+     - A local-home snoop of a line the far socket holds E and has written
+       expires and is sent again (timeout 40 ticks of 3 cycles). The far
+       bridge sends the first generation's data ahead of its SnpCancelAck
+       and answers the resent snoop SnpResp_I, and the entry frees. A home
+       snoop of a second line, which the far socket holds E clean or S, is
+       released at 48 offsets around the cycle its entry takes that
+       SnpCancelAck. The meeting cycle is found at the ports from the
+       generation a new snoop takes.
+     - The second snoop is answered SnpResp_I, or SnpResp_S while the far
+       cache keeps its copy, unpoisoned. The home keeps its value, the link
+       stays up and each sweep has a round in the meeting cycle. With
+       ``+realloc_kinds=16`` (``snoop_cancelack_realloc_dataless``) both
+       generations of the first snoop are answered without data.
+   * - ``snoop_lateresp_realloc``
+     - The same reuse of a snoop-tracker entry, met by a late dataless answer
+       of the earlier snoop's first generation, by a SnpCancelAck that finds
+       that answer lost, by late data after its SnpCancelAck, and by a copy
+       of the resent snoop's answer.
+     - The new snoop's answer, the home's value and the error records are as
+       the Generations section judges the old message, and the link stays
+       up.
 
 A local Evict is answered at once and never reaches the far filter, so
 ``meet_filter_set`` has no Evict pair. The home model never answers ErrResp,
@@ -326,8 +348,8 @@ so ``meet_timeout_data`` meets the expiry with data only. With the log full,
 meet in one cycle from the one after it, so it checks the order of the
 outcomes but not the offset at which they change.
 
-One run of each meeting test on this revision passed, on a shared machine under
-a load of about 20 on 8 cores. No test is on the known-failures list.
+Every meeting test passes in the CI run of this revision except
+``snoop_cancelack_realloc_dataless``, which is on the known-failures list.
 
 .. list-table::
    :header-rows: 1

@@ -135,7 +135,8 @@ receive's, and link receive was not synthesized again after its
 classification change (one registered OR of the slot CRC results and a few
 gates before the burst cut). The outbound tracker was synthesized before its
 response register's clear on a taken answer (one more term on one flop's
-enable).
+enable), and the inbound tracker before its reverse-map read for far write
+data moved to the cycle of entry.
 
 | unit | cells before | slack before, ps | cells | slack, ps | register to register, ps | worst path |
 |---|---|---|---|---|---|---|
@@ -305,11 +306,10 @@ have no layout on it (below), and two tests fail
   containment (TRACKER_DEPTH 32), both trackers and the conflict unit
   (TRACKER_DEPTH 32, LINE_W 38), the remote filter with its macros
   (FILTER_SETS 256, LINE_W 38, SNOOP_DEPTH 16, SNOOP_FLOOR 4) and link
-  receive (HDR_DEPTH 32, DAT_DEPTH 32). The filter at those sizes is 121,164
+  receive (HDR_DEPTH 32, DAT_DEPTH 32). The filter at those sizes is 123,412
   cells after synthesis (`make pnr-synth-filter`), because below 32 entries
-  the snoop data buffer leaves the register-file macros, and link receive's
-  logic outside its pools is already about 41,000 cells, so neither gets
-  under 40,000 cells. The minimum input delay is 32 ps (the fastest flop's
+  the snoop data buffer leaves the register-file macros, and link receive is
+  121,782 cells, so neither gets under 40,000 cells. The minimum input delay is 32 ps (the fastest flop's
   clock-to-output at the fast corner), and the minimum output delay is now
   -34 ps (the largest hold time of the flop synthesis maps to, at the fast
   corner). On this revision containment and the outbound tracker pass
@@ -328,13 +328,24 @@ have no layout on it (below), and two tests fail
   (4,443 cells, 99.7 ps at WC, 27.2 ps at BC, 0.4 hours, 2.2 GB).
   A layout of link transmit was stopped in detailed routing at 70% with
   10,254 violations and 18 GB in use, when the machine ran out of memory
-  beside other jobs, so it has no result. Link receive and the inbound
-  tracker, both changed in this revision, the conflict unit and the remote
-  filter have not been laid out on it. The inbound tracker synthesizes to
-  68,277 cells at its reduced size and the conflict unit to 66,227
-  (`make pnr-synth-<unit>`), so each needs about 18 GB and three hours or
-  more, which did not fit beside the two layouts above. `make pnr-check` as
-  a whole fails, because these units have no layout on this revision.
+  beside other jobs, so it has no result. `make pnr-in_tracker` ran on this
+  revision's RTL before the inbound tracker read its reverse map for far
+  write data on entry. It routed every net with no DRC violation and met
+  hold at BC (29.5 ps), but missed setup at WC by 10.9 ps (TNS -267.9 ps,
+  68,360 cells, 1.7 hours, 19.8 GB). Every failing endpoint ran from the
+  registered far write data's tag through the reverse-map read into the
+  write-data queue to the home. The RTL now makes that read on entry and
+  registers it, and the changed inbound tracker has not been laid out.
+  Link receive and the remote filter have not been laid out on this
+  revision, because at their layout sizes each is about twice the 60,000
+  cells that take 18 GB. Link receive synthesizes to 121,782 cells at
+  HDR_DEPTH 32 DAT_DEPTH 32, 132,905 at DAT_DEPTH 8 (its data pool then
+  leaves the macros) and 119,130 at HDR_DEPTH 16 DAT_DEPTH 8, and the
+  remote filter to 123,412 at its layout sizes and 81,686 at SNOOP_DEPTH 8
+  SNOOP_FLOOR 2 (`make pnr-synth-<unit>` with those `PNR_PARAMS_<unit>`).
+  Neither fits the 23 GiB machine these layouts ran on, so each needs a
+  split into smaller parts or a larger machine. CONFLICT_RESULT `make pnr-check`
+  as a whole fails, because these units have no layout on this revision.
 - Gate level, on the RTL before this revision's containment and
   snoop-tracker changes: `make gl-netlist` gives 899,057 cells and 35 macros
   in 35 minutes with a 2.1 GiB peak on a loaded machine, `make gl-x` passes
