@@ -781,8 +781,8 @@ the snoop cancel rules of both bridges, the drain that starts at a software
 clear of ``CTRL.LINK_EN``, and the take-down at the expiry of any WriteBack
 while the link is up. Rows R4-1 to R4-8 are that review's findings. Rows R4-9
 and R4-10 were found by the two-socket tests while the changes were merged.
-Rows R4-11 to R4-13 were found later, R4-11 by a two-socket test and the
-others by reading the RTL.
+Rows R4-11 to R4-14 were found later, R4-11 and R4-14 by two-socket tests and
+the others by reading the RTL.
 A row marked open is in the known-issues list.
 
 .. list-table::
@@ -944,3 +944,18 @@ A row marked open is in the known-issues list.
        closed. The transmit credit proof checks the bound.
      - ``credit_timeout_full_log`` (offset -7 before the fix), transmit
        credit proof
+   * - R4-14
+     - A far cache holds a local line clean E, and a local-home SnpUnique of
+       it expires and is sent again. The far bridge answers both
+       generations SnpResp_I, the first one late, and its SnpCancelAck for
+       the first generation is held. The tracker kept the resent snoop's
+       answer until that SnpCancelAck, so the timer expired a second time
+       first, the home got poisoned SnpRespData_I for a good line, and the
+       link was taken down.
+     - high
+     - A late dataless answer of the first snoop releases a kept answer in
+       the cycle it is applied, and a resent snoop's dataless answer that
+       comes after it is not kept. The SnpCancelAck then only clears the
+       stale mark.
+     - ``snoop_cancelack_realloc_dataless``, filter unit testbench's late
+       dataless answers in both orders and its expiry sweep

@@ -1203,8 +1203,11 @@ resent snoop without a further answer, and an entry still writing goes on.
 
 A resent snoop of a line held E that is answered without data while the
 first generation is still stale sets the answered bit and waits in the sent
-state. A late dataless answer of the first generation sets the first-answered
-bit, and the kept answer then stands at the SnpCancelAck. If the SnpCancelAck
+state. A late dataless answer of the first generation releases the kept
+answer in the cycle it is applied, and the answer goes to the home as it
+stands. A late dataless answer that arrives before the resent snoop's answer
+sets the first-answered bit, and that answer is then not kept. The
+SnpCancelAck that follows only clears the stale mark. If the SnpCancelAck
 of the first generation arrives with neither that answer nor the late data,
 the entry answers for the line as at a final expiry (poisoned SnpRespData_I or
 a poisoned WriteBack, and a joiner gets poisoned data), without taking the
@@ -1212,9 +1215,10 @@ link down. A SnpCancelAck of that kind that arrives before the resent snoop's
 answer sets the first-lost bit, and that answer is then handled the same way.
 An expiry applied in the cycle of a far answer that ends the wait of the entry
 or of its joiner is ignored like a later one, because that answer was decoded a
-cycle before. This includes the SnpCancelAck that releases a kept answer, good
-or lost, while a kept answer or late data that leaves the entry waiting keeps
-its timer running, so an expiry in that cycle is a second expiry.
+cycle before. This includes the late dataless answer or SnpCancelAck that
+releases a kept answer, good or lost, while a kept answer or late data that
+leaves the entry waiting keeps its timer running, so an expiry in that cycle
+is a second expiry.
 
 An entry that expires before its snoop has left sets its expired bit and asks
 for a timer start. It also sets its first generation to the current one,

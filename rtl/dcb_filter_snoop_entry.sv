@@ -209,10 +209,11 @@ module dcb_filter_snoop_entry
 
   // far snoop responses
   // The far bridge can hold the first snoop's SnpRespData behind the resent snoop's dataless
-  // answer. That answer is kept until the first SnpCancel is acknowledged or the data arrives.
-  // An acknowledgement without that data leaves the line unknown, so it is answered poisoned,
-  // also when it comes before the resent snoop's dataless answer. A late dataless answer of the
-  // first snoop makes it known, and the resent snoop's answer then stands.
+  // answer. That answer is kept until the first SnpCancel is acknowledged, the data arrives or
+  // the first snoop's late dataless answer shows that no data is coming. An acknowledgement
+  // without either leaves the line unknown, so it is answered poisoned, also when it comes
+  // before the resent snoop's dataless answer. After a late dataless answer of the first snoop
+  // the resent snoop's answer stands at once, whichever of the two arrives first.
   logic lrsp_wait;
   logic kept_release;
   logic lrsp_lost;
@@ -221,10 +222,12 @@ module dcb_filter_snoop_entry
   logic lrsp_result_shared;
 
   assign lrsp_wait = i_lrsp_take && lrsp_ent.expired && lrsp_ent.held_e && !lrsp_ent.late
-      && (lrsp_ent.first_gen != i_gen[i_lrsp_idx]) && i_stale[i_lrsp_idx][lrsp_ent.first_gen];
-  assign kept_release = i_lrsp_ack && lrsp_ent.answered && (i_lrsp.hdr.gen == lrsp_ent.first_gen);
+      && !lrsp_ent.first_answered && (lrsp_ent.first_gen != i_gen[i_lrsp_idx])
+      && i_stale[i_lrsp_idx][lrsp_ent.first_gen];
+  assign kept_release = (i_lrsp_ack || i_lrsp_late) && lrsp_ent.answered
+      && (i_lrsp.hdr.gen == lrsp_ent.first_gen);
   assign lrsp_lost = i_lrsp_take && lrsp_ent.first_lost;
-  assign kept_lost = kept_release && !lrsp_ent.first_answered;
+  assign kept_lost = kept_release && i_lrsp_ack && !lrsp_ent.first_answered;
   assign lrsp_go = (i_lrsp_take && !lrsp_wait) || kept_release;
   assign lrsp_result_shared = kept_release ? lrsp_ent.res_shared : i_lrsp_shared;
 

@@ -507,6 +507,11 @@ module dcb_filter_snoop_entry_next
                     && !o_ent.expired;
   endproperty
 
+  // the first snoop's late dataless answer releases a kept answer in the cycle it arrives
+  property p_kept_before_first;
+    @(posedge i_clk) disable iff (!i_rst_n) i_ent.answered |-> !i_ent.first_answered;
+  endproperty
+
   a_pass_to_joiner :
   assert property (p_pass_to_joiner);
   a_one_link_pass :
@@ -515,5 +520,7 @@ module dcb_filter_snoop_entry_next
   assert property (p_join_once);
   a_alloc_clean :
   assert property (p_alloc_clean);
+  a_kept_before_first :
+  assert property (p_kept_before_first);
 
 endmodule

@@ -956,10 +956,11 @@ module tb_filter;
     model_ways[set_of(line)][model_find(line)].valid = 0;
   endtask
 
-  // The resent SnpUnique of a line held E is answered SnpResp_I and kept. The SnpCancelAck of
-  // the first send releases it, good after the first send's late SnpResp_I and lost without
-  // it, while the resent snoop's timer expires. An expiry from the ack's cycle on is ignored,
-  // and an earlier one is a second expiry.
+  // The resent SnpUnique of a line held E is answered SnpResp_I and kept, while the resent
+  // snoop's timer expires. The first send's late SnpResp_I releases the answer good, and its
+  // SnpCancelAck without that answer releases it lost. An expiry from the release's cycle on is
+  // ignored, and an earlier one is a second expiry. A SnpCancelAck after a good release changes
+  // nothing.
   task automatic kept_release_expiry(input bit first_answered, input int offset, input int id,
                                      input longint unsigned line);
     int entry;
@@ -974,18 +975,64 @@ module tb_filter;
     far_read(1, 120, line, {what, ": read unique"});
     resent_snoop(id, line, entry, first, resent, cancel);
     send_rsp(LOP_SNP_RESP_I, resent);
-    if (first_answered) send_rsp(LOP_SNP_RESP_I, first);
     tick(10);
     check(frsp_q.size() == 0 && fdat_q.size() == 0, {what, ": dataless answer kept"});
     err_q.delete();
     lost_count = 0;
-    answer_at_expiry(0, LOP_SNP_CANCEL_ACK, cancel, '0, entry, offset, what);
+    if (first_answered) answer_at_expiry(0, LOP_SNP_RESP_I, first, '0, entry, offset, what);
+    else answer_at_expiry(0, LOP_SNP_CANCEL_ACK, cancel, '0, entry, offset, what);
     tick(20);
     check(home_answer(id, second || !first_answered, 0, '0), {what, ": home answer"});
     check(lost_count == int'(second), {what, ": link state"});
     check(cancels_are(entry, int'(second), resent.gen), {what, ": SnpCancels"});
-    check(timeouts(entry, resent.gen) == int'(second) && err_q.size() == int'(second),
-          {what, ": timeout records"});
+    check(timeouts(entry, resent.gen) == int'(second), {what, ": timeout records"});
+    if (first_answered) begin
+      answer_cancels();
+      frsp_q.delete();
+      fdat_q.delete();
+      send_rsp(LOP_SNP_CANCEL_ACK, cancel);
+      tick(20);
+      check(frsp_q.size() == 0 && fdat_q.size() == 0 && lost_count == int'(second)
+            && !u_dut.u_snoop.stale_r[entry][first.gen],
+            {what, ": SnpCancelAck after the release changes nothing"});
+    end
+    settle_resent(entry, 0, cancel, line, what);
+  endtask
+
+  // Both dataless answers of a resent SnpUnique of a line held E, the first send's late one
+  // and the resent one, in either order and gap cycles apart. The home gets SnpResp_I as soon as
+  // both are in, and the SnpCancelAck of the first send, held until later, changes nothing.
+  task automatic late_dataless_answers(input bit late_first, input int gap, input int id,
+                                       input longint unsigned line);
+    int entry;
+    msg_hdr_t first;
+    msg_hdr_t resent;
+    msg_hdr_t cancel;
+    longint second_sent;
+    string what;
+    what = $sformatf("late dataless answer %s the resent one, %0d cycles apart",
+                     late_first ? "before" : "after", gap);
+    far_read(1, 123, line, {what, ": read unique"});
+    resent_snoop(id, line, entry, first, resent, cancel);
+    lost_count = 0;
+    err_q.delete();
+    send_rsp(LOP_SNP_RESP_I, late_first ? first : resent);
+    tick(gap - 1);
+    check(frsp_q.size() == 0 && fdat_q.size() == 0, {what, ": no answer after the first one"});
+    send_rsp(LOP_SNP_RESP_I, late_first ? resent : first);
+    second_sent = cycle;
+    tick(15);
+    check(home_answer(id, 0, 0, '0) && frsp_cycle - second_sent <= 15,
+          {what, ": home answered SnpResp_I within 15 cycles of both answers"});
+    check(lost_count == 0 && timeouts(entry, resent.gen) == 0, {what, ": link kept up"});
+    frsp_q.delete();
+    tick(40);
+    send_rsp(LOP_SNP_CANCEL_ACK, cancel);
+    tick(20);
+    check(frsp_q.size() == 0 && fdat_q.size() == 0 && lost_count == 0
+          && u_dut.u_snoop.free_vec[entry] && !u_dut.u_snoop.stale_r[entry][first.gen]
+          && !u_dut.u_snoop.ent_r[entry].first_lost,
+          {what, ": SnpCancelAck changes nothing"});
     settle_resent(entry, 0, cancel, line, what);
   endtask
 
@@ -1165,6 +1212,7 @@ module tb_filter;
     msg_hdr_t resent;
     msg_hdr_t cancel;
     longint reused_line;
+    int gaps[] = '{1, 2, 3, 7, 20};
     longint probe;
 
     $display("tb_filter: FILTER_SETS %0d PA_WIDTH %0d SNOOP_DEPTH %0d", FILTER_SETS, PA_WIDTH,
@@ -1455,6 +1503,38 @@ module tb_filter;
     check(frsp_q.size() == 0 && fdat_q.size() == 1 && fdat_q[0].opcode == DAT_SNP_DATA_I
           && fdat_q[0].id == 114 && fdat_q[0].poison == 2'b11 && fdat_q[0].data == '0,
           "reused entry's kept answer acknowledged without data answers poisoned");
+    fdat_q.delete();
+    err_q.delete();
+    model_ways[set_of(reused_line)][model_find(reused_line)].valid = 0;
+
+    // both dataless answers of a resent snoop, in either order, before its SnpCancelAck
+    foreach (gaps[i]) begin
+      late_dataless_answers(1, gaps[i], 170 + i, longint'(FILTER_SETS) * (46 + i) + 222);
+      late_dataless_answers(0, gaps[i], 175 + i, longint'(FILTER_SETS) * (51 + i) + 222);
+    end
+
+    // A SnpCancelAck taken as a local-home snoop allocates the entry freed by a late dataless
+    // answer leaves the new snoop's dataless answer unpoisoned.
+    probe = longint'(FILTER_SETS) * 7 + 223;
+    reused_line = longint'(FILTER_SETS) * 7 + 224;
+    far_read(1, 69, probe, "read unique before a late release");
+    far_read(1, 70, reused_line, "read unique for the snoop that reuses the entry");
+    resent_snoop(115, probe, entry, m, resent, cancel);
+    send_rsp(LOP_SNP_RESP_I, resent);
+    send_rsp(LOP_SNP_RESP_I, m);
+    tick(20);
+    check(frsp_q.size() == 1 && frsp_q[0].opcode == FRSP_SNP_RESP_I && frsp_q[0].id == 115
+          && fdat_q.size() == 0 && u_dut.u_snoop.free_vec[entry],
+          "late dataless answer releases the kept answer and frees the entry");
+    frsp_q.delete();
+    err_q.delete();
+    model_ways[set_of(probe)][model_find(probe)].valid = 0;
+    stale_meets_allocation(LOP_SNP_CANCEL_ACK, cancel, 116, reused_line, entry, m);
+    send_rsp(LOP_SNP_RESP_I, m);
+    tick(15);
+    check(frsp_q.size() == 1 && frsp_q[0].opcode == FRSP_SNP_RESP_I && frsp_q[0].id == 116
+          && fdat_q.size() == 0, "entry reused at a late release's SnpCancelAck answers unpoisoned");
+    frsp_q.delete();
     fdat_q.delete();
     err_q.delete();
     model_ways[set_of(reused_line)][model_find(reused_line)].valid = 0;

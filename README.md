@@ -167,8 +167,8 @@ enable).
 Tests that fail stay in the suite. Each is listed with its reason in
 `dv/tests/known_failures.list`; they run in CI and do not fail it. This
 revision is not releasable: timing at 575 MHz is not met, several units
-have no layout on it (below), and two tests fail
-(`race_heavy_s62_far_faults` and `snoop_cancelack_realloc_dataless`, below).
+have no layout on it (below), and one test fails
+(`race_heavy_s62_far_faults`, below).
 
 - A reset of a bridge alone, without a drain first, loses the lines of its
   socket that the far socket holds E. They read back later with the home's
@@ -216,14 +216,6 @@ have no layout on it (below), and two tests fail
   a record by a drain while they waited in the inbound tracker's input queue,
   as the drain requires. The check and the fault matcher do not yet allow
   for either.
-- `snoop_cancelack_realloc_dataless` fails. A far cache holds a local line
-  clean E, and a local-home snoop of it expires and is sent again. The far
-  bridge answers both generations SnpResp_I, in either order, and holds the
-  SnpCancelAck of the first. The late dataless answer should let the resent
-  snoop's answer stand, as the specification's Cancel section says, but the
-  snoop tracker keeps that answer until the SnpCancelAck. When the timer
-  expires first, the home gets poisoned SnpRespData_I for a line whose
-  memory was good, and the link is taken down.
 - A local-home snoop whose own filter or conflict result joins an entry,
   and which is passed that entry's answer in the cycle of its own timer
   expiry, is handled as an expiry of an unsent snoop. Its timer restarts
