@@ -348,8 +348,8 @@ so ``meet_timeout_data`` meets the expiry with data only. With the log full,
 meet in one cycle from the one after it, so it checks the order of the
 outcomes but not the offset at which they change.
 
-Every meeting test passes in the CI run of this revision except
-``snoop_cancelack_realloc_dataless``, which is on the known-failures list.
+Every meeting test passes in the CI run of this revision, and none is on the
+known-failures list.
 
 .. list-table::
    :header-rows: 1

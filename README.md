@@ -336,7 +336,8 @@ have no layout on it (below), and one test fails
   remote filter to 123,412 at its layout sizes and 81,686 at SNOOP_DEPTH 8
   SNOOP_FLOOR 2 (`make pnr-synth-<unit>` with those `PNR_PARAMS_<unit>`).
   Neither fits the 23 GiB machine these layouts ran on, so each needs a
-  split into smaller parts or a larger machine. CONFLICT_RESULT `make pnr-check`
+  split into smaller parts or a larger machine. A layout of the conflict unit
+  on this revision had not finished when these results were written. `make pnr-check`
   as a whole fails, because these units have no layout on this revision.
 - Gate level, on the RTL before this revision's containment and
   snoop-tracker changes: `make gl-netlist` gives 899,057 cells and 35 macros
