@@ -339,8 +339,9 @@ have no layout on it (below), and one test fails
   split into smaller parts or a larger machine. A layout of the conflict unit
   on this revision had not finished when these results were written. `make pnr-check`
   as a whole fails, because these units have no layout on this revision.
-- Gate level, on the RTL before this revision's containment and
-  snoop-tracker changes: `make gl-netlist` gives 899,057 cells and 35 macros
+- Gate level, on an earlier revision's RTL, before this revision's changes
+  to containment, the snoop tracker, link transmit and the inbound tracker:
+  `make gl-netlist` gives 899,057 cells and 35 macros
   in 35 minutes with a 2.1 GiB peak on a loaded machine, `make gl-x` passes
   in 6 minutes with a 9.5 GiB peak in Icarus, and `make gl-cells` passes for
   the 68 combinational cell types the netlist uses. `make gl-test` passes the
