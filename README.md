@@ -119,7 +119,7 @@ previous revision.
 | worst setup slack at 575 MHz, slow corner, after synthesis, default sizes | 0 ps or more | -2,630.5 ps, 1,095,852 cells (2.08E+05 µm²), on the RTL of the first redesign round (before the pipeline registers of this revision), ABC area script | `make synth` |
 | worst setup slack at 575 MHz, slow corner, reduced top (TRACKER_DEPTH 32, FILTER_SETS 256, PA_WIDTH 52), ABC area script | 0 ps or more | -2,835 ps, 808,725 cells, on an older revision | `make gl-sta` |
 | worst setup slack per unit at 575 MHz, slow corner, default sizes, unit SDC | 0 ps or more | see the unit table below | `make synth-units` |
-| gate-level reset from X in Icarus, reduced top | every control output known | known after 8 reset cycles, on the RTL before this revision's containment and snoop-tracker changes | `make gl-x` |
+| gate-level reset from X in Icarus, reduced top | every control output known | known after 8 reset cycles, on an earlier revision's RTL (below) | `make gl-x` |
 | one top-level test on the synthesized netlist, reduced top | passes | `latency` passes (330 checks, 7 and 7 cycles), on the same RTL | `make gl-test` |
 
 Each unit synthesized alone at the default sizes (`make synth-units`, ABC
