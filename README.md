@@ -140,7 +140,7 @@ data moved to the cycle of entry.
 
 | unit | cells before | slack before, ps | cells | slack, ps | register to register, ps | worst path |
 |---|---|---|---|---|---|---|
-| remote filter | 160,615 | -2,886.6 | 157,725 | -1,259.7 | -1,259.7 | snoop tracker entry table through the entry next state into the take-down flag |
+| remote filter | 160,615 | -2,886.6 | 157,848 | -1,473.5 | -1,473.5 | snoop tracker's far answer index through the answer's judgement and the expiry check into the take-down flag |
 | link receive | 225,711 | -332.2 | 356,167 | +25.2 | +229.0 | `i_dat_out_ready` into the credit return's pending count |
 | inbound tracker | 167,486 | -794.1 | 177,566 | +90.0 | +91.6 | `i_far_res` into the filter issue queue |
 | outbound tracker | 88,642 | -758.5 | 109,213 | +98.4 | +268.6 | `i_expire_gen` into the answer unit's Comp register |
@@ -183,12 +183,16 @@ have no layout on it (below), and one test fails
   1,095,852 cells). The full-size synthesis and `make gl-sta` have not run
   since, because the full-size run takes about three hours. Unit by unit
   (`make synth-units`, table above) every unit now meets 575 MHz alone
-  except the remote filter, at -1,259.7 ps. Its failing logic is the snoop
+  except the remote filter, at -1,473.5 ps. Its failing logic is the snoop
   tracker's entry next state, in which the far answer's judgement, the
   home-side pick of 32 entries and the joins set each entry's next state and,
   from it, the free, wake and take-down flags in one cycle. Two redesigns of
   that logic reached -1,125.4 ps at best and were not kept, so after two
-  attempts the miss is listed, at -1,259.7 ps on this revision. Unit synthesis takes no
+  attempts the miss is listed. It was -1,328.9 ps before this revision and
+  is -1,473.5 ps on it, because an expiry is now dropped when a far answer
+  applied in the same cycle ends the entry's wait, which puts the answer's
+  judgement, including the release of a kept answer, in front of the
+  expiry check. Unit synthesis takes no
   buffering of high-fanout nets, so nets of fanout 80 to 160 cost 350 to
   750 ps each in these figures, and a path through a unit port depends on
   the delay the unit SDC gives that port.
