@@ -850,10 +850,10 @@ revision gave the figures below.
      - measured
    * - RTL lines
      - 90%
-     - 97.7% (2,452 of 2,510)
+     - 97.7% (2,458 of 2,516)
    * - RTL branches
      - 90%
-     - 98.1% (1,693 of 1,726)
+     - 98.1% (1,701 of 1,734)
    * - cover points
      - all hit
      - 94 hit
@@ -926,8 +926,8 @@ testbench is built once for the tests and coverage, and ``make mutants``
 builds its own copy with the deliberate test bugs armed.
 
 A whole ``.ci/run`` of this revision, on a clean clone with an empty HOME
-and an 8-core machine that also ran one unit layout, took 1,791 s (tests
-1,786 s, mutants 1,051 s, formal 216 s). The unit testbenches and the register header check run while
+and an 8-core machine that also ran one unit layout, passed in 1,100 s
+(tests 1,098 s, mutants 684 s, formal 131 s). The unit testbenches and the register header check run while
 the instrumented testbench builds.
 
 Protocol models

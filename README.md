@@ -95,13 +95,9 @@ properties as concurrent assertions in Verilator). The test runner takes `TEST_L
 default, 1,200 in `.ci/run` because its tests run instrumented) and
 `TEST_JOBS` (tests run at once), and each unit simulation is cut off after
 `UNIT_LIMIT` seconds (600 by default). On an 8-core machine that was also
-running one unit layout, `.ci/run` took 1,791 s on a clean clone with an
-empty HOME (tests 1,786 s, mutants 1,051 s, formal 216 s, side by side).
-That run failed only because `race_heavy_s62_far_faults` failed first on
-another check than its listed one (below). The list line was then changed,
-and the judgement and `make coverage-report` were run again on that run's
-results, not the whole `.ci/run`. On the same machine idle it took 826 s on the
-previous revision.
+running one unit layout, `.ci/run` passed in 1,100 s on a clean clone with
+an empty HOME (tests 1,098 s, mutants 684 s, formal 131 s, side by side).
+The commits after that run change only the README and the test plan.
 
 ## Measured results
 
@@ -113,7 +109,7 @@ previous revision.
 | read data cycles, 128 reads outstanding, 100-cycle round trip, footprint within the far filter | at least 95% | 95.2% (20.0 lines per header flit, 128 reads outstanding) | `make test` (test `throughput`) |
 | read data cycles with the far filter full (every read costs a back-invalidation) | reported only | 41.7% (1.0 line per header flit, one back-invalidation per read) | `make test` (test `throughput_filter_full`) |
 | injected bad messages logged with the right cause | at least 99% | 225 of 225 (seed 1), 231 of 231 (seed 2), with the testbench link keeping the link's order | `make test` (tests `faults`, `faults_s2`) |
-| RTL line and branch coverage over the CI test list | at least 90% each | 97.7% of lines (2,452 of 2,510), 98.1% of branches (1,693 of 1,726) | `make test` then `make coverage-report` |
+| RTL line and branch coverage over the CI test list | at least 90% each | 97.7% of lines (2,458 of 2,516), 98.1% of branches (1,701 of 1,734) | `make test` then `make coverage-report` |
 | test plan cover points | every point hit | 94 of 94 hit | `make test` then `make coverage-report` |
 | mutant rows killed by the test named in their row | every row killed or proved equivalent, at most two waived | 27 of 30 killed, 1 proved equivalent (M34), 2 waived | `make mutants` |
 | worst setup slack at 575 MHz, slow corner, after synthesis, default sizes | 0 ps or more | -2,630.5 ps, 1,095,852 cells (2.08E+05 µm²), on the RTL of the first redesign round (before the pipeline registers of this revision), ABC area script | `make synth` |
