@@ -1195,8 +1195,8 @@ An entry that takes the late SnpRespData of its first snoop sets a late bit and
 answers the home from that data. A resent snoop still due to be sent when that
 data is applied is not sent, and the send pick skips it in that cycle. When
 its answer or write is done it returns to the sent state instead of freeing,
-and the answer of the resent snoop then frees it without being passed on. A local-home snoop can join the entry while
-the bit is set. During the write it is answered from the data as for any
+and the answer of the resent snoop then frees it without being passed on. A
+local-home snoop can join the entry while the bit is set. During the write it is answered from the data as for any
 write, and once the entry is back in the sent state it is answered SnpResp_I,
 because the line is already at the home. Either answer holds the entry, in
 ``ST_HOLD`` if it has returned to the sent state and frees meanwhile, until
