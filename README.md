@@ -336,9 +336,12 @@ have no layout on it (below), and one test fails
   remote filter to 123,412 at its layout sizes and 81,686 at SNOOP_DEPTH 8
   SNOOP_FLOOR 2 (`make pnr-synth-<unit>` with those `PNR_PARAMS_<unit>`).
   Neither fits the 23 GiB machine these layouts ran on, so each needs a
-  split into smaller parts or a larger machine. A layout of the conflict unit
-  on this revision had not finished when these results were written. `make pnr-check`
-  as a whole fails, because these units have no layout on this revision.
+  split into smaller parts or a larger machine. `make pnr-conflict` passes
+  on this revision at both corners with no DRC violation and every net
+  routed (62,715 cells, 67.2 ps at WC, 30.6 ps at BC, 1.6 hours beside
+  other work, 20.6 GB). `make pnr-check` as a whole fails, because link
+  transmit, link receive, the remote filter and the changed inbound tracker
+  have no layout on this revision.
 - Gate level, on an earlier revision's RTL, before this revision's changes
   to containment, the snoop tracker, link transmit and the inbound tracker:
   `make gl-netlist` gives 899,057 cells and 35 macros
