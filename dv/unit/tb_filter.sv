@@ -924,6 +924,16 @@ module tb_filter;
         && frsp_q[0].id == fab_id_t'(id);
   endfunction
 
+  // the home's answer, link state, SnpCancels and timeout records after an expiry
+  task automatic check_expiry_result(input int id, input bit poisoned, input bit with_data,
+                                     input logic [511:0] data, input int entry, input gen_t gen,
+                                     input bit second, input string what);
+    check(home_answer(id, poisoned, with_data, data), {what, ": home answer"});
+    check(lost_count == int'(second), {what, ": link state"});
+    check(cancels_are(entry, int'(second), gen), {what, ": SnpCancels"});
+    check(timeouts(entry, gen) == int'(second), {what, ": timeout records"});
+  endtask
+
   // SnpCancels sent since the last check, each answered by its SnpCancelAck
   function automatic bit cancels_are(input int entry, input int n, input gen_t gen);
     int found = 0;
@@ -982,10 +992,7 @@ module tb_filter;
     if (first_answered) answer_at_expiry(0, LOP_SNP_RESP_I, first, '0, entry, offset, what);
     else answer_at_expiry(0, LOP_SNP_CANCEL_ACK, cancel, '0, entry, offset, what);
     tick(20);
-    check(home_answer(id, second || !first_answered, 0, '0), {what, ": home answer"});
-    check(lost_count == int'(second), {what, ": link state"});
-    check(cancels_are(entry, int'(second), resent.gen), {what, ": SnpCancels"});
-    check(timeouts(entry, resent.gen) == int'(second), {what, ": timeout records"});
+    check_expiry_result(id, second || !first_answered, 0, '0, entry, resent.gen, second, what);
     if (first_answered) begin
       answer_cancels();
       frsp_q.delete();
@@ -1051,10 +1058,7 @@ module tb_filter;
     lost_count = 0;
     answer_at_expiry(0, LOP_SNP_RESP_I, resent, '0, entry, offset, what);
     tick(20);
-    check(home_answer(id, 1, 0, '0), {what, ": home answer"});
-    check(lost_count == 1, {what, ": link state"});
-    check(cancels_are(entry, 1, resent.gen), {what, ": SnpCancels"});
-    check(timeouts(entry, resent.gen) == 1, {what, ": timeout records"});
+    check_expiry_result(id, 1, 0, '0, entry, resent.gen, 1, what);
     settle_resent(entry, 1, cancel, line, what);
   endtask
 
@@ -1075,10 +1079,7 @@ module tb_filter;
     lost_count = 0;
     answer_at_expiry(1, LOP_SNP_RESP_I, first, data, entry, offset, what);
     tick(20);
-    check(home_answer(id, offset < 0, 1, data), {what, ": home answer"});
-    check(lost_count == 1, {what, ": link state"});
-    check(cancels_are(entry, 1, resent.gen), {what, ": SnpCancels"});
-    check(timeouts(entry, resent.gen) == 1, {what, ": timeout records"});
+    check_expiry_result(id, offset < 0, 1, data, entry, resent.gen, 1, what);
     settle_resent(entry, 1, cancel, line, what);
   endtask
 
