@@ -1335,7 +1335,9 @@ RAM mapping
 -----------
 
 The RAM wrappers place arrays of more than 4,096 bits in ASAP7 macros and keep
-smaller ones in flops.
+smaller ones in flops. A two-port array of fewer than 32 rows uses the first
+rows of ``fakeregfile_32x46``, which keeps the snoop data buffer in macros at
+the reduced sizes of the layout.
 
 .. list-table::
    :header-rows: 1
@@ -1350,6 +1352,10 @@ smaller ones in flops.
      - 128 by 544
      - 9 ``fakeregfile_128x64``
    * - transmit data buffer
+     - ``dcb_ram_1r1w``
+     - 32 by 512
+     - 12 ``fakeregfile_32x46``
+   * - snoop data buffer
      - ``dcb_ram_1r1w``
      - 32 by 512
      - 12 ``fakeregfile_32x46``

@@ -18,13 +18,18 @@ module dcb_ram_1r1w
   localparam int unsigned MACRO_W = macro_width(MACRO);
   localparam int unsigned NUM_MACROS = macro_columns(MACRO, WIDTH);
   localparam int unsigned PAD_W = NUM_MACROS * MACRO_W;
+  localparam int unsigned MACRO_ADDR_W = (macro_depth(MACRO) > 1) ? $clog2(macro_depth(MACRO)) : 1;
 
   if (MACRO != RAM_FLOPS) begin : g_macro
     logic [PAD_W-1:0] wr_data_pad;
     logic [PAD_W-1:0] rd_data_pad;
+    logic [MACRO_ADDR_W-1:0] wr_addr_pad;
+    logic [MACRO_ADDR_W-1:0] rd_addr_pad;
 
     assign wr_data_pad = PAD_W'(i_wr_data);
     assign o_rd_data   = rd_data_pad[WIDTH-1:0];
+    assign wr_addr_pad = MACRO_ADDR_W'(i_wr_addr);
+    assign rd_addr_pad = MACRO_ADDR_W'(i_rd_addr);
 
     for (genvar m = 0; m < NUM_MACROS; m++) begin : g_col
       if (MACRO == RAM_128X64) begin : g_128x64
@@ -32,10 +37,10 @@ module dcb_ram_1r1w
             .rclk     (i_clk),
             .wclk     (i_clk),
             .ren_in   (i_rd_en),
-            .raddr_in (i_rd_addr),
+            .raddr_in (rd_addr_pad),
             .rdata_out(rd_data_pad[m*MACRO_W+:MACRO_W]),
             .wen_in   (i_wr_en),
-            .waddr_in (i_wr_addr),
+            .waddr_in (wr_addr_pad),
             .wdata_in (wr_data_pad[m*MACRO_W+:MACRO_W]),
             .wmask_in ({MACRO_W{1'b1}})
         );
@@ -44,10 +49,10 @@ module dcb_ram_1r1w
             .rclk     (i_clk),
             .wclk     (i_clk),
             .ren_in   (i_rd_en),
-            .raddr_in (i_rd_addr),
+            .raddr_in (rd_addr_pad),
             .rdata_out(rd_data_pad[m*MACRO_W+:MACRO_W]),
             .wen_in   (i_wr_en),
-            .waddr_in (i_wr_addr),
+            .waddr_in (wr_addr_pad),
             .wdata_in (wr_data_pad[m*MACRO_W+:MACRO_W]),
             .wmask_in ({MACRO_W{1'b1}})
         );
@@ -56,10 +61,10 @@ module dcb_ram_1r1w
             .rclk     (i_clk),
             .wclk     (i_clk),
             .ren_in   (i_rd_en),
-            .raddr_in (i_rd_addr),
+            .raddr_in (rd_addr_pad),
             .rdata_out(rd_data_pad[m*MACRO_W+:MACRO_W]),
             .wen_in   (i_wr_en),
-            .waddr_in (i_wr_addr),
+            .waddr_in (wr_addr_pad),
             .wdata_in (wr_data_pad[m*MACRO_W+:MACRO_W]),
             .wmask_in ({MACRO_W{1'b1}})
         );

@@ -24,12 +24,13 @@ package dcb_ram_pkg;
   function automatic ram_macro_e ram_macro(input bit two_port, input int unsigned depth,
                                            input int unsigned width);
     if (!USE_MACROS || depth * width <= MACRO_LIMIT) return RAM_FLOPS;
+    // a two-port array shallower than 32 rows takes the first rows of the 32-row
+    // register file, because flops for a line-wide array cost tens of thousands of cells
     if (two_port) begin
       case (depth)
         128: return RAM_128X64;
         64: return RAM_64X64;
-        32: return RAM_32X46;
-        default: return RAM_FLOPS;
+        default: return (depth <= 32) ? RAM_32X46 : RAM_FLOPS;
       endcase
     end
     case (depth)
@@ -50,6 +51,16 @@ package dcb_ram_pkg;
     endcase
   endfunction
 
+  function automatic int unsigned macro_depth(input ram_macro_e macro);
+    case (macro)
+      RAM_256X256: return 256;
+      RAM_2048X39: return 2048;
+      RAM_64X256, RAM_64X64: return 64;
+      RAM_128X64: return 128;
+      RAM_32X46: return 32;
+      default: return 1;
+    endcase
+  endfunction
   // macros placed side by side to cover the width
   function automatic int unsigned macro_columns(input ram_macro_e macro, input int unsigned width);
     return (width + macro_width(macro) - 1) / macro_width(macro);

@@ -18,7 +18,11 @@ PNR_PARAMS_link_rx := HDR_DEPTH 32 DAT_DEPTH 32
 pnr_size = $(if $(PNR_PARAMS_$(1)),$(subst $(eval) ,_,$(PNR_PARAMS_$(1))),default)
 pnr_stage = $(or $(PNR_STAGE_$(1)),finish)
 PNR_CORES ?= 4
-pnr_flow = TERM=xterm TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk NUM_CORES=$(PNR_CORES) \
+
+# The detailed router frees its workers' memory after each batch, but glibc's
+# allocator keeps it, so jemalloc (Debian package libjemalloc2) is preloaded.
+# It lowered the router's peak by about a fifth on the inbound tracker.
+pnr_flow = LD_PRELOAD=libjemalloc.so.2 TERM=xterm TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk NUM_CORES=$(PNR_CORES) \
   WORK_HOME=$(PNR_WORK) UNIT=dcb_$(1) SIZE=$(call pnr_size,$(1)) PARAMS="$(PNR_PARAMS_$(1))"
 
 .PHONY: pnr pnr-check gl-netlist gl-sta gl-x gl-cells gl-test $(addprefix pnr-,$(PNR_UNITS)) \
