@@ -740,6 +740,16 @@ module tb_filter;
     end
   endfunction
 
+  // the back-invalidation of a victim leaves and is answered SnpResp_I
+  task automatic answer_back_invalidation(input longint victim, input string what);
+    msg_hdr_t m;
+    bit ok;
+    wait_q_snp(m, ok);
+    check(ok && m.opcode == LOP_SNP_UNIQUE && longint'(m.addr) == victim, what);
+    if (ok) send_rsp(LOP_SNP_RESP_I, m);
+    tick(15);
+  endtask
+
   task automatic snoop_past_back_invalidation(input int id, input longint victim,
                                               output msg_hdr_t m, output bit ok);
     local_snoop(FSNP_UNIQUE, id, victim);
@@ -1786,11 +1796,7 @@ module tb_filter;
     wait_res(r);
     check(r.outcome == FRES_HELD_E, "far WriteBack taken while the back-invalidation waits");
     auto_proceed = 1;
-    wait_q_snp(m, ok);
-    check(ok && m.opcode == LOP_SNP_UNIQUE && longint'(m.addr) == victim,
-          "back-invalidation sent after the WriteBack");
-    if (ok) send_rsp(LOP_SNP_RESP_I, m);
-    tick(15);
+    answer_back_invalidation(victim, "back-invalidation sent after the WriteBack");
     check(n_freq == n, "back-invalidation answered I writes nothing");
 
     // far WriteBack that arrives after the back-invalidation was sent is stale
@@ -1824,11 +1830,7 @@ module tb_filter;
           && fdat_q[0].data == {16{32'hfeed_0003}}, "snoop answered with the WriteBack data");
     fdat_q.delete();
     auto_proceed = 1;
-    wait_q_snp(m, ok);
-    check(ok && m.opcode == LOP_SNP_UNIQUE && longint'(m.addr) == victim,
-          "back-invalidation sent after the snoop");
-    if (ok) send_rsp(LOP_SNP_RESP_I, m);
-    tick(15);
+    answer_back_invalidation(victim, "back-invalidation sent after the snoop");
     check(n_freq == n && snp_q.size() == 0, "back-invalidation answered I writes nothing");
 
     // the back-invalidation passes its lookup while that snoop is still out, and waits for it
@@ -1844,11 +1846,7 @@ module tb_filter;
     check(fdat_q.size() == 1 && fdat_q[0].opcode == DAT_SNP_DATA_I && fdat_q[0].id == 111,
           "first snoop answered with the far data");
     fdat_q.delete();
-    wait_q_snp(m, ok);
-    check(ok && m.opcode == LOP_SNP_UNIQUE && longint'(m.addr) == victim,
-          "back-invalidation sent once the first snoop has ended");
-    if (ok) send_rsp(LOP_SNP_RESP_I, m);
-    tick(15);
+    answer_back_invalidation(victim, "back-invalidation sent once the first snoop has ended");
     check(snp_q.size() == 0, "one snoop of the line at a time");
 
     // far WriteBack of a victim held S while its back-invalidation waits is not taken
@@ -1866,11 +1864,7 @@ module tb_filter;
     tick(20);
     check(snp_q.size() == 0 && frsp_q.size() == 0, "snoop of a held-S victim waits");
     auto_proceed = 1;
-    wait_q_snp(m, ok);
-    check(ok && m.opcode == LOP_SNP_UNIQUE && longint'(m.addr) == victim,
-          "back-invalidation of the held-S victim sent");
-    if (ok) send_rsp(LOP_SNP_RESP_I, m);
-    tick(15);
+    answer_back_invalidation(victim, "back-invalidation of the held-S victim sent");
     check(snp_q.size() == 0 && frsp_q.size() == 1 && frsp_q[0].opcode == FRSP_SNP_RESP_I
           && frsp_q[0].id == 110, "snoop answered from the back-invalidation");
     check(n_freq == n, "nothing written for a victim held S");
@@ -2094,11 +2088,7 @@ module tb_filter;
     in_pin_set.push_back(r.set);
     in_pin_way.push_back(r.way);
     auto_proceed = 1;
-    wait_q_snp(m, ok);
-    check(ok && m.opcode == LOP_SNP_UNIQUE && longint'(m.addr) == victim,
-          "back-invalidation sent after the WriteBack");
-    if (ok) send_rsp(LOP_SNP_RESP_I, m);
-    tick(15);
+    answer_back_invalidation(victim, "back-invalidation sent after the WriteBack");
     freq_seen.delete();
 
     // a snoop that expires before it leaves is still answered at its second expiry

@@ -467,16 +467,17 @@ module tb_link_rx #(
     send_q.push_back('{raw: d, is_data: 1'b1, err: 1'b0, lost: 1'b1});
   endfunction
 
+  // data flit of line j of a group, expected as received
+  function automatic void send_line(input tslot_t g, input int j, input int fn);
+    send_data(g.ldata[j], 1'b0);
+    expect_line(g.dop, g.ltag[j], g.lgen[j], g.lpois[j], g.ldata[j], fn, 1'b0);
+    if (g.dop inside {3'd1, 3'd2}) mark_exp.push_back({g.ltag[j], g.lgen[j]});
+  endfunction
+
   // data flits of every line of the groups, expected as received
-  function automatic void send_lines(input slots_t s, input int fn, input bit expect_lines);
+  function automatic void send_lines(input slots_t s, input int fn);
     for (int i = 0; i < 4; i++) begin
-      for (int j = 0; j < slot_lines(s[i]); j++) begin
-        send_data(s[i].ldata[j], 1'b0);
-        if (expect_lines) begin
-          expect_line(s[i].dop, s[i].ltag[j], s[i].lgen[j], s[i].lpois[j], s[i].ldata[j], fn, 1'b0);
-          if (s[i].dop inside {3'd1, 3'd2}) mark_exp.push_back({s[i].ltag[j], s[i].lgen[j]});
-        end
-      end
+      for (int j = 0; j < slot_lines(s[i]); j++) send_line(s[i], j, fn);
     end
   endfunction
 
@@ -484,13 +485,20 @@ module tb_link_rx #(
     for (int i = 0; i < 4; i++) parsed_count[T_DAT] += slot_lines(s[i]);
   endfunction
 
-  // header flit followed by every line it announces, all delivered
-  function automatic int send_burst(input slots_t s);
+  // header flit whose messages and lines are all expected, its lines sent by the caller
+  function automatic int send_announcing(input slots_t s);
     int fn;
     fn = send_hdr(s, no_opt(), 1'b0, 1'b1);
     count_lines_parsed(s);
-    send_lines(s, fn, 1'b1);
     credit_released(s);
+    return fn;
+  endfunction
+
+  // header flit followed by every line it announces, all delivered
+  function automatic int send_burst(input slots_t s);
+    int fn;
+    fn = send_announcing(s);
+    send_lines(s, fn);
     return fn;
   endfunction
 
@@ -885,10 +893,7 @@ module tb_link_rx #(
       for (int j = 0; j < 8; j++) begin
         tslot_t g;
         g = (j < 5) ? s[0] : s[1];
-        send_data(g.ldata[(j<5)?j : j-5], 1'b0);
-        expect_line(g.dop, g.ltag[(j<5)?j : j-5], g.lgen[(j<5)?j : j-5], g.lpois[(j<5)?j : j-5],
-                    g.ldata[(j<5)?j : j-5], fn, 1'b0);
-        if (g.dop == 3'd2) mark_exp.push_back({g.ltag[(j<5)?j : j-5], g.lgen[(j<5)?j : j-5]});
+        send_line(g, (j < 5) ? j : j - 5, fn);
         if (j % 3 == 1) begin
           for (int i = 0; i < 4; i++)
           h[i] = (i <= j % 4) ? rand_full(100 + n * 8 + j + i) : empty_slot();
@@ -1055,12 +1060,8 @@ module tb_link_rx #(
 
     // bad slot crc in a header flit while a CompData burst is expected
     s[0] = grp_slot(3'd1, 3, 8'd10);
-    fn   = send_hdr(s, no_opt(), 1'b0, 1'b1);
-    count_lines_parsed(s);
-    credit_released(s);
-    send_data(s[0].ldata[0], 1'b0);
-    expect_line(3'd1, s[0].ltag[0], s[0].lgen[0], s[0].lpois[0], s[0].ldata[0], fn, 1'b0);
-    mark_exp.push_back({s[0].ltag[0], s[0].lgen[0]});
+    fn   = send_announcing(s);
+    send_line(s[0], 0, fn);
     h[0] = full_slot(5'h01, 1'b0, 8'd20, 3'd1);
     h[1] = full_slot(5'h10, 1'b0, 8'd21, 3'd2);
     h[1].bad_crc = 1'b1;
@@ -1086,22 +1087,16 @@ module tb_link_rx #(
 
     // a data flit lost inside a burst poisons the rest of that burst only
     s[0] = grp_slot(3'd3, 3, 8'd80);
-    fn   = send_hdr(s, no_opt(), 1'b0, 1'b1);
-    count_lines_parsed(s);
-    credit_released(s);
-    send_data(s[0].ldata[0], 1'b0);
-    expect_line(3'd3, s[0].ltag[0], s[0].lgen[0], s[0].lpois[0], s[0].ldata[0], fn, 1'b0);
+    fn   = send_announcing(s);
+    send_line(s[0], 0, fn);
     lose_data(s[0].ldata[1]);
     send_data(s[0].ldata[2], 1'b0);
     expect_err(ERR_WRONG_BEAT_COUNT, next_fn - 1, 1'b1, s[0].ltag[1], s[0].lgen[1]);
     expect_line(3'd3, s[0].ltag[1], s[0].lgen[1], 2'b11, '0, fn, 1'b0);
     expect_line(3'd3, s[0].ltag[2], s[0].lgen[2], 2'b11, '0, fn, 1'b1);
     s[0] = grp_slot(3'd5, 4, 8'd90);
-    fn   = send_hdr(s, no_opt(), 1'b0, 1'b1);
+    fn   = send_burst(s);
     expect_err(ERR_WRONG_BEAT_COUNT, fn, 1'b0, 8'd0, 3'd0);
-    count_lines_parsed(s);
-    send_lines(s, fn, 1'b1);
-    credit_released(s);
 
     // the slot lost to its crc comes back through the running counts
     recover_lost_credits(5'h14, 100);
@@ -1150,7 +1145,7 @@ module tb_link_rx #(
       one[3] = empty_slot();
       count_lines_parsed(one);
       for (int j = 0; j < 2; j++) send_data(s[0].ldata[j], 1'b0);
-      send_lines(one, fn, 1'b1);
+      send_lines(one, fn);
     end
     expect_err(ERR_UNKNOWN_OPCODE, fn, 1'b1, 8'd10, s[0].lgen[0]);
     expect_err(ERR_UNKNOWN_OPCODE, fn, 1'b1, 8'd30, s[2].lgen[0]);
@@ -1209,11 +1204,8 @@ module tb_link_rx #(
     // data check mismatch poisons the line and the rest of its header's lines
     s[0] = grp_slot(3'd3, 4, 8'd90);
     s[1] = empty_slot();
-    fn   = send_hdr(s, no_opt(), 1'b0, 1'b1);
-    count_lines_parsed(s);
-    credit_released(s);
-    send_data(s[0].ldata[0], 1'b0);
-    expect_line(3'd3, s[0].ltag[0], s[0].lgen[0], s[0].lpois[0], s[0].ldata[0], fn, 1'b0);
+    fn   = send_announcing(s);
+    send_line(s[0], 0, fn);
     send_data(s[0].ldata[1] ^ 512'h1, 1'b0);
     expect_err(ERR_WRONG_BEAT_COUNT, next_fn - 1, 1'b1, s[0].ltag[1], s[0].lgen[1]);
     expect_line(3'd3, s[0].ltag[1], s[0].lgen[1], 2'b11, '0, fn, 1'b0);
@@ -1224,9 +1216,7 @@ module tb_link_rx #(
 
     // flagged data flit is delivered poisoned, and so is the rest of its burst
     s[0] = grp_slot(3'd5, 2, 8'd100);
-    fn   = send_hdr(s, no_opt(), 1'b0, 1'b1);
-    count_lines_parsed(s);
-    credit_released(s);
+    fn   = send_announcing(s);
     send_data(s[0].ldata[0], 1'b1);
     expect_err(ERR_FLAGGED_FLIT, next_fn - 1, 1'b1, 8'd0, 3'd0);
     expect_line(3'd5, s[0].ltag[0], s[0].lgen[0], 2'b11, '0, fn, 1'b0);
@@ -1236,14 +1226,8 @@ module tb_link_rx #(
     // header flit where data is expected, with data: the burst is cut short
     s[0] = grp_slot(3'd1, 5, 8'd110);
     s[1] = empty_slot();
-    fn   = send_hdr(s, no_opt(), 1'b0, 1'b1);
-    count_lines_parsed(s);
-    credit_released(s);
-    for (int j = 0; j < 2; j++) begin
-      send_data(s[0].ldata[j], 1'b0);
-      expect_line(3'd1, s[0].ltag[j], s[0].lgen[j], s[0].lpois[j], s[0].ldata[j], fn, 1'b0);
-      mark_exp.push_back({s[0].ltag[j], s[0].lgen[j]});
-    end
+    fn   = send_announcing(s);
+    for (int j = 0; j < 2; j++) send_line(s[0], j, fn);
     for (int j = 2; j < 5; j++) expect_line(3'd1, s[0].ltag[j], s[0].lgen[j], 2'b11, '0, fn, 1'b1);
     begin
       slots_t n;
@@ -1252,20 +1236,15 @@ module tb_link_rx #(
       n[1] = full_slot(5'h09, 1'b0, 8'd121, 3'd0);
       n[2] = empty_slot();
       n[3] = empty_slot();
-      fn2  = send_hdr(n, no_opt(), 1'b0, 1'b1);
-      count_lines_parsed(n);
-      credit_released(n);
+      fn2  = send_announcing(n);
       expect_err(ERR_WRONG_BEAT_COUNT, fn2, 1'b0, 8'd0, 3'd0);
-      send_lines(n, fn2, 1'b1);
+      send_lines(n, fn2);
     end
 
     // flagged header flit where data is expected is dropped and cuts the burst short
     s[0] = grp_slot(3'd4, 2, 8'd130);
-    fn   = send_hdr(s, no_opt(), 1'b0, 1'b1);
-    count_lines_parsed(s);
-    credit_released(s);
-    send_data(s[0].ldata[0], 1'b0);
-    expect_line(3'd4, s[0].ltag[0], s[0].lgen[0], s[0].lpois[0], s[0].ldata[0], fn, 1'b0);
+    fn   = send_announcing(s);
+    send_line(s[0], 0, fn);
     expect_line(3'd4, s[0].ltag[1], s[0].lgen[1], 2'b11, '0, fn, 1'b1);
     begin
       slots_t n;
@@ -1304,9 +1283,7 @@ module tb_link_rx #(
   function automatic int send_cutting_hdr(input slots_t s, input slots_t cut, input int cut_fn,
                                           input int arrived);
     int fn;
-    fn = send_hdr(s, no_opt(), 1'b0, 1'b1);
-    count_lines_parsed(s);
-    credit_released(s);
+    fn = send_announcing(s);
     expect_err(ERR_WRONG_BEAT_COUNT, fn, 1'b0, 8'd0, 3'd0);
     expect_cut_lines(cut, cut_fn, arrived);
     return fn;
@@ -1317,11 +1294,7 @@ module tb_link_rx #(
     n = 0;
     for (int i = 0; i < 4; i++) begin
       for (int j = 0; j < slot_lines(s[i]); j++) begin
-        if (n < count) begin
-          send_data(s[i].ldata[j], 1'b0);
-          expect_line(s[i].dop, s[i].ltag[j], s[i].lgen[j], s[i].lpois[j], s[i].ldata[j], fn, 1'b0);
-          if (s[i].dop inside {3'd1, 3'd2}) mark_exp.push_back({s[i].ltag[j], s[i].lgen[j]});
-        end
+        if (n < count) send_line(s[i], j, fn);
         n++;
       end
     end
@@ -1345,9 +1318,7 @@ module tb_link_rx #(
     a[1] = grp_slot(3'd2, 5, 8'd5);
     a[2] = grp_slot(3'd5, 5, 8'd10);
     a[3] = grp_slot(3'd1, 1, 8'd15);
-    fn_a = send_hdr(a, no_opt(), 1'b0, 1'b1);
-    count_lines_parsed(a);
-    credit_released(a);
+    fn_a = send_announcing(a);
     send_first_lines(a, fn_a, 2);
     for (int i = 1; i < 4; i++) b[i] = empty_slot();
     b[0] = grp_slot(3'd1, 5, 8'd20);
@@ -1380,9 +1351,7 @@ module tb_link_rx #(
       all_ready(100);
       for (int n = 0; n < 6; n++) begin
         for (int i = 0; i < 4; i++) a[i] = grp_slot(3'(1 + (n + i) % 6), 5, 8'(n * 20 + i * 5));
-        fn_a = send_hdr(a, no_opt(), 1'b0, 1'b1);
-        count_lines_parsed(a);
-        credit_released(a);
+        fn_a = send_announcing(a);
         if (n != 0) expect_err(ERR_WRONG_BEAT_COUNT, fn_a, 1'b0, 8'd0, 3'd0);
         if (n != 5) expect_cut_lines(a, fn_a, 0);
       end
@@ -1427,9 +1396,7 @@ module tb_link_rx #(
     // two CompData_S lines in one header flit
     s[0] = grp_slot(3'd1, 2, 8'd10);
     s[0].lpois = '0;
-    fn = send_hdr(s, no_opt(), 1'b0, 1'b1);
-    count_lines_parsed(s);
-    credit_released(s);
+    fn = send_announcing(s);
     mask0 = mask_from(send_q[send_q.size()-1].raw[63:0] ^ SEED);
 
     h[0] = full_slot(5'h01, 1'b0, 8'd20, 3'd1);
@@ -1517,19 +1484,15 @@ module tb_link_rx #(
 
     // the next burst cuts the line the receiver still expects
     h[0] = grp_slot(3'd2, 2, 8'd50);
-    fn2  = send_hdr(h, no_opt(), 1'b0, 1'b1);
-    count_lines_parsed(h);
-    credit_released(h);
+    fn2  = send_announcing(h);
     expect_err(ERR_WRONG_BEAT_COUNT, fn2, 1'b0, 8'd0, 3'd0);
     expect_line(3'd1, s[0].ltag[1], s[0].lgen[1], 2'b11, '0, fn, 1'b1);
-    send_lines(h, fn2, 1'b1);
+    send_lines(h, fn2);
 
     // lost interleaved header flit, next line flagged
     s[0] = grp_slot(3'd1, 2, 8'd60);
     s[0].lpois = '0;
-    fn = send_hdr(s, no_opt(), 1'b0, 1'b1);
-    count_lines_parsed(s);
-    credit_released(s);
+    fn = send_announcing(s);
     send_first_lines(s, fn, 1);
     h[0] = full_slot(5'h01, 1'b0, 8'd70, 3'd2);
     lose_hdr(h);
@@ -1574,9 +1537,7 @@ module tb_link_rx #(
       // eight lines, of which one arrives
       a[0] = grp_slot(DAT_OPS[k], 5, 8'd0);
       a[1] = grp_slot(DAT_OPS[k], 3, 8'd5);
-      fn_a = send_hdr(a, no_opt(), 1'b0, 1'b1);
-      count_lines_parsed(a);
-      credit_released(a);
+      fn_a = send_announcing(a);
       send_first_lines(a, fn_a, 1);
 
       // four lines, the second for the acked entry, cut after one arrives
@@ -1592,7 +1553,7 @@ module tb_link_rx #(
       // four newer lines arrive while both cut bursts are still owed
       d[0] = grp_slot(DAT_OPS[k], 4, 8'd40);
       fn_d = send_cutting_hdr(d, c, fn_c, 0);
-      send_lines(d, fn_d, 1'b1);
+      send_lines(d, fn_d);
       end_test($sformatf("%s waits for the lines of a waiting cut burst", ACK_NAMES[k]));
     end
   endtask
@@ -1616,14 +1577,12 @@ module tb_link_rx #(
         for (int i = 0; i < 4; i++) s[i] = empty_slot();
         s[0] = grp_slot(DAT_OPS[k], (n < 5) ? 2 : 1, 8'(n * 8));
         if (n == 5) s[1] = full_slot(ACK_OPS[k], 1'b0, 8'd41, 3'd0);
-        fn = send_hdr(s, no_opt(), 1'b0, 1'b1);
-        count_lines_parsed(s);
-        credit_released(s);
+        fn = send_announcing(s);
         if (n != 0) begin
           expect_err(ERR_WRONG_BEAT_COUNT, fn, 1'b0, 8'd0, 3'd0);
           expect_cut_lines(prev, fn_prev, 0);
         end
-        if (n == 6) send_lines(s, fn, 1'b1);
+        if (n == 6) send_lines(s, fn);
         prev = s;
         fn_prev = fn;
       end
@@ -1740,7 +1699,7 @@ module tb_link_rx #(
       s[2] = full_slot(5'h13, 1'b0, 8'(n), 3'd0);
       s[3] = empty_slot();
       fn   = send_hdr(s, no_opt(), 1'b0, 1'b1);
-      send_lines(s, fn, 1'b1);
+      send_lines(s, fn);
     end
     wait_cycles(12);
     rst_n = 1'b0;
