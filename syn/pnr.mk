@@ -1,8 +1,12 @@
 # layout of each unit at reduced sizes with the stock OpenROAD flow, outside CI
 PNR_WORK := $(CURDIR)/$(BUILD)/pnr
 
-# units in run order, each laid out whole
-PNR_UNITS := link_tx regs fab_out fab_in contain out_tracker in_tracker conflict filter link_rx
+# Units in run order, each laid out whole but link receive, whose parts are
+# laid out one by one at the sizes link receive gives them. The whole of link
+# receive is synthesized only, for its cell count.
+PNR_UNITS := link_tx regs fab_out fab_in contain out_tracker in_tracker conflict filter \
+  link_rx_check link_rx_classify link_rx_hdr_pool link_rx_dat_pool link_rx_credit link_rx_err
+PNR_SYNTH_UNITS := $(PNR_UNITS) link_rx
 
 PNR_PARAMS_link_tx := QUEUE_DEPTH 8 DATA_DEPTH 32
 PNR_PARAMS_regs := TRACKER_DEPTH 32 FILTER_SETS 256 PA_WIDTH 44
@@ -14,6 +18,8 @@ PNR_PARAMS_in_tracker := TRACKER_DEPTH 32 LINE_W 38
 PNR_PARAMS_conflict := TRACKER_DEPTH 32 LINE_W 38
 PNR_PARAMS_filter := FILTER_SETS 256 LINE_W 38 SNOOP_DEPTH 16 SNOOP_FLOOR 4
 PNR_PARAMS_link_rx := HDR_DEPTH 32 DAT_DEPTH 32
+PNR_PARAMS_link_rx_hdr_pool := DEPTH 32 STAMP_W 16
+PNR_PARAMS_link_rx_dat_pool := DEPTH 32 STAMP_W 16
 
 pnr_size = $(if $(PNR_PARAMS_$(1)),$(subst $(eval) ,_,$(PNR_PARAMS_$(1))),default)
 pnr_stage = $(or $(PNR_STAGE_$(1)),finish)
@@ -26,7 +32,7 @@ pnr_flow = LD_PRELOAD=libjemalloc.so.2 TERM=xterm TMPDIR=/tmp $(MAKE) -f $(FLOW_
   WORK_HOME=$(PNR_WORK) UNIT=dcb_$(1) SIZE=$(call pnr_size,$(1)) PARAMS="$(PNR_PARAMS_$(1))"
 
 .PHONY: pnr pnr-check gl-netlist gl-sta gl-x gl-cells gl-test $(addprefix pnr-,$(PNR_UNITS)) \
-  $(addprefix pnr-synth-,$(PNR_UNITS))
+  $(addprefix pnr-synth-,$(PNR_SYNTH_UNITS))
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 	python3 scripts/pnr_check.py $(PNR_WORK) $(foreach u,$(PNR_UNITS),$(u):$(call pnr_size,$(u)))
@@ -42,7 +48,7 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	  RUN_LOG_NAME_STEM=7_pnr_summary
 
 # synthesis alone, for the cell count that sets a unit's sizes
-$(addprefix pnr-synth-,$(PNR_UNITS)): pnr-synth-%:
+$(addprefix pnr-synth-,$(PNR_SYNTH_UNITS)): pnr-synth-%:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(PNR_WORK)
 	$(call pnr_flow,$*) synth

@@ -296,16 +296,32 @@ have no layout on it (below), and one test fails
   transmit (QUEUE_DEPTH 8, DATA_DEPTH 32), registers (TRACKER_DEPTH 32,
   FILTER_SETS 256, PA_WIDTH 44), fabric input and output (LINE_W 38),
   containment (TRACKER_DEPTH 32), both trackers and the conflict unit
-  (TRACKER_DEPTH 32, LINE_W 38), the remote filter with its macros
-  (FILTER_SETS 256, LINE_W 38, SNOOP_DEPTH 16, SNOOP_FLOOR 4) and link
-  receive (HDR_DEPTH 32, DAT_DEPTH 32). The filter at those sizes is 123,412
-  cells after synthesis (`make pnr-synth-filter`), because below 32 entries
-  the snoop data buffer leaves the register-file macros, and link receive is
-  121,782 cells, so neither gets under 40,000 cells. The minimum input delay is 32 ps (the fastest flop's
-  clock-to-output at the fast corner), and the minimum output delay is now
-  -34 ps (the largest hold time of the flop synthesis maps to, at the fast
-  corner). On this revision containment and the outbound tracker pass
-  layout at both corners with no DRC violation and every net routed:
+  (TRACKER_DEPTH 32, LINE_W 38) and the remote filter with its macros
+  (FILTER_SETS 256, LINE_W 38, SNOOP_DEPTH 16, SNOOP_FLOOR 4). The filter at
+  those sizes is 123,412 cells after synthesis (`make pnr-synth-filter`),
+  because below 32 entries the snoop data buffer leaves the register-file
+  macros, and link receive at HDR_DEPTH 32 DAT_DEPTH 32 is 121,782 cells, so
+  neither gets under 40,000 cells. Link receive is therefore laid out part
+  by part from the same config and SDC, each part with the parameters link
+  receive gives it at those sizes: the flit check (`make pnr-link_rx_check`,
+  22,371 cells after synthesis), classification (`pnr-link_rx_classify`,
+  14,261), the header pool (`pnr-link_rx_hdr_pool`, DEPTH 32, 34,484), the
+  data pool (`pnr-link_rx_dat_pool`, DEPTH 32, 45,562 and 12 register-file
+  macros), credit return (`pnr-link_rx_credit`, 2,274) and the error lanes
+  (`pnr-link_rx_err`, 4,725). The module that joins them (about 1,000 cells
+  of pool size select, ack holds, error lane select, marks and counts) is in
+  no layout, and `make pnr-synth-link_rx` still synthesizes link receive
+  whole. Every port between parts is timed against a quarter cycle on its
+  far side, which holds where one side of the port is a flop or a gate or
+  two. It does not hold for the parsed and released counts of both pools
+  into credit return's counters or for the overrun flags of both pools into
+  the error lanes' push, which have logic on both sides and are timed only
+  before layout, by the unit synthesis (`make synth-units`). The minimum
+  input delay is 32 ps (the fastest flop's clock-to-output at the fast
+  corner), and the minimum output delay is now -34 ps (the largest hold
+  time of the flop synthesis maps to, at the fast corner). On this revision
+  containment and the outbound tracker pass layout at both corners with no
+  DRC violation and every net routed:
   `make pnr-contain` (29,898 cells, worst setup slack 185.6 ps at WC, worst
   hold slack 20.2 ps at BC, 1.2 hours, 9.6 GB) and `make pnr-out_tracker`
   (43,279 cells, 120.6 ps at WC, 21.5 ps at BC, 2.9 hours beside other
@@ -328,20 +344,21 @@ have no layout on it (below), and one test fails
   registered far write data's tag through the reverse-map read into the
   write-data queue to the home. The RTL now makes that read on entry and
   registers it, and the changed inbound tracker has not been laid out.
-  Link receive and the remote filter have not been laid out on this
-  revision, because at their layout sizes each is about twice the 60,000
-  cells that take 18 GB. Link receive synthesizes to 121,782 cells at
-  HDR_DEPTH 32 DAT_DEPTH 32, 132,905 at DAT_DEPTH 8 (its data pool then
-  leaves the macros) and 119,130 at HDR_DEPTH 16 DAT_DEPTH 8, and the
-  remote filter to 123,412 at its layout sizes and 81,686 at SNOOP_DEPTH 8
-  SNOOP_FLOOR 2 (`make pnr-synth-<unit>` with those `PNR_PARAMS_<unit>`).
-  Neither fits the 23 GiB machine these layouts ran on, so each needs a
-  split into smaller parts or a larger machine. `make pnr-conflict` passes
-  on this revision at both corners with no DRC violation and every net
-  routed (62,715 cells, 67.2 ps at WC, 30.6 ps at BC, 1.6 hours beside
+  Link receive's parts and the remote filter have not been laid out on this
+  revision. At their layout sizes link receive and the filter are each about
+  twice the 60,000 cells that take 18 GB. Link receive synthesizes to
+  121,782 cells at HDR_DEPTH 32 DAT_DEPTH 32, 132,905 at DAT_DEPTH 8 (its
+  data pool then leaves the macros) and 119,130 at HDR_DEPTH 16 DAT_DEPTH 8,
+  and the remote filter to 123,412 at its layout sizes and 81,686 at
+  SNOOP_DEPTH 8 SNOOP_FLOOR 2 (`make pnr-synth-<unit>` with those
+  `PNR_PARAMS_<unit>`). Neither fits whole on the 23 GiB machine these
+  layouts ran on, which is why link receive is laid out in parts. The
+  filter needs a split as well, or a larger machine. `make pnr-conflict`
+  passes on this revision at both corners with no DRC violation and every
+  net routed (62,715 cells, 67.2 ps at WC, 30.6 ps at BC, 1.6 hours beside
   other work, 20.6 GB). `make pnr-check` as a whole fails, because link
-  transmit, link receive, the remote filter and the changed inbound tracker
-  have no layout on this revision.
+  transmit, the parts of link receive, the remote filter and the changed
+  inbound tracker have no layout on this revision.
 - Gate level, on an earlier revision's RTL, before this revision's changes
   to containment, the snoop tracker, link transmit and the inbound tracker:
   `make gl-netlist` gives 899,057 cells and 35 macros
