@@ -420,6 +420,26 @@ failures gives the token of the first one that fails.
        to the resent snoop reach bridge 0 together, and the fabric holds the
        WriteBack of the far data for 70 cycles.
      - The link stays up, and the line is written once with the far data.
+   * - ``snoop_timer_backinv_behind``
+     - A far ReadShared of a seventeenth line of a full filter set evicts a
+       line that the far socket wrote. A home core's ReadUnique of that line
+       follows at an offset that grows by one cycle in each of 24 rounds, so
+       that the home snoop crosses the back-invalidation's lookup (timeout 40
+       ticks of 4 cycles). The far bridge's answers are held until 28, 34 or 40 cycles
+       before the resent home snoop would expire. In four rounds the
+       back-invalidation waits for the home snoop, expires while it waits and
+       sends its snoop late in its restarted timer, and the far socket answers
+       it at once.
+     - From that snoop's departure until the timeout plus 4 cycles later, the
+       link stays up in every cycle, no other snoop, Cancel or SnpCancel
+       leaves either bridge, and neither bridge logs a record. The answer is
+       SnpResp_I, because the home snoop took the far copy. At the end the
+       snoop tracker is empty, and the home has taken no request of the
+       bridge and holds the far data unpoisoned. Records read by an access 4
+       cycles after the departure belong to the wait, because the timer
+       restarts before the snoop leaves and a snoop-tracker record is
+       counted within 5 cycles. In every round both reads complete and the
+       home holds the far data.
    * - ``snoop_gen_exhausted_link_down``
      - Home snoops of lines the far socket wrote, one at a time. The link
        loses every first snoop and every SnpCancelAck, so stale generations

@@ -1,10 +1,148 @@
+// first cycle in which a link enable or the link was low while a waiting snoop was watched
+bit behind_watch_on;
+longint behind_down_at;
+
+task automatic behind_link_watch();
+  while (behind_watch_on) begin
+    @(negedge clk);
+    if (behind_watch_on && behind_down_at < 0 && !(link_en[0] && link_en[1] && link.up))
+      behind_down_at = cycle;
+  end
+endtask
+
+task automatic behind_drain_logs();
+  for (int s = 0; s < 2; s++) log_recs[s].delete();
+  fork
+    drain_log(0);
+    drain_log(1);
+  join
+endtask
+
+// the first snoop of the victim under another tag than the home snoop's is the
+// back-invalidation that waited
+function automatic tb_seen behind_snoop(tb_line_t victim, longint t0, int first_tag);
+  tb_seen snoops[$];
+  void'(snoops_of(0, victim, t0, snoops));
+  foreach (snoops[k])
+    if (int'(snoops[k].msg.tag) != first_tag) return snoops[k];
+  return null;
+endfunction
+
+// nothing may expire from the waiting snoop's departure to the cycle by which it would expire
+// unanswered. Its timer restarts when it is queued, a cycle or more before it leaves, and a
+// snoop-tracker record counts within 5 cycles, so a log read whose access phase is 4 cycles
+// after the departure holds every expiry of the wait.
+task automatic behind_watch(int r, tb_line_t victim, tb_flit_t far_data, tb_seen behind,
+                            int timeout);
+  longint t_behind;
+  longint t_end;
+  longint t_answer;
+  int tag;
+  int gen;
+  int reqs;
+  int n_waits;
+  int n_snoops;
+  int n_cancels;
+  bit far_copy;
+  bit answer_data;
+  bit [4:0] answer_op;
+  bit [31:0] occupancy;
+  bit err;
+  t_behind = behind.t;
+  tag = int'(behind.msg.tag);
+  gen = int'(behind.msg.gen);
+  t_end = t_behind + longint'(timeout) + 4;
+  reqs = sock[0].home.n_bridge_reqs;
+  far_copy = rf.state_of(1, 0, victim) != ST_I || rf.state_of(1, 1, victim) != ST_I;
+  check(cycle <= t_behind + 3, $sformatf(
+        "backinv_behind_setup: round %0d: the waiting snoop was seen %0d cycles after it left",
+        r, cycle - t_behind));
+  behind_down_at = -1;
+  behind_watch_on = 1;
+  fork
+    behind_link_watch();
+  join_none
+
+  // records of the wait
+  while (cycle < t_behind + 3) @(negedge clk);
+  behind_drain_logs();
+  n_waits = 0;
+  foreach (log_recs[0][i])
+    if (log_recs[0][i].cause == C_TIMEOUT && log_recs[0][i].tag == tag &&
+        log_recs[0][i].gen == gen)
+      n_waits++;
+
+  // records of the watch
+  while (cycle < t_end) @(negedge clk);
+  behind_drain_logs();
+  apb_read(0, 12'h028, occupancy, err);
+  behind_watch_on = 0;
+
+  // link messages of the watch
+  n_snoops = 0;
+  n_cancels = 0;
+  for (int d = 0; d < 2; d++) begin
+    foreach (link.dir[d].sent_log[k]) begin
+      tb_seen e = link.dir[d].sent_log[k];
+      if (e.t < t_behind || e.t > t_end || e.msg.is_dat || e == behind) continue;
+      if (d == 0 && (e.msg.op == L_SNPS || e.msg.op == L_SNPU)) n_snoops++;
+      if (e.msg.op == L_SNPCANCEL || e.msg.op == L_CANCEL) n_cancels++;
+    end
+  end
+
+  // the far answer
+  t_answer = -1;
+  answer_data = 0;
+  answer_op = 0;
+  foreach (link.dir[1].recv_log[k]) begin
+    tb_msg m = link.dir[1].recv_log[k].msg;
+    if (t_answer >= 0 || int'(m.tag) != tag || int'(m.gen) != gen) continue;
+    if ((m.is_dat && m.op[2:0] >= D_SNPDATA_I) ||
+        (!m.is_dat && (m.op == L_SNPRESP_I || m.op == L_SNPRESP_S))) begin
+      t_answer = link.dir[1].recv_log[k].t;
+      answer_data = m.is_dat;
+      answer_op = m.op;
+    end
+  end
+
+  note($sformatf("backinv_behind round %0d: waiting entry %0d gen %0d logged %0d timeouts before it left at %0d, answered at %0d, watched to %0d",
+                 r, tag, gen, n_waits, t_behind, t_answer, t_end));
+  check(behind_down_at < 0, $sformatf(
+        "backinv_behind_window: round %0d: the link went down at %0d, %0d cycles after the waiting snoop left",
+        r, behind_down_at, behind_down_at - t_behind));
+  check(n_snoops == 0 && n_cancels == 0, $sformatf(
+        "backinv_behind_window: round %0d: %0d more snoops and %0d Cancel or SnpCancel messages left within %0d cycles of the waiting snoop",
+        r, n_snoops, n_cancels, t_end - t_behind));
+  for (int s = 0; s < 2; s++)
+    foreach (log_recs[s][i])
+      check(0, $sformatf("backinv_behind_records: round %0d: record within %0d cycles of the waiting snoop: %s",
+                         r, t_end - t_behind, log_recs[s][i].str()));
+  check(!far_copy, $sformatf(
+        "backinv_behind_setup: round %0d: the far socket still holds line %0h when the waiting snoop leaves",
+        r, victim));
+  check(t_answer >= 0 && !answer_data && answer_op == L_SNPRESP_I, $sformatf(
+        "backinv_behind_answer: round %0d: the waiting snoop was answered at %0d with %s opcode %0h, not SnpResp_I",
+        r, t_answer, answer_data ? "data" : "header", answer_op));
+  check(occupancy[21:16] == 0, $sformatf(
+        "backinv_behind_entry: round %0d: %0d snoop-tracker entries live %0d cycles after the waiting snoop left",
+        r, occupancy[21:16], t_end - t_behind));
+  check(sock[0].home.n_bridge_reqs == reqs, $sformatf(
+        "backinv_behind_home_write: round %0d: the home took %0d requests of the bridge within %0d cycles of the waiting snoop",
+        r, sock[0].home.n_bridge_reqs - reqs, t_end - t_behind));
+  check(sock[0].home.mem.exists(victim) && sock[0].home.mem[victim] == far_data &&
+        !(sock[0].home.mem_poison.exists(victim) && sock[0].home.mem_poison[victim] != 0),
+        $sformatf("backinv_behind_home_write: round %0d: home of line %0h does not hold the far data %0d cycles after the waiting snoop left",
+                  r, victim, t_end - t_behind));
+endtask
+
 // the back-invalidation of a far line held E waits for a local-home snoop of that line,
 // which missed the filter while the back-invalidation was still at its lookup. The far
 // socket's answers are held past the home snoop's resend and released a set number of
 // cycles before the resent snoop's timer ends, so the back-invalidation expires while it
 // waits and sends its own snoop late in its restarted timer. The far socket answers that
-// snoop at once, and the link must stay up. The home snoop's arrival is swept across the
-// back-invalidation's lookup.
+// snoop at once. Until that snoop would have expired unanswered, the link must stay up, and
+// no record, further snoop, Cancel or home request may follow it. The home snoop's arrival
+// is swept across the back-invalidation's lookup.
 task automatic test_snoop_timer_backinv_behind();
   int ticks;
   int period;
@@ -37,6 +175,7 @@ task automatic test_snoop_timer_backinv_behind();
     tb_line_t far_line;
     tb_flit_t far_data;
     tb_seen snoops[$];
+    tb_seen behind;
     tb_op far_read;
     tb_op reader;
     longint t0;
@@ -51,6 +190,7 @@ task automatic test_snoop_timer_backinv_behind();
     int behind_gen;
     bit data;
     bit up;
+    int quiet;
     n_rounds++;
 
     // a fresh set filled in order, so its first line is the victim
@@ -65,6 +205,7 @@ task automatic test_snoop_timer_backinv_behind();
     victim = lines[0];
     far_line = set_line(0, sets, set, 18);
     far_data = rf.cur_data(victim);
+    behind_drain_logs();
     for (int d = 0; d < 2; d++) begin
       link.dir[d].sent_log.delete();
       link.dir[d].recv_log.delete();
@@ -111,21 +252,27 @@ task automatic test_snoop_timer_backinv_behind();
     // every held answer arrives a margin before the resent snoop's timer ends
     t_release = t_resend + longint'(timeout - link_delay - margins[r%3]);
     hold_far_answers(t_release, t_release);
-    wait_idle_bounded(20000, $sformatf("backinv_behind round %0d", r));
-    hold_far_answers(0, 0);
-    cycles(50);
 
-    // a second tag on the victim's snoops is the back-invalidation that waited
+    // the waiting snoop, looked for until the traffic has been idle for 50 cycles
+    behind = null;
+    quiet = 0;
+    for (int n = 0; n < 20050 && behind == null && quiet < 50; n++) begin
+      @(negedge clk);
+      quiet = all_idle() ? quiet + 1 : 0;
+      behind = behind_snoop(victim, t0, first_tag);
+    end
     t_behind = -1;
     behind_tag = -1;
     behind_gen = 0;
-    void'(snoops_of(0, victim, t0, snoops));
-    foreach (snoops[k])
-      if (int'(snoops[k].msg.tag) != first_tag && t_behind < 0) begin
-        t_behind = snoops[k].t;
-        behind_tag = int'(snoops[k].msg.tag);
-        behind_gen = int'(snoops[k].msg.gen);
-      end
+    if (behind != null) begin
+      t_behind = behind.t;
+      behind_tag = int'(behind.msg.tag);
+      behind_gen = int'(behind.msg.gen);
+      behind_watch(r, victim, far_data, behind, timeout);
+    end
+    wait_idle_bounded(20000, $sformatf("backinv_behind round %0d", r));
+    hold_far_answers(0, 0);
+    cycles(50);
     t_answer = (t_behind < 0) ? -1 : answer_arrived(0, 8'(behind_tag), 3'(behind_gen), data);
     if (t_behind >= 0) n_behind++;
     note($sformatf("backinv_behind round %0d: resent snoop at %0d, answers released at %0d, %s",

@@ -270,9 +270,11 @@ have no layout on it (below), and one test fails
   taken only when its count matches the entry's. The count could wrap if it
   advanced eight times for one entry before any of its new timer starts
   reached containment, which is argued, not proved.
-- `snoop_timer_backinv_behind` checks the link about 40 cycles after the
-  waiting snoop leaves, before its answer arrives, so a restarted timer that
-  ran out early after that point would not be caught.
+- `snoop_timer_backinv_behind` watches each waiting snoop until it would have
+  expired unanswered, but it reads the error log through APB. A timeout
+  record found within about four cycles after the snoop leaves is therefore
+  counted with the expiries of its wait. Such an expiry is still caught when
+  it also sends a snoop or SnpCancel, writes the home or takes the link down.
 - The testbench's reset helpers drop a bridge's outstanding work from its
   agents one cycle before the reset takes effect, while the bridge can still
   transfer in that cycle. A far WriteBack given to the home in that cycle
