@@ -665,10 +665,15 @@ line's value afterwards.
 
 The specification answers a request taken while ``CTRL.LINK_EN`` is 0, and
 a snoop that misses the empty filter, at once without giving a cycle count,
-so these tests allow 32 cycles. The abandoned work of a reset bridge is
-dropped from the testbench's agents only once the reset is asserted, because
-a request that the bridge gives its home in the last cycle before the reset
-would otherwise leave the home waiting for its data.
+so these tests allow 32 cycles.
+
+Every test that resets a bridge alone drops the bridge's outstanding work from
+the testbench's agents in the first cycle of the reset. A transfer that the
+bridge makes in the last cycle before the reset is taken by its agent first,
+and a request given to the home in that cycle is dropped with the rest of the
+bridge's work. The values of the lines that the reset can lose, those held E
+by the far socket and those whose far WriteBack the home has not completed,
+are no longer checked.
 
 Burst fault tests
 -----------------

@@ -1240,6 +1240,9 @@ package tb_fabric_pkg;
     // bridge inputs for the next cycle
     function void drive();
       if (reset_next) begin
+        // The bridge still transfers at the edge before its reset, so its work is dropped only
+        // once that edge has been sampled and the agents have answered it.
+        if (!in_reset) abandon_bridge();
         i_req_valid = 0;
         i_snp_valid = 0;
         i_rsp_valid = 0;
@@ -1325,12 +1328,19 @@ package tb_fabric_pkg;
       i_snp_valid = 0;
       i_rsp_valid = 0;
       i_dat_valid = 0;
-      foreach (home.pending[k]) if (home.pending[k].src != SRC_BRIDGE) keep.push_back(home.pending[k]);
+      // A far WriteBack dropped here loses its data, so the home keeps an older value.
+      foreach (home.pending[k]) begin
+        if (home.pending[k].src != SRC_BRIDGE) keep.push_back(home.pending[k]);
+        else if (home.pending[k].op == F_WB) rf.unknown[home.pending[k].line] = 1;
+      end
       home.pending = keep;
       begin
         tb_txn drop[$];
         foreach (home.by_idx[i]) if (home.by_idx[i].src == SRC_BRIDGE) drop.push_back(home.by_idx[i]);
-        foreach (drop[k]) home.done(drop[k]);
+        foreach (drop[k]) begin
+          if (drop[k].op == F_WB) rf.unknown[drop[k].line] = 1;
+          home.done(drop[k]);
+        end
       end
       note($sformatf("s%0d bridge reset: %0d requests at the bridge abandoned", s, n));
     endfunction

@@ -289,7 +289,6 @@ task automatic test_first_cycle();
   for (int s = 0; s < 2; s++) begin
     @(negedge clk);
     rst_cnt[s] = 6;
-    sock[s].abandon_bridge();
     @(negedge clk);
     op[s+1] = new_op(OP_RU, home_line(1 - s, 'h200 + tb_line_t'(s)), 0);
     sock[s].cores[1].queue_op(op[s+1]);

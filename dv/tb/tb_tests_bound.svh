@@ -662,7 +662,6 @@ task automatic test_flush_link_en_clear();
   @(negedge clk);
   t_reset = cycle;
   rst_cnt[0] = 8;
-  sock[0].abandon_bridge();
   cycles(9);
   t0 = cycle;
   while (!flush_req[0] && cycle - t0 < 50) @(negedge clk);

@@ -375,7 +375,6 @@ task automatic test_reset_first_access();
   note("reset of socket 1 in mid-traffic, apb read in the first cycle after it");
   @(negedge clk);
   rst_cnt[1] = 10;
-  sock[1].abandon_bridge();
   sock[1].bp_in = 0;
   d = apb_done[1];
   apb_first[1] = 1;

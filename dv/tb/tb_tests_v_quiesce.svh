@@ -451,13 +451,10 @@ task automatic test_reset_first_cycle_ports();
 
     // reset in mid-traffic, with the first-cycle transfers queued during it
     note($sformatf("reset_first_cycle: reset of bridge %0d in mid-traffic", victim));
-    // The bridge still transfers in the cycle before the reset, so its work is abandoned only
-    // once the reset is asserted. A request it gave the home in that cycle is dropped with it.
     @(negedge clk);
     sw_link_want[victim] = 0;
     rst_cnt[victim] = 10;
     @(negedge clk);
-    sock[victim].abandon_bridge();
     sock[victim].bp_in = 0;
     sock[victim].bp_out = 0;
     sock[victim].home.snoop_all_pct = 100;

@@ -635,7 +635,6 @@ module tb_top #(
   task automatic reset_socket(int s, int n);
     @(negedge clk);
     rst_cnt[s] = n;
-    sock[s].abandon_bridge();
     cycles(n + 1);
     enable_link(s);
   endtask

@@ -273,12 +273,6 @@ have no layout on it (below), and one test fails
 - `snoop_timer_backinv_behind` checks the link about 40 cycles after the
   waiting snoop leaves, before its answer arrives, so a restarted timer that
   ran out early after that point would not be caught.
-- The testbench's reset helpers drop a bridge's outstanding work from its
-  agents one cycle before the reset takes effect, while the bridge can still
-  transfer in that cycle. A far WriteBack given to the home in that cycle
-  leaves the home waiting for its data, which `reset_mid` and
-  `reset_first_access` can meet by chance. `reset_first_cycle_ports` drops
-  the work only after the reset edge.
 - The conflict unit registers the home's answered mark before the local-home
   snoop compare, so a snoop that reaches the compare in the cycle after the
   answer is treated as unanswered. The design review argues this safe
