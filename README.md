@@ -168,8 +168,9 @@ have no layout on it (below), and one test fails
 (`race_heavy_s62_far_faults`, below).
 
 - A reset of a bridge alone, without a drain first, loses the lines of its
-  socket that the far socket holds E. They read back later with the home's
-  older value, unpoisoned. The specification's reset section states this and
+  socket that the far socket holds E, and the data of a far WriteBack still
+  on the link. They read back later with the home's older value,
+  unpoisoned. The specification's reset section states this and
   requires software to clear `CTRL.LINK_EN` and wait for `STATUS.QUIESCED`
   before such a reset, so that the drain poisons those lines. `reset_mid` and
   `reset_first_access` reset without a drain and expect the loss.
@@ -275,12 +276,9 @@ have no layout on it (below), and one test fails
   record found within about four cycles after the snoop leaves is therefore
   counted with the expiries of its wait. Such an expiry is still caught when
   it also sends a snoop or SnpCancel, writes the home or takes the link down.
-- The testbench's reset helpers drop a bridge's outstanding work from its
-  agents one cycle before the reset takes effect, while the bridge can still
-  transfer in that cycle. A far WriteBack given to the home in that cycle
-  leaves the home waiting for its data, which `reset_mid` and
-  `reset_first_access` can meet by chance. `reset_first_cycle_ports` drops
-  the work only after the reset edge.
+- The testbench drops a reset bridge's queued home snoops without ending the
+  home's transaction, so `reset_mid` and `reset_first_access` turn snoops to
+  that bridge off.
 - The conflict unit registers the home's answered mark before the local-home
   snoop compare, so a snoop that reaches the compare in the cycle after the
   answer is treated as unanswered. The design review argues this safe
