@@ -94,10 +94,10 @@ PROOF=<file>:<task>` (one proof) and `make formal-sim` (the formal
 properties as concurrent assertions in Verilator). The test runner takes `TEST_LIMIT` (seconds per test, 600 by
 default, 1,200 in `.ci/run` because its tests run instrumented) and
 `TEST_JOBS` (tests run at once), and each unit simulation is cut off after
-`UNIT_LIMIT` seconds (600 by default). On an 8-core machine that was also
-running one unit layout, `.ci/run` passed in 1,100 s on a clean clone with
-an empty HOME (tests 1,098 s, mutants 684 s, formal 131 s, side by side).
-The commits after that run change only the README and the test plan.
+`UNIT_LIMIT` seconds (600 by default). On five cores of a machine that was
+also running one unit layout, `.ci/run` passed in 1,188 s on a clean clone
+with an empty HOME (tests 1,188 s, mutants 1,152 s, formal 241 s, side by
+side). The commits after that run change only the README.
 
 ## Measured results
 
@@ -147,6 +147,34 @@ data moved to the cycle of entry.
 | fabric output | 20,982 | +197.5 | 20,982 | +197.5 | +966.1 | `i_in_dat_valid` into the data hold registers |
 | registers | 7,092 | -125.3 | 7,061 | +140.4 | +1,242.4 | `i_apb_paddr` to `o_log_pop` |
 
+Each unit laid out at reduced sizes with the stock OpenROAD flow (`make
+pnr-<unit>`, one config and SDC, 575 MHz, every port with separate minimum
+and maximum delays). Setup is given at the slow corner and hold at the fast
+corner. Every layout that ran routed every net with no router DRC
+violation. Link receive is laid out in parts (below), and "this revision"
+means the unit's RTL has not changed since its run. Peak memory is the
+detailed router's. The registers, the inbound tracker, the filter and the
+parts of link receive ran with jemalloc preloaded, as `syn/pnr.mk` now
+does, and the others before it was.
+
+| layout | sizes | cells | WC setup, ps | BC hold, ps | peak memory | RTL | result |
+|---|---|---|---|---|---|---|---|
+| `pnr-regs` | TRACKER_DEPTH 32, FILTER_SETS 256, PA_WIDTH 44 | 4,443 | +99.7 | +27.2 | 1.9 GB | this revision | pass |
+| `pnr-fab_out` | LINE_W 38 | 18,083 | +360.7 | +25.3 | | this revision | pass |
+| `pnr-fab_in` | LINE_W 38 | 15,256 | +527.6 | +1.1 | | this revision | pass |
+| `pnr-contain` | TRACKER_DEPTH 32 | 29,898 | +185.6 | +20.2 | 9.6 GB | this revision | pass |
+| `pnr-out_tracker` | TRACKER_DEPTH 32, LINE_W 38 | 43,279 | +120.6 | +21.5 | 14.0 GB | this revision | pass |
+| `pnr-conflict` | TRACKER_DEPTH 32, LINE_W 38 | 62,715 | +67.2 | +30.6 | 20.6 GB | this revision | pass |
+| `pnr-in_tracker` | TRACKER_DEPTH 32, LINE_W 38 | 67,858 | -13.4 (TNS -83.8) | +22.2 | 18.3 GB | this revision | fail, setup |
+| `pnr-filter` | FILTER_SETS 256, LINE_W 38, SNOOP_DEPTH 16, SNOOP_FLOOR 4 | 79,928 and 15 macros | -222.9 (TNS -35,623.4) | +11.6 | 23.0 GB | this revision | fail, setup |
+| `pnr-link_rx_credit` | default | 2,357 | +44.0 | +27.0 | 1.6 GB | this revision | pass |
+| `pnr-link_rx_err` | default | 4,727 | +575.2 | +28.1 | 1.9 GB | this revision | pass |
+| `pnr-link_rx_classify` | default | 15,527 | +219.3 | +29.3 | 4.3 GB | this revision | pass |
+| `pnr-link_rx_check` | default | 22,371 after synthesis | | | | | not laid out |
+| `pnr-link_rx_hdr_pool` | DEPTH 32, STAMP_W 16 | 34,484 after synthesis | | | | | not laid out |
+| `pnr-link_rx_dat_pool` | DEPTH 32, STAMP_W 16 | 45,562 and 12 macros after synthesis | | | | | not laid out |
+| `pnr-link_tx` | QUEUE_DEPTH 8, DATA_DEPTH 32 | | | | | | not laid out |
+
 ## Verification
 
 | check | what runs |
@@ -163,9 +191,9 @@ data moved to the cycle of entry.
 
 Tests that fail stay in the suite. Each is listed with its reason in
 `dv/tests/known_failures.list`; they run in CI and do not fail it. This
-revision is not releasable: timing at 575 MHz is not met, several units
-have no layout on it (below), and one test fails
-(`race_heavy_s62_far_faults`, below).
+revision is not releasable: timing at 575 MHz is not met, the inbound
+tracker and the filter miss setup in layout, several units have no layout
+on it (below), and one test fails (`race_heavy_s62_far_faults`, below).
 
 - A reset of a bridge alone, without a drain first, loses the lines of its
   socket that the far socket holds E, and the data of a far WriteBack still
@@ -292,73 +320,48 @@ have no layout on it (below), and one test fails
   priority, which relies on the link addresses of one cycle being distinct.
   An assertion checks it in simulation only, because the pool's proof reads
   the RTL without assertions.
-- Layout (`make pnr`) lays out each unit whole at reduced sizes: link
-  transmit (QUEUE_DEPTH 8, DATA_DEPTH 32), registers (TRACKER_DEPTH 32,
-  FILTER_SETS 256, PA_WIDTH 44), fabric input and output (LINE_W 38),
-  containment (TRACKER_DEPTH 32), both trackers and the conflict unit
-  (TRACKER_DEPTH 32, LINE_W 38) and the remote filter with its macros
-  (FILTER_SETS 256, LINE_W 38, SNOOP_DEPTH 16, SNOOP_FLOOR 4). The filter at
-  those sizes is 123,412 cells after synthesis (`make pnr-synth-filter`),
-  because below 32 entries the snoop data buffer leaves the register-file
-  macros, and link receive at HDR_DEPTH 32 DAT_DEPTH 32 is 121,782 cells, so
-  neither gets under 40,000 cells. Link receive is therefore laid out part
-  by part from the same config and SDC, each part with the parameters link
-  receive gives it at those sizes: the flit check (`make pnr-link_rx_check`,
-  22,371 cells after synthesis), classification (`pnr-link_rx_classify`,
-  14,261), the header pool (`pnr-link_rx_hdr_pool`, DEPTH 32, 34,484), the
-  data pool (`pnr-link_rx_dat_pool`, DEPTH 32, 45,562 and 12 register-file
-  macros), credit return (`pnr-link_rx_credit`, 2,274) and the error lanes
-  (`pnr-link_rx_err`, 4,725). The module that joins them (about 1,000 cells
-  of pool size select, ack holds, error lane select, marks and counts) is in
-  no layout, and `make pnr-synth-link_rx` still synthesizes link receive
-  whole. Every port between parts is timed against a quarter cycle on its
-  far side, which holds where one side of the port is a flop or a gate or
-  two. It does not hold for the parsed and released counts of both pools
-  into credit return's counters or for the overrun flags of both pools into
-  the error lanes' push, which have logic on both sides and are timed only
-  before layout, by the unit synthesis (`make synth-units`). The minimum
-  input delay is 32 ps (the fastest flop's clock-to-output at the fast
-  corner), and the minimum output delay is now -34 ps (the largest hold
-  time of the flop synthesis maps to, at the fast corner). On this revision
-  containment and the outbound tracker pass layout at both corners with no
-  DRC violation and every net routed:
-  `make pnr-contain` (29,898 cells, worst setup slack 185.6 ps at WC, worst
-  hold slack 20.2 ps at BC, 1.2 hours, 9.6 GB) and `make pnr-out_tracker`
-  (43,279 cells, 120.6 ps at WC, 21.5 ps at BC, 2.9 hours beside other
-  work, 14.0 GB). A first layout of containment, on the RTL before its
-  Cancel schedule registered link transmit's reports, was stopped in
-  clock-tree repair at -149 ps, after -163.9 ps on 320 endpoints at
-  placement, all from `i_out_req_report` into the Cancel timers' ages. The
-  fabric output and input and the registers pass at both corners on earlier
-  revisions whose RTL of those units is the same: `make pnr-fab_out`
-  (18,083 cells, 360.7 ps at WC, 25.3 ps at BC, 0.7 hours), `make pnr-fab_in`
-  (15,256 cells, 527.6 ps at WC, 1.1 ps at BC, 0.8 hours) and `make pnr-regs`
-  (4,443 cells, 99.7 ps at WC, 27.2 ps at BC, 0.4 hours, 2.2 GB).
-  A layout of link transmit was stopped in detailed routing at 70% with
-  10,254 violations and 18 GB in use, when the machine ran out of memory
-  beside other jobs, so it has no result. `make pnr-in_tracker` ran on this
-  revision's RTL before the inbound tracker read its reverse map for far
-  write data on entry. It routed every net with no DRC violation and met
-  hold at BC (29.5 ps), but missed setup at WC by 10.9 ps (TNS -267.9 ps,
-  68,360 cells, 1.7 hours, 19.8 GB). Every failing endpoint ran from the
-  registered far write data's tag through the reverse-map read into the
-  write-data queue to the home. The RTL now makes that read on entry and
-  registers it, and the changed inbound tracker has not been laid out.
-  Link receive's parts and the remote filter have not been laid out on this
-  revision. At their layout sizes link receive and the filter are each about
-  twice the 60,000 cells that take 18 GB. Link receive synthesizes to
-  121,782 cells at HDR_DEPTH 32 DAT_DEPTH 32, 132,905 at DAT_DEPTH 8 (its
-  data pool then leaves the macros) and 119,130 at HDR_DEPTH 16 DAT_DEPTH 8,
-  and the remote filter to 123,412 at its layout sizes and 81,686 at
-  SNOOP_DEPTH 8 SNOOP_FLOOR 2 (`make pnr-synth-<unit>` with those
-  `PNR_PARAMS_<unit>`). Neither fits whole on the 23 GiB machine these
-  layouts ran on, which is why link receive is laid out in parts. The
-  filter needs a split as well, or a larger machine. `make pnr-conflict`
-  passes on this revision at both corners with no DRC violation and every
-  net routed (62,715 cells, 67.2 ps at WC, 30.6 ps at BC, 1.6 hours beside
-  other work, 20.6 GB). `make pnr-check` as a whole fails, because link
-  transmit, the parts of link receive, the remote filter and the changed
-  inbound tracker have no layout on this revision.
+- Layout (`make pnr`, table under Measured results) is not complete, and
+  `make pnr-check` as a whole fails. Past 40,000 cells each unit is laid out
+  at reduced sizes. At its layout sizes the remote filter keeps the snoop
+  data buffer in the first 16 rows of `fakeregfile_32x46`, which takes it
+  from 127,770 to 78,026 cells after synthesis (`make pnr-synth-filter`).
+  The detailed router is the memory peak of every layout, 18.3 GB for the
+  inbound tracker and 23.0 GB for the filter with jemalloc, so on the 23 GiB
+  machine these ran on only one such layout runs at a time.
+- The inbound tracker missed setup at the slow corner in both of its
+  layouts: by 10.9 ps on the RTL before it read its reverse map for far
+  write data on entry, and by 13.4 ps on this revision (TNS -83.8 ps,
+  register to register -4.8 ps). Every failing endpoint now runs from the
+  home response port (`i_hrsp`) through the table's next-state logic into
+  the entry state and lookup-free flags, against the SDC's quarter-cycle
+  input delay. After two layouts the miss is listed. Registering the home
+  response on entry would take that logic off the port, at a cycle of
+  home-response latency, and has not been done.
+- The remote filter's first layout routed every net with no DRC violation
+  and met hold, but missed setup at the slow corner by 222.9 ps (TNS
+  -35,623.4 ps, register to register -77.4 ps). Its worst endpoints are the
+  snoop tracker's wake and lost flags and entry fields, reached from the
+  conflict result port (`i_cfl_res`) through the entry next state, which is
+  the logic of the listed miss at 575 MHz above.
+- Link receive is 124,725 cells at HDR_DEPTH 32 DAT_DEPTH 32 (`make
+  pnr-synth-link_rx`), so it is laid out part by part from the same config
+  and SDC, each part with the parameters link receive gives it at those
+  sizes: the flit check (`make pnr-link_rx_check`), classification
+  (`pnr-link_rx_classify`), the header pool (`pnr-link_rx_hdr_pool`), the
+  data pool (`pnr-link_rx_dat_pool`), credit return (`pnr-link_rx_credit`)
+  and the error lanes (`pnr-link_rx_err`). The module that joins them
+  (about 1,000 cells of pool size select, ack holds, error lane select,
+  marks and counts) is in no layout. Every port between parts is timed
+  against a quarter cycle on its far side, which holds where one side of the
+  port is a flop or a gate or two. It does not hold for the parsed and
+  released counts of both pools into credit return's counters or for the
+  overrun flags of both pools into the error lanes' push, which have logic
+  on both sides and are timed only before layout, by the unit synthesis
+  (`make synth-units`). Credit return, the error lanes and classification
+  pass layout, and the flit check and both pools have not been laid out.
+- Link transmit has no layout on this revision. Its one attempt, on an
+  earlier revision, was stopped in detailed routing at 70% when the machine
+  ran out of memory beside other jobs.
 - Gate level, on an earlier revision's RTL, before this revision's changes
   to containment, the snoop tracker, link transmit and the inbound tracker:
   `make gl-netlist` gives 899,057 cells and 35 macros
