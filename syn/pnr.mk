@@ -27,7 +27,8 @@ PNR_CORES ?= 4
 
 # The detailed router frees its workers' memory after each batch, but glibc's
 # allocator keeps it, so jemalloc (Debian package libjemalloc2) is preloaded.
-# It lowered the router's peak by about a fifth on the inbound tracker.
+# The inbound tracker's layout peaked at 18.3 GB with it and 19.8 GB without,
+# on nearly the same RTL.
 pnr_flow = LD_PRELOAD=libjemalloc.so.2 TERM=xterm TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk NUM_CORES=$(PNR_CORES) \
   WORK_HOME=$(PNR_WORK) UNIT=dcb_$(1) SIZE=$(call pnr_size,$(1)) PARAMS="$(PNR_PARAMS_$(1))"
 
