@@ -61,6 +61,7 @@ package dcb_ram_pkg;
       default: return 1;
     endcase
   endfunction
+
   // macros placed side by side to cover the width
   function automatic int unsigned macro_columns(input ram_macro_e macro, input int unsigned width);
     return (width + macro_width(macro) - 1) / macro_width(macro);

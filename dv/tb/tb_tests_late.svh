@@ -19,19 +19,21 @@ function automatic int snoops_of(int d, tb_line_t line, longint after, ref tb_se
 endfunction
 
 // cycle in which an answer to snoop tag and generation reached bridge 1-d, -1 when none did
-function automatic longint answer_arrived(int d, bit [7:0] tag, bit [2:0] gen, output bit data);
-  data = 0;
+function automatic tb_seen answer_seen(int d, bit [7:0] tag, bit [2:0] gen);
   foreach (link.dir[1-d].recv_log[k]) begin
     tb_msg m = link.dir[1-d].recv_log[k].msg;
     if (m.tag != tag || m.gen != gen) continue;
-    if (m.is_dat && m.op[2:0] >= D_SNPDATA_I) begin
-      data = 1;
-      return link.dir[1-d].recv_log[k].t;
-    end
-    if (!m.is_dat && (m.op == L_SNPRESP_I || m.op == L_SNPRESP_S))
-      return link.dir[1-d].recv_log[k].t;
+    if ((m.is_dat && m.op[2:0] >= D_SNPDATA_I) ||
+        (!m.is_dat && (m.op == L_SNPRESP_I || m.op == L_SNPRESP_S)))
+      return link.dir[1-d].recv_log[k];
   end
-  return -1;
+  return null;
+endfunction
+
+function automatic longint answer_arrived(int d, bit [7:0] tag, bit [2:0] gen, output bit data);
+  tb_seen answer = answer_seen(d, tag, gen);
+  data = answer != null && answer.msg.is_dat;
+  return (answer == null) ? -1 : answer.t;
 endfunction
 
 task automatic wait_first_snoop(int d, tb_line_t line, longint after, int n, ref tb_seen found[$]);

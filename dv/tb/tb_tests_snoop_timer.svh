@@ -46,6 +46,7 @@ task automatic behind_watch(int r, tb_line_t victim, tb_flit_t far_data, tb_seen
   bit far_copy;
   bit answer_data;
   bit [4:0] answer_op;
+  tb_seen answer;
   bit [31:0] occupancy;
   bit err;
   t_behind = behind.t;
@@ -91,19 +92,10 @@ task automatic behind_watch(int r, tb_line_t victim, tb_flit_t far_data, tb_seen
   end
 
   // the far answer
-  t_answer = -1;
-  answer_data = 0;
-  answer_op = 0;
-  foreach (link.dir[1].recv_log[k]) begin
-    tb_msg m = link.dir[1].recv_log[k].msg;
-    if (t_answer >= 0 || int'(m.tag) != tag || int'(m.gen) != gen) continue;
-    if ((m.is_dat && m.op[2:0] >= D_SNPDATA_I) ||
-        (!m.is_dat && (m.op == L_SNPRESP_I || m.op == L_SNPRESP_S))) begin
-      t_answer = link.dir[1].recv_log[k].t;
-      answer_data = m.is_dat;
-      answer_op = m.op;
-    end
-  end
+  answer = answer_seen(0, 8'(tag), 3'(gen));
+  t_answer = (answer == null) ? -1 : answer.t;
+  answer_data = answer != null && answer.msg.is_dat;
+  answer_op = (answer == null) ? 5'd0 : answer.msg.op;
 
   note($sformatf("backinv_behind round %0d: waiting entry %0d gen %0d logged %0d timeouts before it left at %0d, answered at %0d, watched to %0d",
                  r, tag, gen, n_waits, t_behind, t_answer, t_end));
