@@ -97,8 +97,10 @@ default, 1,200 in `.ci/run` because its tests run instrumented) and
 `UNIT_LIMIT` seconds (600 by default). On five cores of a machine that was
 also running one unit layout, `.ci/run` passed in 1,188 s on a clean clone
 with an empty HOME (tests 1,188 s, mutants 1,152 s, formal 241 s, side by
-side). The commits after that run change only the README and a comment in
-the layout makefile.
+side). The commits after that run change the README, a comment in the
+layout makefile, a blank line in the RAM package, and the testbench's match
+of a snoop's far answer, after which the 12 tests that use it were rerun and
+passed.
 
 ## Measured results
 
